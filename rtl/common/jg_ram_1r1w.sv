@@ -1,0 +1,127 @@
+module jg_ram_1r1w #(
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 64,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i
+);
+
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam int unsigned NumKinds = 3;
+  localparam int unsigned TileAddrW = 7;
+  localparam int unsigned TileDataW = 64;
+
+  typedef int unsigned kind_table_t[NumKinds];
+  localparam kind_table_t KindDepth = '{128, 64, 32};
+  localparam kind_table_t KindWidth = '{64, 64, 46};
+
+  function automatic int unsigned ceil_div(int unsigned num, int unsigned den);
+    return (num + den - 1) / den;
+  endfunction
+
+  function automatic int unsigned pick_kind();
+    int unsigned best = 0;
+    longint unsigned best_bits = 64'hffff_ffff_ffff_ffff;
+    int unsigned best_count = 0;
+    for (int unsigned k = 0; k < NumKinds; k++) begin
+      int unsigned count = ceil_div(Depth, KindDepth[k]) * ceil_div(Width, KindWidth[k]);
+      longint unsigned bits = longint'(count) * KindDepth[k] * KindWidth[k];
+      if (bits < best_bits || (bits == best_bits && count < best_count)) begin
+        best = k;
+        best_bits = bits;
+        best_count = count;
+      end
+    end
+    return best;
+  endfunction
+
+  logic read_d1;
+
+  always_ff @(posedge clk_i) begin
+    read_d1 <= re_i;
+  end
+
+  if (Depth * Width <= FlopMaxBits) begin : g_flops
+    logic [Width-1:0] mem_q  [Depth];
+    logic [Width-1:0] read_q;
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_q <= mem_q[raddr_i];
+      end
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+      if (read_d1) begin
+        rdata_o <= read_q;
+      end
+    end
+
+  end else begin : g_macros
+    localparam int unsigned Kind = pick_kind();
+    localparam int unsigned TileDepth = KindDepth[Kind];
+    localparam int unsigned TileWidth = KindWidth[Kind];
+    localparam int unsigned Rows = ceil_div(Depth, TileDepth);
+    localparam int unsigned Cols = ceil_div(Width, TileWidth);
+    localparam int unsigned RowAddrW = $clog2(TileDepth);
+    localparam int unsigned RowSelW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadW = Cols * TileWidth;
+
+    logic [     PadW-1:0] wdata_pad;
+    logic [  RowSelW-1:0] rrow_sel;
+    logic [  RowSelW-1:0] wrow_sel;
+    logic [  RowSelW-1:0] rrow_sel_d1;
+    logic [     PadW-1:0] row_rdata   [Rows];
+    logic [TileAddrW-1:0] tile_raddr;
+    logic [TileAddrW-1:0] tile_waddr;
+
+    assign wdata_pad  = PadW'(wdata_i);
+    assign tile_raddr = TileAddrW'(raddr_i[RowAddrW-1:0]);
+    assign tile_waddr = TileAddrW'(waddr_i[RowAddrW-1:0]);
+    if (Rows > 1) begin : g_row_sel
+      assign rrow_sel = RowSelW'(raddr_i >> RowAddrW);
+      assign wrow_sel = RowSelW'(waddr_i >> RowAddrW);
+    end else begin : g_one_row
+      assign rrow_sel = '0;
+      assign wrow_sel = '0;
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic re;
+      logic we;
+      assign re = re_i && (rrow_sel == RowSelW'(row));
+      assign we = we_i && (wrow_sel == RowSelW'(row));
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        logic [TileDataW-1:0] tile_rdata;
+        jg_ram_rf_tile #(
+            .Kind(Kind)
+        ) u_tile (
+            .clk_i(clk_i),
+            .re_i(re),
+            .raddr_i(tile_raddr),
+            .rdata_o(tile_rdata),
+            .we_i(we),
+            .waddr_i(tile_waddr),
+            .wdata_i(TileDataW'(wdata_pad[col*TileWidth+:TileWidth]))
+        );
+        assign row_rdata[row][col*TileWidth+:TileWidth] = tile_rdata[TileWidth-1:0];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rrow_sel_d1 <= rrow_sel;
+      end
+      if (read_d1) begin
+        rdata_o <= row_rdata[rrow_sel_d1][Width-1:0];
+      end
+    end
+  end
+
+endmodule
