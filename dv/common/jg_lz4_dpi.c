@@ -3,6 +3,10 @@
 #include <lz4.h>
 #include "svdpi.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define GRANULE_BYTES 1024
 #define BLOCK_CAP 1100
 
@@ -47,3 +51,7 @@ int jg_lz4_decompress(const svBitVecVal *src, int src_len, svBitVecVal *dst)
     pack_bytes(out, dst, GRANULE_BYTES);
     return len;
 }
+
+#ifdef __cplusplus
+}
+#endif
