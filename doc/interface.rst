@@ -1,0 +1,410 @@
+Interface specification
+=======================
+
+Junagadh-IMC presents 128 GB of host address space as 2^27 granules of 1 KB and stores each granule LZ4-compressed in up to four 256-byte sectors of a 64 GB DRAM. The block has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``). The host side is an AXI4 slave, the DRAM side an AXI4 master, and software reaches the registers through APB3. This page gives everything that is visible at those ports.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously to ``clk_i``
+   * - ``s_aw*``: ``valid``, ``ready``, ``id``, ``addr``, ``len``, ``size``, ``burst``
+     - in/out
+     - 1, 1, 8, 37, 8, 3, 2
+     - host write address
+   * - ``s_w*``: ``valid``, ``ready``, ``data``, ``strb``, ``last``
+     - in/out
+     - 1, 1, 512, 64, 1
+     - host write data
+   * - ``s_b*``: ``valid``, ``ready``, ``id``, ``resp``
+     - out/in
+     - 1, 1, 8, 2
+     - host write response
+   * - ``s_ar*``: ``valid``, ``ready``, ``id``, ``addr``, ``len``, ``size``, ``burst``
+     - in/out
+     - 1, 1, 8, 37, 8, 3, 2
+     - host read address
+   * - ``s_r*``: ``valid``, ``ready``, ``id``, ``data``, ``resp``, ``last``
+     - out/in
+     - 1, 1, 8, 512, 2, 1
+     - host read data
+   * - ``m_aw*``, ``m_w*``, ``m_b*``, ``m_ar*``, ``m_r*``
+     - out/in
+     - as the host side, id 6, addr 36
+     - DRAM AXI4 master
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``
+     - in
+     - 1, 1, 1, 12, 32
+     - APB3 request
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - 32, 1, 1
+     - APB3 response
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while any enabled ``IRQ_STATUS`` bit is set
+
+The AXI4 signals for lock, cache, protection, QoS, region and user are not present. A master that drives them may leave them unconnected, because the block treats every request as normal, non-secure and unordered with respect to those attributes.
+
+Host port
+---------
+
+Every host request is one beat of 64 bytes: ``len`` must be 0 and ``size`` must be 6. The burst type is ignored. Address bits 36 to 10 select the granule, bits 9 to 6 the line within it, and bits 5 to 0 are ignored. A write may carry any strobe pattern, and only the strobed bytes change.
+
+.. list-table:: Host responses
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - case
+     - response
+     - data
+   * - normal read or write
+     - OKAY
+     - line contents
+   * - ``len`` other than 0 or ``size`` other than 6
+     - SLVERR
+     - zero, ``len`` + 1 beats for a read, one B after ``len`` + 1 W beats for a write
+   * - ``CTRL.ENABLE`` is 0
+     - SLVERR
+     - zero, no state is touched
+   * - read of a poisoned granule
+     - SLVERR
+     - zero
+   * - read whose fill failed (DRAM error on the gather or the table line, malformed stored block)
+     - SLVERR
+     - zero
+   * - partial-strobe write whose fill failed
+     - SLVERR
+     - the write is not merged
+
+DECERR is never returned. Up to 64 reads and 32 writes may be outstanding. R beats of one ID are returned in AR order, and R beats of different IDs in any order. B responses are returned in AW order for all IDs.
+
+Ordering on one line
+~~~~~~~~~~~~~~~~~~~~
+
+Requests are ordered by the cycle of their address handshake. A read returns the data of every write to its line whose AW handshake came before its AR handshake, and of no later write. When an AR and an AW are accepted in the same cycle, the read is ordered first and does not see that write. W data may arrive after the AW, and the read still waits for it if its AW came first. Writes to one line take effect in AW order, so the last write wins byte by byte. These rules hold across granule buffer, compressed cache and DRAM, through every fill, write-back, eviction and recompression.
+
+Maintenance beside host traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - command
+     - outcome for host requests
+   * - FLUSH
+     - Host traffic continues. Every write whose B was sent before the ``CMD`` write is in DRAM when ``STATUS.MNT_BUSY`` falls. Later writes may or may not be.
+   * - INVALIDATE
+     - New requests are held (``s_awready`` and ``s_arready`` low) from the ``CMD`` write until the command ends. Outstanding requests complete first, except writes waiting for sectors, which stay queued and complete after the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved.
+   * - ZERO
+     - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero. A write that waits for sectors never holds up a ZERO, even of its own granule, and is then ordered after it.
+   * - FORMAT
+     - New requests are held as for INVALIDATE. Every on-chip copy is dropped without write-back, the sector allocator is reset to the data region, claims are cleared, and the table entries of the range are written as ZERO without being read. The range is rounded out to whole table lines of four granules. FORMAT is for initialization: sectors held by granules outside the range become free, so the range must cover every granule in use.
+
+Reset and enable
+~~~~~~~~~~~~~~~~
+
+While ``rst_ni`` is low, no port accepts a transfer: every ready and valid output of the block is low. Reset loses every on-chip copy, dirty data included, and all register state. After reset ``CTRL.ENABLE`` is 0 and every host request completes with SLVERR and zero data, in the first cycle after reset as in any later one. Software programs ``STT_BASE``, ``DATA_FIRST`` and ``DATA_LAST``, runs FORMAT over the granules it will use, and then sets ``CTRL.ENABLE``. Clearing ``CTRL.ENABLE`` does not affect requests already accepted.
+
+DRAM port
+---------
+
+The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip.
+
+Storage formats
+---------------
+
+Host address and DRAM address:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - host address
+     - 37 bits, granule ``g = addr[36:10]``, line ``addr[9:6]``
+   * - DRAM address
+     - 36 bits, sector ``s = addr[35:8]``
+   * - table region
+     - 2^27 entries of 16 bytes (2 GB) at ``STT_BASE`` * 2^31, entry ``g`` at ``STT_BASE * 2^31 + 16 * g``
+   * - data region
+     - sectors ``DATA_FIRST`` to ``DATA_LAST``, which must not overlap the table region
+
+Table entry, 128 bits little-endian:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 111:0
+     - four 28-bit sector pointers (pointer i at ``28*i+27:28*i``), or the 14-byte LZ4 block of a trivial granule, byte 0 in bits 7:0
+   * - 122:112
+     - length in bytes: the LZ4 block length, 1024 for RAW, 0 for ZERO
+   * - 124:123
+     - format: 0 ZERO, 1 TRIVIAL, 2 LZ4, 3 RAW
+   * - 125
+     - poison
+   * - 127:126
+     - reserved, written as zero
+
+An all-zero entry is a ZERO granule. An LZ4 granule of length L occupies sectors ``ptr[0]`` to ``ptr[ceil(L/256)-1]``, and its block byte k is at byte ``k % 256`` of sector ``ptr[k/256]``. Bytes past L in the last sector are undefined. A RAW granule occupies four sectors in the same way. The read path accepts any LZ4 block of 1 to 1,024 bytes that decodes to exactly 1,024 bytes and follows LZ4's end-of-block rules (the last 5 bytes are literals and the last match starts at least 12 bytes before the end). The block writes LZ4 only up to 768 bytes and RAW above that.
+
+A granule is TRIVIAL when bytes 0 to 1018 are equal (fill byte ``b``) and not all 1,024 bytes are zero. Its entry holds the 14-byte block ``1F b 01 00 FF FF FF EA 50 t0 t1 t2 t3 t4``, where ``t0`` to ``t4`` are bytes 1019 to 1023. The lz4 library decodes it directly.
+
+A free-list sector holds 64 words of 32 bits, little-endian. Word 0 links to the next list sector, and words 1 to 63 each name a free sector. In every word, bit 31 is a valid bit and bits 27 to 0 the sector. A list sector with word 0 invalid is the bottom of the stack. The list sector itself is free. Invalid words in 1 to 63 name nothing.
+
+After FLUSH with no host traffic, the DRAM image accounts for every data-region sector exactly once: it belongs to one granule (its table entry points to it), or it is a list sector or listed in one on the chain from ``FREE_HEAD``, or it lies in the untouched range from ``BUMP`` to ``DATA_LAST``. ``FREE_COUNT`` equals the number of free sectors counted that way.
+
+Registers
+---------
+
+Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero and ignore writes. An access to an unmapped offset, or a write to ``CMD`` while a command runs, completes with PSLVERR, and a read then returns zero. Every access completes in one cycle after the setup phase (``pready_o`` is high in the access phase).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4A47_0001
+     - block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ENABLE: accept host requests. [1] CG_FORCE: keep every engine clock running.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x2
+     - [0] MNT_BUSY: a command runs. [1] IDLE: no host request outstanding and no background work. [2] MNT_ERR: the last command ended with an error.
+   * - 0x00C
+     - ``CMD``
+     - RW
+     - 0
+     - [2:0] OP: 1 FLUSH, 2 INVALIDATE, 3 ZERO, 4 FORMAT. A write starts the command. Reads return the running command, or 0.
+   * - 0x010
+     - ``RANGE_BASE``
+     - RW
+     - 0
+     - [26:0] first granule of ZERO and FORMAT
+   * - 0x014
+     - ``RANGE_COUNT``
+     - RW
+     - 0
+     - [27:0] number of granules, 0 does nothing
+   * - 0x018
+     - ``STT_BASE``
+     - RW
+     - 0
+     - [4:0] DRAM address bits 35:31 of the table region
+   * - 0x01C
+     - ``DATA_FIRST``
+     - RW
+     - 0
+     - [27:0] first sector of the data region
+   * - 0x020
+     - ``DATA_LAST``
+     - RW
+     - 0
+     - [27:0] last sector of the data region
+   * - 0x024
+     - ``WM_LOW``
+     - RW
+     - 0
+     - [27:0] low watermark in sectors
+   * - 0x028
+     - ``WM_CRIT``
+     - RW
+     - 0
+     - [27:0] critical watermark in sectors
+   * - 0x02C
+     - ``GEN_PERIOD``
+     - RW
+     - 1024
+     - [15:0] tag lookups between replacement sweeps, 0 counts as 65,536
+   * - 0x030
+     - ``SBA_LOW``
+     - RW
+     - 64
+     - [12:0] free sub-blocks below which clean victims are dropped
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] LOW: ``AVAILABLE`` fell below ``WM_LOW``. [1] CRIT: a write was held because ``AVAILABLE - 4 < WM_CRIT``. [2] ERR: an error was recorded. [3] MNT_DONE: a command ended.
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x048
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - [3:0] CODE of the first error since cleared. [31] MORE: further errors came after it. Writing any value with bit 31 or any CODE bit set clears the register.
+   * - 0x04C
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - address bits 31:0 of the first error
+   * - 0x050
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [4:0] address bits 36:32 of the first error
+   * - 0x060
+     - ``FREE_COUNT``
+     - RO
+     - 0
+     - free sectors
+   * - 0x064
+     - ``CLAIMED``
+     - RO
+     - 0
+     - sectors reserved by claims, 4 for each dirty copy on chip
+   * - 0x068
+     - ``AVAILABLE``
+     - RO
+     - 0
+     - ``FREE_COUNT - CLAIMED``
+   * - 0x06C
+     - ``DIRTY_ENTRIES``
+     - RO
+     - 0
+     - dirty granule buffer entries
+   * - 0x070
+     - ``CLK_STATUS``
+     - RO
+     - 0
+     - [3:0] decoder clock enables, [5:4] encoder clock enables, [6] replacement engine clock enable
+   * - 0x074
+     - ``FREE_HEAD``
+     - RO
+     - 0
+     - [31] valid, [27:0] top list sector of the DRAM free-list stack
+   * - 0x078
+     - ``BUMP``
+     - RO
+     - 0
+     - [27:0] first untouched sector of the data region
+   * - 0x080
+     - ``STAT_HOST_READS``
+     - RO
+     - 0
+     - host reads accepted
+   * - 0x084
+     - ``STAT_HOST_WRITES``
+     - RO
+     - 0
+     - host writes accepted
+   * - 0x088
+     - ``STAT_GBUF_HITS``
+     - RO
+     - 0
+     - reads and writes that hit the granule buffer
+   * - 0x08C
+     - ``STAT_TAG_HITS``
+     - RO
+     - 0
+     - fills that hit the compressed cache
+   * - 0x090
+     - ``STAT_TAG_MISSES``
+     - RO
+     - 0
+     - fills that missed the compressed cache
+   * - 0x094
+     - ``STAT_STT_MISSES``
+     - RO
+     - 0
+     - table-cache line misses
+   * - 0x098
+     - ``STAT_DRAM_RD_BEATS``
+     - RO
+     - 0
+     - DRAM read beats
+   * - 0x09C
+     - ``STAT_DRAM_WR_BEATS``
+     - RO
+     - 0
+     - DRAM write beats
+   * - 0x0A0
+     - ``STAT_WRITEBACKS``
+     - RO
+     - 0
+     - buffer write-backs
+   * - 0x0A4
+     - ``STAT_EVICTIONS``
+     - RO
+     - 0
+     - compressed-cache evictions to DRAM
+   * - 0x0FC
+     - ``STAT_CLEAR``
+     - WO
+     - 0
+     - writing 1 to bit 0 clears every ``STAT_*`` counter
+
+Statistics counters are 32 bits and wrap.
+
+Error codes in ``ERR_STATUS.CODE``, with the address that ``ERR_ADDR`` then holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - event
+     - address
+   * - 1
+     - DRAM error on a gather
+     - host address of the granule
+   * - 2
+     - malformed stored block
+     - host address of the granule
+   * - 3
+     - read of a poisoned granule
+     - host address of the granule
+   * - 4
+     - DRAM error on a write
+     - DRAM address
+   * - 5
+     - DRAM error on a table line read
+     - DRAM address
+   * - 6
+     - DRAM error on a free-list sector read
+     - DRAM address
+   * - 8
+     - FLUSH or INVALIDATE gave up on a tag after repeated DRAM write errors
+     - host address of the granule
+
+Sectors and watermarks
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times the number of dirty buffer entries and dirty cache tags. A write that makes a clean or absent granule dirty needs a claim and waits while ``AVAILABLE - 4 < WM_CRIT``. Writes to granules that are already dirty continue. Reads and maintenance never wait on sectors. While a write waits, the block writes dirty copies to DRAM, oldest first, until the claim fits or nothing is dirty. ``IRQ_STATUS.CRIT`` is set when a claim is refused, and ``IRQ_STATUS.LOW`` when ``AVAILABLE`` falls from ``WM_LOW`` or above to below it.
+
+Power
+-----
+
+Engine clocks (four decoders, two encoders, the replacement engine) and SRAM chip enables are active only while work is pending. Within 64 cycles of the last host response, with no maintenance command running, every engine clock enable in ``CLK_STATUS`` is 0 and no SRAM is enabled. A read of a ZERO or TRIVIAL granule moves no DRAM data and starts no decoder. Its only possible DRAM access is the table line on a table-cache miss.

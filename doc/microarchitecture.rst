@@ -1,0 +1,116 @@
+Microarchitecture
+=================
+
+The block is built from eleven units around one shared package, ``jg_pkg``. The package holds the configuration struct ``jg_cfg_t``, the stored formats and every struct that passes between units. Every unit takes ``parameter jg_cfg_t Cfg`` and its request and response structs as type parameters. ``jg_top`` instantiates the units and connects them by name. The shipped build is ``JgCfgFull``. ``JgCfgLayout`` has a smaller tag store and sub-block array for layout, and ``JgCfgSmall`` is a pressure build for tests in which evictions are frequent.
+
+.. code-block:: text
+
+                 AXI4 slave                                        AXI4 master
+   host ───────► jg_host_trk ──rd/wr──► jg_gbuf ──fill──► jg_tag ──gather/scatter──► jg_mem ───► DRAM
+                 (slots, hazards)       (32 entries)  ◄──  (tags,   ──stt──► jg_stt ──►  ▲
+                                          │   ▲  ▲          chains) ──sectors─► jg_sec ──┘
+                                   write-back  │ lines        │  ▲
+                                          ▼   │  │          jobs  inserts
+                                        jg_cmp ┘ jg_dcmp ◄────┘  │
+                                          └──────────────────────┘
+                 jg_sba (sub-blocks) serves jg_dcmp, jg_mem and jg_tag.  jg_gen ranks tags.
+                 APB3 ───► jg_ctl: registers, maintenance sequencing, interrupt, statistics.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - unit
+     - function
+   * - ``jg_host_trk``
+     - AXI4 slave with single-beat bursts, 64 read entries with a 64-B response slot each, 32-entry write queue, line hazards, per-ID R order, B in AW order, SLVERR for illegal requests and while disabled
+   * - ``jg_gbuf``
+     - 32-entry uncompressed granule buffer: granule CAM, banked data RAM, line valid and host-written bits, fills, write merging, LRU, ``DIRTY_MAX`` of 24, write-back dispatch, trivial expander, zero and trivial detection
+   * - ``jg_tag``
+     - compressed-cache tag store: match and payload arrays, hashed sets with overflow chains, fill and insert sequencing, sub-block allocation, victim eviction to DRAM
+   * - ``jg_gen``
+     - generational replacement state in flops, sweeps, victim scanner and victim pool
+   * - ``jg_stt``
+     - table cache of 2,048 lines of four entries, 4-way, write-back, non-blocking
+   * - ``jg_sba``
+     - 1 MB sub-block array in eight bank groups and the free sub-block pool
+   * - ``jg_dcmp``
+     - four LZ4 decoders at 16 B per cycle and the RAW copy path
+   * - ``jg_cmp``
+     - two LZ4 encoders at 8 B per cycle and the write-back dispatch
+   * - ``jg_sec``
+     - sector allocation, free pools, DRAM free-list stack, claims and watermarks
+   * - ``jg_mem``
+     - AXI4 master, per-class queues, sector gather and scatter, sector hazards
+   * - ``jg_ctl``
+     - APB3 registers, interrupt, statistics, maintenance sequencing, clock-enable status
+
+Interfaces between units
+------------------------
+
+Every channel is valid/ready unless it is listed as having no backpressure. A payload is stable while valid is high and ready is low. Channels with no backpressure are valid pulses that the receiver must take.
+
+Host tracker and buffer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker issues a read (``jg_rd_req_t``) only when no older write to the same line is still without its write response. It issues writes (``jg_wr_req_t``) in AW order, each only when every older read of the same line has received its read response. The buffer answers every read exactly once with the line or an error (``jg_rd_rsp_t``), in any order, and every write exactly once (``jg_wr_rsp_t``, no backpressure) once the write is in the buffer, its claim has been taken and it can no longer be lost. A write that waits for a claim does not stop later writes to granules that are already dirty, so write responses can return out of AW order. The tracker restores AW order on B.
+
+Fills
+~~~~~
+
+The buffer sends one fill request (``jg_fill_req_t``) for an entry and gets exactly one fill response (``jg_fill_rsp_t``). For FillZero and FillTrivial the buffer expands the lines itself. For a decoded granule the decoder writes every line of the entry on the line channel (``jg_line_wr_t``) before the tag unit sends FillDecoded. FillError means the fill failed. The buffer never overwrites a host-written line with filled data. No granule has a fill and an insert in flight at once, because the buffer keeps an entry from its write-back until the insert is done.
+
+Write-back and insert
+~~~~~~~~~~~~~~~~~~~~~
+
+The buffer sends a write-back job (``jg_wb_job_t``) for an entry whose 16 lines are valid. Zero and trivial jobs pass through ``jg_cmp`` straight to the insert channel. Other jobs go to an encoder, which reads the entry's lines (``jg_gbuf_rd_req_t``, responses with no backpressure) and sends an insert (``jg_ins_req_t``). The tag unit reads the encoder's output buffer (``jg_obuf_rd_req_t``, responses in order with no backpressure), writes the sub-blocks, releases the output buffer for LZ4 and RAW inserts, and sends ``jg_ins_done_t`` to the buffer. Only then does the entry leave its write-back state. An entry in write-back can be read and written, but it is not dropped, zeroed or written back again until the insert is done.
+
+Each job carries the claim of the dirty entry. An insert into an absent or clean tag makes the tag dirty and moves the claim to it. An insert into a dirty tag releases the claim (``claim_rel`` pulse to ``jg_sec``). An insert with the poison bit makes the tag poisoned.
+
+Decode jobs
+~~~~~~~~~~~
+
+The tag unit marks a tag busy and sends a decode job (``jg_dcmp_job_t``). The decoder reads the sub-blocks (64 B per read, responses in request order with no backpressure), writes the lines in order, and sends done with an error flag. The tag unit then clears busy and answers the fill.
+
+Table cache
+~~~~~~~~~~~
+
+A read (``SttRead``) gets exactly one response with its ``id``. Responses to different ids may return in any order. A write (``SttWrite``) gets no response, and a later read of the same granule returns the written entry. Maintenance: UnitFlush writes every dirty line to DRAM, UnitDrop drops every line without writing, and UnitZero writes a zero line for the four granules of the given granule's line directly to DRAM and drops any cached copy.
+
+Transfers
+~~~~~~~~~
+
+A gather (``jg_xfer_req_t``) reads ``beats`` beats from the sectors and writes beat b into sub-block ``ptr[b/2]``, half ``b%2``. Beat b comes from sector ``sector[b/4]``, offset ``64*(b%4)``. Its done (no backpressure) follows the last sub-block write, with ``err`` set when any beat had an error response. A scatter does the reverse, and its done follows the last B response.
+
+Sectors and claims
+~~~~~~~~~~~~~~~~~~
+
+``jg_sec`` offers one free sector at a time on the alloc channel, and takes returned sectors on the free channel. The buffer takes a claim with a valid/ready handshake, which ``jg_sec`` refuses while ``available - 4 < WM_CRIT``. Each ``claim_rel`` pulse releases one claim. ``demand`` is high while a claim is refused. The buffer then writes back dirty entries, least recently used first, and the tag unit evicts dirty tags to DRAM, oldest first.
+
+Replacement
+~~~~~~~~~~~
+
+The tag unit reports allocation, hit, drop and changes of busy and dirty for each tag index on two event channels with no backpressure, and counts lookups on ``lookup``. ``jg_gen`` offers victims from its pool, each a tag that was valid, not busy and not referenced when it entered the pool, and removes a tag from the pool when it is hit, dropped or made busy. ``vic_need`` asks for a sweep when the pool is empty and a tag or sub-blocks are needed.
+
+Maintenance
+~~~~~~~~~~~
+
+``jg_ctl`` runs each command as a sequence of unit steps (``jg_mnt_req_t``), each acknowledged by a ``mnt_done`` pulse:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - command
+     - steps
+   * - FLUSH
+     - buffer UnitFlush (write back every entry dirty at the start and wait for its insert), tag UnitFlush (write every dirty tag to DRAM), table UnitFlush, sectors UnitSpill
+   * - INVALIDATE
+     - hold the tracker, wait until no read is outstanding and every outstanding write is either done or held on sectors, then the FLUSH steps, then buffer UnitDrop, tag UnitDrop, sub-block pool reset, table UnitDrop, release the hold
+   * - ZERO
+     - for each granule: buffer UnitZero (wait for the entry's fill or write-back, drop it, release its claim if dirty), then tag UnitZero (wait until the tag is not busy, drop it, free its sub-blocks, release its claim if dirty, read the table entry, write it ZERO, return its sectors)
+   * - FORMAT
+     - hold and drain as for INVALIDATE, buffer UnitDrop, tag UnitDrop, sub-block pool reset, table UnitDrop, sectors UnitDrop (reset the allocator and the claims), then table UnitZero for each table line of the range, release the hold
