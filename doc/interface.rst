@@ -255,7 +255,7 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] LOW: ``AVAILABLE`` fell below ``WM_LOW``. [1] CRIT: a write was held because ``AVAILABLE - 4 < WM_CRIT``. [2] ERR: an error was recorded. [3] MNT_DONE: a command ended.
+     - [0] LOW: ``AVAILABLE < WM_LOW`` became true. [1] CRIT: a write was held because ``AVAILABLE - 4 < WM_CRIT``. [2] ERR: an error was recorded. [3] MNT_DONE: a command ended.
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -402,7 +402,7 @@ Error codes in ``ERR_STATUS.CODE``, with the address that ``ERR_ADDR`` then hold
 Sectors and watermarks
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times the number of dirty buffer entries and dirty cache tags. A write that makes a clean or absent granule dirty needs a claim and waits while ``AVAILABLE - 4 < WM_CRIT``. Writes to granules that are already dirty continue. Reads and maintenance never wait on sectors. While a write waits, the block writes dirty copies to DRAM, oldest first, until the claim fits or nothing is dirty. ``IRQ_STATUS.CRIT`` is set when a claim is refused, and ``IRQ_STATUS.LOW`` when ``AVAILABLE`` falls from ``WM_LOW`` or above to below it.
+Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times the number of dirty buffer entries and dirty cache tags. A write that makes a clean or absent granule dirty needs a claim and waits while ``AVAILABLE - 4 < WM_CRIT``. Writes to granules that are already dirty continue. Reads and maintenance never wait on sectors. While a write waits, the block writes dirty copies to DRAM, oldest first, until the claim fits or nothing is dirty. ``IRQ_STATUS.CRIT`` is set when a claim is refused, and ``IRQ_STATUS.LOW`` when ``AVAILABLE < WM_LOW`` becomes true, whether ``AVAILABLE`` fell or ``WM_LOW`` was raised.
 
 Power
 -----

@@ -1,0 +1,123 @@
+jg_ctl: registers and maintenance
+=================================
+
+Design
+------
+
+jg_ctl holds the APB3 register file of the interface specification, drives
+``regs_o`` to the units, raises the level interrupt, counts statistics, captures
+errors and runs the maintenance commands as sequences of unit steps.
+
+APB access
+----------
+
+The address is decoded and the read data registered in the setup phase.
+``pready_o`` is high in every cycle after the first one out of reset, so each
+access completes in its first access cycle, and it is low while ``rst_ni`` is
+low. An unaligned or unmapped offset gives PSLVERR and reads as zero, and a write
+to it changes nothing. A ``CMD`` write while a command runs gives PSLVERR and is
+ignored. A ``CMD`` write with an operation code other than 1 to 4 is accepted
+and starts nothing. Writes to read-only registers are ignored without an error.
+
+Interrupt and status
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - bit
+     - set by
+   * - ``LOW``
+     - a rising edge of ``sec_low_i`` (``AVAILABLE`` below ``WM_LOW``, computed
+       by jg_sec)
+   * - ``CRIT``
+     - each cycle of ``sec_crit_i`` (a refused claim)
+   * - ``ERR``
+     - any error event
+   * - ``MNT_DONE``
+     - the last cycle of a command
+
+A set event wins over a W1C write in the same cycle. ``irq_o`` is the OR of
+``IRQ_STATUS & IRQ_ENABLE``.
+
+Note that a write of ``WM_LOW`` above the current ``AVAILABLE`` also raises
+``sec_low_i`` and therefore ``LOW``, because the edge is taken from jg_sec and
+the two causes cannot be told apart here.
+
+The first error after ``ERR_STATUS`` was cleared stores its code and address.
+When several sources report in one cycle, the lowest source index is taken as
+the first and ``MORE`` is set. Any later error sets ``MORE``. An error in the
+cycle of a clearing write is kept as the new first error. ``ERR_ADDR`` keeps its
+value until the next first error.
+
+``STATUS.IDLE`` is high when both tracker idle inputs are high, no command runs
+and ``busy_i`` is zero. ``STATUS.MNT_ERR`` is cleared when a command starts and
+set by any ``tag_mnt_err_i`` pulse while it runs. ``CLK_STATUS`` places the
+``Cfg.NumDcmp`` decoder enables at bit 0, the ``Cfg.NumCmp`` encoder enables at
+bit 4 and the replacement engine enable at bit 6.
+
+``FREE_HEAD`` and ``BUMP`` read as zero, because jg_sec does not yet export
+them.
+
+Maintenance sequencer
+---------------------
+
+A command runs as a list of steps. A unit step holds its valid until the unit
+takes the request and then waits for the unit's ``mnt_done`` pulse, which may
+come in the handshake cycle. Only one step is active at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - command
+     - steps
+   * - FLUSH
+     - gbuf UnitFlush, tag UnitFlush, stt UnitFlush, sec UnitSpill
+   * - INVALIDATE
+     - drain, the FLUSH steps, gbuf UnitDrop, tag UnitDrop,
+       ``sba_pool_reset_o`` for one cycle, stt UnitDrop
+   * - ZERO
+     - for each granule from ``RANGE_BASE``: gbuf UnitZero, tag UnitZero
+   * - FORMAT
+     - drain, gbuf UnitDrop, tag UnitDrop, ``sba_pool_reset_o`` for one cycle,
+       stt UnitDrop, sec UnitDrop, then stt UnitZero for each table line of the
+       range, with the granule field set to the first granule of the line
+
+``trk_hold_o`` is high from the cycle after the ``CMD`` write to the end of an
+INVALIDATE or FORMAT. The drain step waits for ``trk_rd_idle_i`` and for
+``trk_wr_idle_i`` or ``gbuf_wr_held_i``. ZERO walks the range with a granule
+counter and a remaining count, and FORMAT with a line counter and a line count
+of (``RANGE_BASE`` mod 4 + ``RANGE_COUNT`` + 3) / 4. Granule numbers wrap at
+2^27. ZERO and FORMAT with ``RANGE_COUNT`` of 0 run no step and end at once
+with ``MNT_DONE``. ``STATUS.MNT_BUSY`` and ``CMD`` read back the command until
+its last cycle.
+
+Synthesis of the unit alone at the slow corner meets 2.5 ns by the layout
+estimate, with about 3,500 cells, 670 of them registers.
+
+Verification
+------------
+
+The unit testbench reaches the registers through an APB master and models the
+four units with random ready and random done delays, including a done in the
+handshake cycle. Expected step lists are built from the command table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - content
+   * - ``regs``
+     - reset values, read-write masks, ``regs_o``, read-only registers,
+       unmapped offsets, status inputs and ``STATUS.IDLE``
+   * - ``events``
+     - statistics counters and ``STAT_CLEAR``, error capture with ``MORE``,
+       ``ERR``, ``LOW`` and ``CRIT`` interrupts, W1C and ``irq_o``
+   * - ``sequence``
+     - every command with fixed and random ranges, the drain condition, the
+       hold, a refused ``CMD`` write, ``MNT_ERR`` and ``MNT_DONE``
+   * - ``reset``
+     - reset during a ZERO and an access in the first cycle after reset

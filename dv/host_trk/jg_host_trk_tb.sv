@@ -1,0 +1,934 @@
+module jg_host_trk_tb;
+  import jg_pkg::*;
+
+  localparam int unsigned LineAddrW = GranuleW + LineIdxW;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
+  localparam int unsigned ErrGranuleBit = 20;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // design under test
+  logic                         s_awvalid;
+  logic                         s_awready;
+  logic         [  HostIdW-1:0] s_awid;
+  logic         [HostAddrW-1:0] s_awaddr;
+  logic         [          7:0] s_awlen;
+  logic         [          2:0] s_awsize;
+  logic         [          1:0] s_awburst;
+  logic                         s_wvalid;
+  logic                         s_wready;
+  logic         [    DataW-1:0] s_wdata;
+  logic         [    StrbW-1:0] s_wstrb;
+  logic                         s_wlast;
+  logic                         s_bvalid;
+  logic                         s_bready;
+  logic         [  HostIdW-1:0] s_bid;
+  logic         [          1:0] s_bresp;
+  logic                         s_arvalid;
+  logic                         s_arready;
+  logic         [  HostIdW-1:0] s_arid;
+  logic         [HostAddrW-1:0] s_araddr;
+  logic         [          7:0] s_arlen;
+  logic         [          2:0] s_arsize;
+  logic         [          1:0] s_arburst;
+  logic                         s_rvalid;
+  logic                         s_rready;
+  logic         [  HostIdW-1:0] s_rid;
+  logic         [    DataW-1:0] s_rdata;
+  logic         [          1:0] s_rresp;
+  logic                         s_rlast;
+  logic                         enable;
+  logic                         hold;
+  logic                         rd_idle;
+  logic                         wr_idle;
+  logic                         rd_req_valid;
+  logic                         rd_req_ready;
+  jg_rd_req_t                   rd_req;
+  logic                         rd_rsp_valid;
+  logic                         rd_rsp_ready;
+  jg_rd_rsp_t                   rd_rsp;
+  logic                         wr_req_valid;
+  logic                         wr_req_ready;
+  jg_wr_req_t                   wr_req;
+  logic                         wr_rsp_valid;
+  jg_wr_rsp_t                   wr_rsp;
+  jg_stat_evt_t                 stat;
+
+  jg_host_trk u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .s_awvalid_i(s_awvalid),
+      .s_awready_o(s_awready),
+      .s_awid_i(s_awid),
+      .s_awaddr_i(s_awaddr),
+      .s_awlen_i(s_awlen),
+      .s_awsize_i(s_awsize),
+      .s_awburst_i(s_awburst),
+      .s_wvalid_i(s_wvalid),
+      .s_wready_o(s_wready),
+      .s_wdata_i(s_wdata),
+      .s_wstrb_i(s_wstrb),
+      .s_wlast_i(s_wlast),
+      .s_bvalid_o(s_bvalid),
+      .s_bready_i(s_bready),
+      .s_bid_o(s_bid),
+      .s_bresp_o(s_bresp),
+      .s_arvalid_i(s_arvalid),
+      .s_arready_o(s_arready),
+      .s_arid_i(s_arid),
+      .s_araddr_i(s_araddr),
+      .s_arlen_i(s_arlen),
+      .s_arsize_i(s_arsize),
+      .s_arburst_i(s_arburst),
+      .s_rvalid_o(s_rvalid),
+      .s_rready_i(s_rready),
+      .s_rid_o(s_rid),
+      .s_rdata_o(s_rdata),
+      .s_rresp_o(s_rresp),
+      .s_rlast_o(s_rlast),
+      .enable_i(enable),
+      .hold_i(hold),
+      .rd_idle_o(rd_idle),
+      .wr_idle_o(wr_idle),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_req_o(rd_req),
+      .rd_rsp_valid_i(rd_rsp_valid),
+      .rd_rsp_ready_o(rd_rsp_ready),
+      .rd_rsp_i(rd_rsp),
+      .wr_req_valid_o(wr_req_valid),
+      .wr_req_ready_i(wr_req_ready),
+      .wr_req_o(wr_req),
+      .wr_rsp_valid_i(wr_rsp_valid),
+      .wr_rsp_i(wr_rsp),
+      .stat_o(stat)
+  );
+
+  // test knobs
+  string       test_name;
+  int unsigned seed;
+  int          ar_gap_pct = 20;
+  int          aw_gap_pct = 20;
+  int          w_gap_pct = 20;
+  int          r_stall_pct = 20;
+  int          b_stall_pct = 20;
+  int          rdq_stall_pct = 20;
+  int          wrq_stall_pct = 20;
+  int          lat_min = 1;
+  int          lat_max = 30;
+  int          illegal_pct = 5;
+  int          num_lines = 8;
+  int          num_ids = 4;
+  int          err_pct = 5;
+  int          watchdog = 200000;
+  longint      cycle = 0;
+  int          failures = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string reason);
+    failures++;
+    $error("%s", reason);
+    $display("FAIL %s %s", test_name, reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic logic [DataW-1:0] random_data();
+    logic [DataW-1:0] data;
+    for (int i = 0; i < DataW / 32; i++) begin
+      data[32*i+:32] = $urandom();
+    end
+    return data;
+  endfunction
+
+  function automatic logic [DataW-1:0] initial_line(logic [LineAddrW-1:0] line);
+    logic [DataW-1:0] data;
+    for (int i = 0; i < DataW / 32; i++) begin
+      data[32*i+:32] = {line[15:0], 16'(i)} ^ 32'h5a5a_0000;
+    end
+    return data;
+  endfunction
+
+  function automatic logic [DataW-1:0] merge(logic [DataW-1:0] old, logic [DataW-1:0] data,
+                                             logic [StrbW-1:0] strb);
+    logic [DataW-1:0] result;
+    result = old;
+    for (int i = 0; i < StrbW; i++) begin
+      if (strb[i]) begin
+        result[8*i+:8] = data[8*i+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic bit err_line(logic [LineAddrW-1:0] line);
+    return line[LineIdxW+ErrGranuleBit];
+  endfunction
+
+  // requests waiting to be driven
+  typedef struct {
+    logic [HostIdW-1:0]   id;
+    logic [HostAddrW-1:0] addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+  } areq_t;
+
+  typedef struct {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+    logic             last;
+  } wbeat_t;
+
+  // every generated write, in AW order
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    logic [DataW-1:0]     data;
+    logic [StrbW-1:0]     strb;
+    bit                   legal;
+    bit                   applies;
+  } wrec_t;
+
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    logic [7:0]           len;
+    bit                   fake;
+    int                   writes_before;
+  } rexp_t;
+
+  typedef struct {
+    logic [HostIdW-1:0] id;
+    logic [1:0]         resp;
+  } bexp_t;
+
+  areq_t  ar_todo         [  $];
+  areq_t  aw_todo         [  $];
+  wbeat_t w_todo          [  $];
+  wrec_t  wrecs           [  $];
+  rexp_t  rexp            [256] [$];
+  bexp_t  bexp            [  $];
+  int     rbeat           [256];
+  int     aw_accepted = 0;
+  int     ar_accepted = 0;
+  int     reads_open = 0;
+  int     r_beats = 0;
+  int     b_count = 0;
+  int     stat_rd = 0;
+  int     stat_wr = 0;
+  longint last_ar_at = 0;
+  longint last_req_at = 0;
+  longint last_rsp_at = 0;
+  longint last_r_at = 0;
+
+  // generators
+  function automatic logic [HostAddrW-1:0] pick_addr();
+    logic [LineAddrW-1:0] line;
+    int                   pick;
+    pick = $urandom_range(num_lines - 1);
+    line = {GranuleW'(pick >> 2), LineIdxW'((pick % 4) * 5)};
+    if (chance(err_pct)) begin
+      line[LineIdxW+ErrGranuleBit] = 1'b1;
+    end
+    return {line, 6'($urandom_range(63))};
+  endfunction
+
+  task automatic gen_read(logic [HostAddrW-1:0] addr, bit illegal);
+    areq_t request;
+    request.id   = HostIdW'($urandom_range(num_ids - 1));
+    request.addr = addr;
+    request.len  = 8'd0;
+    request.size = 3'd6;
+    if (illegal) begin
+      if (chance(50)) begin
+        request.len = 8'($urandom_range(1, 7));
+      end else begin
+        request.size = 3'($urandom_range(5));
+      end
+    end
+    ar_todo.push_back(request);
+  endtask
+
+  task automatic gen_write(logic [HostAddrW-1:0] addr, bit illegal);
+    areq_t  request;
+    wbeat_t beat;
+    wrec_t  record;
+    request.id   = HostIdW'($urandom_range(num_ids - 1));
+    request.addr = addr;
+    request.len  = 8'd0;
+    request.size = 3'd6;
+    if (illegal) begin
+      if (chance(50)) begin
+        request.len = 8'($urandom_range(1, 7));
+      end else begin
+        request.size = 3'($urandom_range(5));
+      end
+    end
+    record.line = addr[HostAddrW-1:6];
+    record.data = random_data();
+    record.strb = chance(50) ? '1 : {$urandom(), $urandom()};
+    record.legal = !illegal;
+    record.applies = 1'b0;
+    for (int i = 0; i <= int'(request.len); i++) begin
+      beat.data = (i == 0) ? record.data : random_data();
+      beat.strb = (i == 0) ? record.strb : '1;
+      beat.last = i == int'(request.len);
+      w_todo.push_back(beat);
+    end
+    aw_todo.push_back(request);
+    wrecs.push_back(record);
+  endtask
+
+  task automatic gen_random(int count);
+    for (int i = 0; i < count; i++) begin
+      if (chance(50)) begin
+        gen_read(pick_addr(), chance(illegal_pct));
+      end else begin
+        gen_write(pick_addr(), chance(illegal_pct));
+      end
+    end
+  endtask
+
+  // host drivers
+  initial begin
+    s_arvalid = 1'b0;
+    s_arid    = '0;
+    s_araddr  = '0;
+    s_arlen   = '0;
+    s_arsize  = '0;
+    s_arburst = 2'b01;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && s_arvalid && s_arready) begin
+      void'(ar_todo.pop_front());
+    end
+    if (!rst_n) begin
+      s_arvalid <= 1'b0;
+    end else if (!s_arvalid || s_arready) begin
+      if ((ar_todo.size() != 0) && !chance(ar_gap_pct)) begin
+        s_arvalid <= 1'b1;
+        s_arid    <= ar_todo[0].id;
+        s_araddr  <= ar_todo[0].addr;
+        s_arlen   <= ar_todo[0].len;
+        s_arsize  <= ar_todo[0].size;
+      end else begin
+        s_arvalid <= 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    s_awvalid = 1'b0;
+    s_awid    = '0;
+    s_awaddr  = '0;
+    s_awlen   = '0;
+    s_awsize  = '0;
+    s_awburst = 2'b01;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && s_awvalid && s_awready) begin
+      void'(aw_todo.pop_front());
+    end
+    if (!rst_n) begin
+      s_awvalid <= 1'b0;
+    end else if (!s_awvalid || s_awready) begin
+      if ((aw_todo.size() != 0) && !chance(aw_gap_pct)) begin
+        s_awvalid <= 1'b1;
+        s_awid    <= aw_todo[0].id;
+        s_awaddr  <= aw_todo[0].addr;
+        s_awlen   <= aw_todo[0].len;
+        s_awsize  <= aw_todo[0].size;
+      end else begin
+        s_awvalid <= 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    s_wvalid = 1'b0;
+    s_wdata  = '0;
+    s_wstrb  = '0;
+    s_wlast  = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && s_wvalid && s_wready) begin
+      void'(w_todo.pop_front());
+    end
+    if (!rst_n) begin
+      s_wvalid <= 1'b0;
+    end else if (!s_wvalid || s_wready) begin
+      if ((w_todo.size() != 0) && !chance(w_gap_pct)) begin
+        s_wvalid <= 1'b1;
+        s_wdata  <= w_todo[0].data;
+        s_wstrb  <= w_todo[0].strb;
+        s_wlast  <= w_todo[0].last;
+      end else begin
+        s_wvalid <= 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    s_rready = 1'b0;
+    s_bready = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    s_rready <= rst_n && !chance(r_stall_pct);
+    s_bready <= rst_n && !chance(b_stall_pct);
+  end
+
+  // expected read data from every write accepted before the read
+  function automatic logic [DataW-1:0] expected_line(rexp_t e);
+    logic [DataW-1:0] data;
+    data = initial_line(e.line);
+    for (int i = 0; i < e.writes_before; i++) begin
+      if (wrecs[i].applies && (wrecs[i].line == e.line)) begin
+        data = merge(data, wrecs[i].data, wrecs[i].strb);
+      end
+    end
+    return data;
+  endfunction
+
+  // host-side scoreboard
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (s_arready || s_awready || s_wready || s_rvalid || s_bvalid || rd_req_valid
+          || wr_req_valid) begin
+        fail("a ready or valid output is high during reset");
+      end
+    end else begin
+      if (rd_idle && (reads_open != 0)) begin
+        fail($sformatf("rd_idle high with %0d reads open", reads_open));
+      end
+      if (wr_idle && (bexp.size() != 0)) begin
+        fail($sformatf("wr_idle high with %0d writes open", bexp.size()));
+      end
+      if (hold && (s_arready || s_awready)) begin
+        fail("address ready while hold is high");
+      end
+      if (s_arvalid && s_arready) last_ar_at = cycle;
+      if (rd_req_valid && rd_req_ready) last_req_at = cycle;
+      if (rd_rsp_valid && rd_rsp_ready) last_rsp_at = cycle;
+      if (s_rvalid && s_rready) last_r_at = cycle;
+      stat_rd += int'(stat.host_rd);
+      stat_wr += int'(stat.host_wr);
+
+      // a read is ordered before a write accepted in the same cycle
+      if (s_arvalid && s_arready) begin
+        rexp_t e;
+        e.line          = s_araddr[HostAddrW-1:6];
+        e.len           = s_arlen;
+        e.fake          = (s_arlen != 0) || (s_arsize != 3'd6) || !enable;
+        e.writes_before = aw_accepted;
+        rexp[s_arid].push_back(e);
+        ar_accepted++;
+        reads_open++;
+      end
+      if (s_awvalid && s_awready) begin
+        bexp_t b;
+        bit    fake;
+        fake = (s_awlen != 0) || (s_awsize != 3'd6) || !enable;
+        if (wrecs[aw_accepted].line != s_awaddr[HostAddrW-1:6]) begin
+          fail("write record out of step with AW");
+        end
+        wrecs[aw_accepted].applies = !fake && !err_line(wrecs[aw_accepted].line);
+        b.id = s_awid;
+        b.resp = (fake || err_line(wrecs[aw_accepted].line)) ? RespSlverr : RespOkay;
+        bexp.push_back(b);
+        aw_accepted++;
+      end
+
+      if (s_rvalid && s_rready) begin
+        rexp_t             e;
+        logic  [DataW-1:0] want;
+        r_beats++;
+        if (rexp[s_rid].size() == 0) begin
+          fail($sformatf("R beat for ID %0d with no read open", s_rid));
+        end else begin
+          e = rexp[s_rid][0];
+          if (e.fake) begin
+            if ((s_rresp != RespSlverr) || (s_rdata != '0)) begin
+              fail($sformatf("ID %0d: SLVERR with zero data expected", s_rid));
+            end
+            if (s_rlast != (rbeat[s_rid] == int'(e.len))) begin
+              fail($sformatf(
+                   "ID %0d: rlast wrong on beat %0d of %0d", s_rid, rbeat[s_rid], int'(e.len) + 1));
+            end
+          end else if (err_line(e.line)) begin
+            if ((s_rresp != RespSlverr) || (s_rdata != '0) || !s_rlast) begin
+              fail($sformatf("ID %0d: buffer error not returned as SLVERR", s_rid));
+            end
+          end else begin
+            want = expected_line(e);
+            if ((s_rresp != RespOkay) || !s_rlast) begin
+              fail($sformatf("ID %0d: OKAY single beat expected", s_rid));
+            end
+            if (s_rdata != want) begin
+              fail($sformatf("ID %0d line %h: data mismatch", s_rid, e.line));
+            end
+          end
+          if (s_rlast) begin
+            void'(rexp[s_rid].pop_front());
+            rbeat[s_rid] = 0;
+            reads_open--;
+          end else begin
+            rbeat[s_rid]++;
+          end
+        end
+      end
+
+      if (s_bvalid && s_bready) begin
+        b_count++;
+        if (bexp.size() == 0) begin
+          fail("B with no write open");
+        end else begin
+          if ((s_bid != bexp[0].id) || (s_bresp != bexp[0].resp)) begin
+            fail($sformatf(
+                 "B out of AW order or wrong: got id %0d resp %0d, want id %0d resp %0d",
+                 s_bid,
+                 s_bresp,
+                 bexp[0].id,
+                 bexp[0].resp
+                 ));
+          end
+          void'(bexp.pop_front());
+        end
+      end
+    end
+  end
+
+  // granule buffer model
+  typedef struct {
+    logic [RdSlotW-1:0]   slot;
+    logic [LineAddrW-1:0] line;
+    longint               due;
+    logic [DataW-1:0]     data;
+    bit                   err;
+    bit                   sent;
+  } pend_rd_t;
+
+  typedef struct {
+    logic [WrSlotW-1:0]   slot;
+    logic [LineAddrW-1:0] line;
+    longint               due;
+    bit                   err;
+    bit                   sent;
+  } pend_wr_t;
+
+  pend_rd_t             pend_rd        [$];
+  pend_wr_t             pend_wr        [$];
+  logic     [DataW-1:0] memory         [logic [LineAddrW-1:0]];
+  int                   buf_reads = 0;
+  int                   buf_writes = 0;
+
+  function automatic logic [DataW-1:0] mem_read(logic [LineAddrW-1:0] line);
+    if (memory.exists(line)) begin
+      return memory[line];
+    end
+    return initial_line(line);
+  endfunction
+
+  initial begin
+    rd_req_ready = 1'b0;
+    wr_req_ready = 1'b0;
+    rd_rsp_valid = 1'b0;
+    rd_rsp       = '0;
+    wr_rsp_valid = 1'b0;
+    wr_rsp       = '0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_rd.delete();
+      pend_wr.delete();
+      memory.delete();
+      rd_rsp_valid <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      rd_req_ready <= 1'b0;
+      wr_req_ready <= 1'b0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        pend_rd_t p;
+        p.slot = rd_req.slot;
+        p.line = {rd_req.granule, rd_req.line};
+        foreach (pend_wr[i]) begin
+          if (pend_wr[i].line == p.line) begin
+            fail($sformatf("read of line %h issued while a write to it is pending", p.line));
+          end
+        end
+        foreach (pend_rd[i]) begin
+          if (pend_rd[i].slot == p.slot) begin
+            fail($sformatf("read slot %0d issued twice", p.slot));
+          end
+        end
+        p.err  = err_line(p.line);
+        p.data = p.err ? random_data() : mem_read(p.line);
+        p.due  = cycle + longint'($urandom_range(lat_min, lat_max));
+        p.sent = 1'b0;
+        pend_rd.push_back(p);
+        buf_reads++;
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        pend_wr_t p;
+        p.slot = wr_req.slot;
+        p.line = {wr_req.granule, wr_req.line};
+        foreach (pend_rd[i]) begin
+          if (pend_rd[i].line == p.line) begin
+            fail($sformatf("write of line %h issued while a read of it is pending", p.line));
+          end
+        end
+        p.err = err_line(p.line);
+        if (!p.err) begin
+          memory[p.line] = merge(mem_read(p.line), wr_req.data, wr_req.strb);
+        end
+        p.due  = cycle + longint'($urandom_range(lat_min, lat_max));
+        p.sent = 1'b0;
+        pend_wr.push_back(p);
+        buf_writes++;
+      end
+
+      // a response ends the hazard only when the tracker takes it
+      if (rd_rsp_valid && rd_rsp_ready) begin
+        foreach (pend_rd[i]) begin
+          if (pend_rd[i].sent && (pend_rd[i].slot == rd_rsp.slot)) begin
+            pend_rd.delete(i);
+            break;
+          end
+        end
+      end
+      if (wr_rsp_valid) begin
+        foreach (pend_wr[i]) begin
+          if (pend_wr[i].sent && (pend_wr[i].slot == wr_rsp.slot)) begin
+            pend_wr.delete(i);
+            break;
+          end
+        end
+      end
+
+      // one read and one write response per cycle, in any order
+      if (!rd_rsp_valid || rd_rsp_ready) begin
+        int pick;
+        pick = -1;
+        foreach (pend_rd[i]) begin
+          if (!pend_rd[i].sent && (pend_rd[i].due <= cycle) && ((pick < 0) || chance(30))) begin
+            pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          rd_rsp_valid <= 1'b1;
+          rd_rsp.slot  <= pend_rd[pick].slot;
+          rd_rsp.err   <= pend_rd[pick].err;
+          rd_rsp.data  <= pend_rd[pick].data;
+          pend_rd[pick].sent = 1'b1;
+        end else begin
+          rd_rsp_valid <= 1'b0;
+        end
+      end
+      begin
+        int pick;
+        pick = -1;
+        foreach (pend_wr[i]) begin
+          if (!pend_wr[i].sent && (pend_wr[i].due <= cycle) && ((pick < 0) || chance(30))) begin
+            pick = i;
+          end
+        end
+        if (pick >= 0) begin
+          wr_rsp_valid <= 1'b1;
+          wr_rsp.slot  <= pend_wr[pick].slot;
+          wr_rsp.err   <= pend_wr[pick].err;
+          pend_wr[pick].sent = 1'b1;
+        end else begin
+          wr_rsp_valid <= 1'b0;
+        end
+      end
+      rd_req_ready <= !chance(rdq_stall_pct);
+      wr_req_ready <= !chance(wrq_stall_pct);
+    end
+  end
+
+  function automatic bit model_busy();
+    return (pend_rd.size() != 0) || (pend_wr.size() != 0);
+  endfunction
+
+  task automatic clear_host();
+    ar_todo.delete();
+    aw_todo.delete();
+    w_todo.delete();
+    wrecs.delete();
+    bexp.delete();
+    for (int i = 0; i < 256; i++) begin
+      rexp[i].delete();
+      rbeat[i] = 0;
+    end
+    aw_accepted = 0;
+    ar_accepted = 0;
+    reads_open  = 0;
+    stat_rd     = 0;
+    stat_wr     = 0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    clear_host();
+  endtask
+
+  task automatic release_reset();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_drained(int limit);
+    int waited;
+    waited = 0;
+    while ((ar_todo.size() != 0) || (aw_todo.size() != 0) || (w_todo.size() != 0)
+           || (reads_open != 0) || (bexp.size() != 0) || model_busy() || !rd_idle || !wr_idle) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf(
+             "not drained after %0d cycles: %0d reads, %0d writes open",
+             limit,
+             reads_open,
+             bexp.size()
+             ));
+        break;
+      end
+    end
+  endtask
+
+  // tests
+  task automatic test_random(int count);
+    gen_random(count);
+    wait_drained(100000);
+    if (stat_rd != ar_accepted || stat_wr != aw_accepted) begin
+      fail(
+          $sformatf(
+          "stat pulses %0d/%0d against %0d/%0d accepted", stat_rd, stat_wr, ar_accepted, aw_accepted
+          ));
+    end
+  endtask
+
+  task automatic test_disabled();
+    int reads_before;
+    int writes_before;
+    enable = 1'b0;
+    reads_before = buf_reads;
+    writes_before = buf_writes;
+    err_pct = 0;
+    gen_random(300);
+    wait_drained(50000);
+    if ((buf_reads != reads_before) || (buf_writes != writes_before)) begin
+      fail("a request reached the buffer while disabled");
+    end
+    enable = 1'b1;
+    gen_random(300);
+    wait_drained(50000);
+  endtask
+
+  task automatic test_same_cycle();
+    logic [HostAddrW-1:0] addr;
+    ar_gap_pct = 0;
+    aw_gap_pct = 0;
+    w_gap_pct  = 0;
+    err_pct    = 0;
+    for (int i = 0; i < 200; i++) begin
+      addr = pick_addr();
+      gen_read(addr, 1'b0);
+      gen_write(addr, 1'b0);
+      if (chance(50)) begin
+        gen_read(addr, 1'b0);
+      end else begin
+        gen_write(addr, 1'b0);
+      end
+    end
+    wait_drained(50000);
+  endtask
+
+  task automatic test_late_w();
+    logic [HostAddrW-1:0] addr;
+    err_pct   = 0;
+    w_gap_pct = 90;
+    for (int i = 0; i < 100; i++) begin
+      addr = pick_addr();
+      gen_write(addr, 1'b0);
+      gen_read(addr, 1'b0);
+    end
+    wait_drained(100000);
+  endtask
+
+  task automatic test_hold();
+    int accepted;
+    hold = 1'b1;
+    gen_random(50);
+    repeat (200) @(posedge clk);
+    if ((ar_accepted != 0) || (aw_accepted != 0)) begin
+      fail("requests accepted while hold is high");
+    end
+    #1;
+    hold = 1'b0;
+    wait_drained(50000);
+    accepted = ar_accepted + aw_accepted;
+    if (accepted != 50) begin
+      fail($sformatf("%0d of 50 requests accepted after hold", accepted));
+    end
+  endtask
+
+  task automatic test_reset();
+    err_pct = 0;
+    for (int round = 0; round < 6; round++) begin
+      gen_random(400);
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      #2;
+      apply_reset($urandom_range(1, 5));
+      // an AR and an AW waiting in the first cycle after reset
+      gen_read(pick_addr(), 1'b0);
+      gen_write(pick_addr(), 1'b0);
+      ar_gap_pct = 0;
+      aw_gap_pct = 0;
+      w_gap_pct  = 0;
+      @(posedge clk);
+      #1;
+      rst_n     = 1'b1;
+      s_arvalid = 1'b1;
+      s_arid    = ar_todo[0].id;
+      s_araddr  = ar_todo[0].addr;
+      s_arlen   = ar_todo[0].len;
+      s_arsize  = ar_todo[0].size;
+      s_awvalid = 1'b1;
+      s_awid    = aw_todo[0].id;
+      s_awaddr  = aw_todo[0].addr;
+      s_awlen   = aw_todo[0].len;
+      s_awsize  = aw_todo[0].size;
+      s_wvalid  = 1'b1;
+      s_wdata   = w_todo[0].data;
+      s_wstrb   = w_todo[0].strb;
+      s_wlast   = w_todo[0].last;
+      wait_drained(50000);
+      if ((ar_accepted == 0) || (aw_accepted == 0)) begin
+        fail("request after reset not accepted");
+      end
+      ar_gap_pct = 20;
+      aw_gap_pct = 20;
+      w_gap_pct  = 20;
+    end
+    gen_random(300);
+    wait_drained(50000);
+  endtask
+
+  // unloaded latency of the tracker alone, in cycles
+  task automatic test_latency();
+    err_pct       = 0;
+    rdq_stall_pct = 0;
+    r_stall_pct   = 0;
+    ar_gap_pct    = 0;
+    lat_min       = 6;
+    lat_max       = 6;
+    for (int i = 0; i < 20; i++) begin
+      gen_read(pick_addr(), 1'b0);
+      wait_drained(1000);
+      if ((last_req_at - last_ar_at > 2) || (last_r_at - last_rsp_at > 2)) begin
+        fail($sformatf(
+             "tracker latency %0d in and %0d out, 2 allowed each",
+             last_req_at - last_ar_at,
+             last_r_at - last_rsp_at
+             ));
+      end
+    end
+    $display("latency: %0d cycles AR to request, %0d cycles response to R",
+             last_req_at - last_ar_at, last_r_at - last_rsp_at);
+  endtask
+
+  // full-rate streaming: R beats and B responses per cycle
+  task automatic test_stream(int ids);
+    longint start;
+    longint span;
+    real    r_rate;
+    real    b_rate;
+    int     beats_before;
+    int     b_before;
+    err_pct       = 0;
+    illegal_pct   = 0;
+    rdq_stall_pct = 0;
+    wrq_stall_pct = 0;
+    r_stall_pct   = 0;
+    b_stall_pct   = 0;
+    ar_gap_pct    = 0;
+    aw_gap_pct    = 0;
+    w_gap_pct     = 0;
+    num_ids       = ids;
+    num_lines     = 4096;
+    lat_min       = 8;
+    lat_max       = 40;
+    for (int i = 0; i < 2000; i++) gen_read(pick_addr(), 1'b0);
+    start        = cycle;
+    beats_before = r_beats;
+    wait_drained(100000);
+    span = cycle - start;
+    r_rate = real'(r_beats - beats_before) / real'(span);
+    // writes retire in AW order, so the model latency spread must fit 32 entries
+    lat_min = 4;
+    lat_max = 16;
+    for (int i = 0; i < 2000; i++) gen_write(pick_addr(), 1'b0);
+    start    = cycle;
+    b_before = b_count;
+    wait_drained(100000);
+    span   = cycle - start;
+    b_rate = real'(b_count - b_before) / real'(span);
+    $display("stream: %0.3f R beats per cycle, %0.3f B per cycle", r_rate, b_rate);
+    if ((r_rate < 0.9) || (b_rate < 0.9)) begin
+      fail($sformatf("streaming below 0.9 per cycle: R %0.3f, B %0.3f", r_rate, b_rate));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    enable = 1'b1;
+    hold   = 1'b0;
+    #1;
+    apply_reset(5);
+    release_reset();
+    case (test_name)
+      "random": test_random(3000);
+      "random_wide": begin
+        num_lines = 200;
+        num_ids   = 64;
+        lat_max   = 80;
+        test_random(3000);
+      end
+      "disabled": test_disabled();
+      "same_cycle": test_same_cycle();
+      "late_w": test_late_w();
+      "hold": test_hold();
+      "reset": test_reset();
+      "latency": test_latency();
+      "stream": test_stream(16);
+      "stream_one_id": test_stream(1);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (failures == 0) begin
+      $display("PASS %s reads %0d writes %0d", test_name, ar_accepted, aw_accepted);
+    end
+    $finish;
+  end
+
+  initial begin
+    #1;
+    while (cycle < watchdog) @(posedge clk);
+    fail($sformatf("watchdog at %0d cycles", watchdog));
+  end
+
+endmodule

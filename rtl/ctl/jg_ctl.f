@@ -1,0 +1,1 @@
+rtl/ctl/jg_ctl.sv
