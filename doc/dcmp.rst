@@ -1,0 +1,170 @@
+Decompression unit
+==================
+
+``jg_dcmp`` holds ``Cfg.NumDcmp`` LZ4 decoders (four in the shipped build). Each engine takes one decode job at a time, reads the stored block from the sub-block array into its own input buffer, and writes the 16 lines of the granule to the granule buffer in order, line 0 first. A job of format RAW is copied line by line without parsing. The engines share one sub-block read port, one line port and one done port. Dispatch works for any engine count from 1 up.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - port
+     - dir
+     - function
+   * - ``job_valid_i``, ``job_ready_o``, ``job_i``
+     - in
+     - decode job (``jg_dcmp_job_t``). Ready is high while an engine is idle, and low in reset and in the first cycle after it.
+   * - ``sba_rd_valid_o``, ``sba_rd_ready_i``, ``sba_rd_addr_o``
+     - out
+     - 64-B read of sub-block ``ptr``, upper half when ``half`` is set
+   * - ``sba_rd_rsp_valid_i``, ``sba_rd_rsp_data_i``
+     - in
+     - read data in request order, no backpressure
+   * - ``line_valid_o``, ``line_ready_i``, ``line_o``
+     - out
+     - decoded line (``jg_line_wr_t``) for the job's buffer entry
+   * - ``done_valid_o``, ``done_ready_i``, ``done_o``
+     - out
+     - job completion with ``err``, sent after the job's last line has been accepted
+   * - ``cg_force_i``
+     - in
+     - enables every engine clock
+   * - ``clk_en_o``
+     - out
+     - clock enable of each engine
+
+Jobs and clocks
+---------------
+
+A job goes to the lowest-numbered idle engine. The engine is busy from that cycle until its done is taken. Each engine runs on its own gated clock (``jg_clk_gate``), enabled while it is busy, in the cycle a job is handed to it, and while ``cg_force_i`` is high. ``clk_en_o`` shows these enables.
+
+At the start of a job the engine checks the length. An LZ4 job needs a length of 1 to 1,024 bytes and a RAW job exactly 1,024. Any other length, or the format ZERO or TRIVIAL, ends the job with ``err`` and no reads.
+
+Sub-block reads
+---------------
+
+An engine reads the ``ceil(length/64)`` halves of its block in order: half ``h`` is sub-block ``ptr[h/2]``, upper half when ``h`` is odd. A round-robin arbiter picks one engine request per cycle and passes it through a register slice to the port. The engine number of every read is kept in a 16-entry tracking queue, and the port is only requested while this queue has room. Responses are routed to the engine at the head of the queue. Because an engine holds its whole block, it always has room for the data it asks for.
+
+Input buffer
+------------
+
+Each engine keeps the stored block in 16 line registers of 64 B, written as the responses arrive. The parser and the copy stage each read two neighbouring lines at once. Lines that have not arrived read as zero at the parser.
+
+Parser
+------
+
+The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later. Both read a 128-B window of two input lines, the scan stage at its own position and the check stage at the position the scan stage had.
+
+The scan stage decodes every byte of its window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone. Starting at its position it follows this table for up to four sequences per cycle. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived.
+
+The check stage decodes each taken sequence, keeps the output position, and checks every rule of the block format (see Errors). It pushes the sequences in front of the first error, then stops the parser. A queued sequence holds the input address and length of its literals, the match length and offset, and a flag for the last sequence. The queue holds 16 sequences, and the scan stage runs only while it has room for the four sequences it may take and for those the check stage holds.
+
+Copy stage
+----------
+
+The copy stage builds one 16-B output word per cycle in two steps.
+
+The front step looks at the first five queued sequences and the number of bytes of the first one already written. From the running sums of their lengths it finds, for each of the 16 output bytes, its sequence and whether it is a literal or a match byte. Because every match is at least 4 B long and a literal run that is queued alone is longer than 50 B, five sequences always cover the word. A literal byte takes its input address. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset smaller than its position in the word) copies that earlier byte, and the chain of such copies is resolved by four rounds of pointer doubling, so that every byte names a literal or a history byte. The front step then pops the sequences that end in the word.
+
+The back step reads the sources and writes the word into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
+
+The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*word - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. Literal bytes are taken from the two input lines that start at the line of the word's first literal.
+
+RAW jobs
+--------
+
+A RAW job copies each input line to the line queue as soon as it has arrived, one line per cycle.
+
+Lines and completions
+---------------------
+
+The line port takes the head of one engine's line queue at a time, chosen round-robin, and keeps that choice while ``line_ready_i`` is low. Completions pass through their own arbiter and register slice. An engine sends done when its last line has been accepted, every read it issued has returned, and its copy stage is empty.
+
+Errors
+------
+
+A block is malformed, and its job ends with ``err``, in each of these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - case
+     - rule
+   * - input overrun
+     - a token, an extension byte, a literal or an offset byte lies at or past ``length``
+   * - input underrun
+     - the block does not end exactly after the literals of a sequence whose output ends at byte 1,024
+   * - output too long or too short
+     - the last sequence does not end exactly at 1,024 bytes
+   * - offset
+     - the offset is 0 or points before the start of the granule
+   * - last literals
+     - a match ends after byte 1,019, so fewer than 5 literals follow it
+   * - last match
+     - a match starts after byte 1,012
+   * - length overflow
+     - four extension bytes of 255 in one length
+
+Lines decoded before the error was found may already have been written. The engine stops reading, waits for the reads it has issued, drains its line queue and sends done with ``err``. It never writes a line index past 15 or a line of another entry.
+
+The lz4 library's ``LZ4_decompress_safe`` accepts an offset of 0. The unit rejects it.
+
+Throughput and latency
+----------------------
+
+The figures below were measured with ``make test`` (testbench ``tb_dcmp``, the same with four engines and with one), one job at a time, with every port ready on every cycle and a sub-block latency of 2 cycles. The rate from first data is 1,024 B divided by the cycles from the first sub-block response to the acceptance of the last line, both counted. The line-to-line rate is 960 B divided by the cycles from the first line to the last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 16 14 16 16
+
+   * - cases
+     - count
+     - B/cycle from first data (mean, min)
+     - B/cycle line to line (min)
+     - first data to last line (max, cycles)
+     - job to last line (max, cycles)
+   * - corpus granules, LZ4
+     - 152
+     - 14.8, 14.63
+     - 16.00
+     - 70
+     - 75
+   * - corpus granules, RAW
+     - 51
+     - 56.9, 56.89
+     - 64.00
+     - 18
+     - 23
+   * - hand-built valid blocks
+     - 54
+     - 14.8, 14.63
+     - 16.00
+     - 70
+     - 75
+   * - 128 literals, then 111 matches of 8 B from 16-B aligned sources
+     - 1
+     - 14.84
+     - 16.00
+     - 69
+     - 74
+   * - 1 literal and a 4-B or 5-B match per sequence, and 4-B matches without literals
+     - 3
+     - 14.84
+     - 16.00
+     - 69
+     - 74
+
+The copy stage writes one word in every cycle on every valid block tested, so the line-to-line rate is 16 B per cycle on all of them. The first line is accepted 8 or 9 cycles after the first sub-block data, and done follows the first line by 63 cycles. The rate from first data therefore stays below 16 B per cycle on every LZ4 block, because it includes these cycles before the first line.
+
+Limitations
+-----------
+
+* The rate from first data to last line is 14.63 to 14.84 B per cycle on LZ4 blocks, below the required 16. The test that checks it fails.
+* The time from job to last line is 74 or 75 cycles, against the 70 cycles that the cache-hit budget gives the decode. The time from the first sub-block data to the last line is at most 70 cycles.
+* The input buffer and the history are flops, 16 Kbit per engine. A synthesis estimate of one engine at the slow corner gives about 223,000 cells, 19,000 of them registers, and 22,300 um2.
+* The same estimate misses the 2.5 ns clock by about 2.2 ns. The longest path runs from the read pointer of the sequence queue through the copy front step.
+* With jobs queued back to back and every port ready, four engines deliver 53.4 B per cycle together and one engine 13.6, because an engine takes its next job only after its done, about 75 cycles per granule.

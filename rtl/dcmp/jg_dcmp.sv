@@ -1,0 +1,283 @@
+module jg_dcmp #(
+    parameter jg_pkg::jg_cfg_t Cfg        = jg_pkg::JgCfgFull,
+    parameter type             job_t      = jg_pkg::jg_dcmp_job_t,
+    parameter type             done_t     = jg_pkg::jg_dcmp_done_t,
+    parameter type             line_t     = jg_pkg::jg_line_wr_t,
+    parameter type             sba_addr_t = jg_pkg::jg_sba_addr_t
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               cg_force_i,
+    // jobs from the tag unit
+    input  logic                               job_valid_i,
+    output logic                               job_ready_o,
+    input  job_t                               job_i,
+    // sub-block reads
+    output logic                               sba_rd_valid_o,
+    input  logic                               sba_rd_ready_i,
+    output sba_addr_t                          sba_rd_addr_o,
+    input  logic                               sba_rd_rsp_valid_i,
+    input  jg_pkg::jg_data_t                   sba_rd_rsp_data_i,
+    // decoded lines to the granule buffer
+    output logic                               line_valid_o,
+    input  logic                               line_ready_i,
+    output line_t                              line_o,
+    // job completion to the tag unit
+    output logic                               done_valid_o,
+    input  logic                               done_ready_i,
+    output done_t                              done_o,
+    output logic             [Cfg.NumDcmp-1:0] clk_en_o
+);
+
+  localparam int unsigned NumEng = Cfg.NumDcmp;
+  localparam int unsigned EngIdxW = (NumEng > 1) ? $clog2(NumEng) : 1;
+  localparam int unsigned TrackDepth = 16;
+  localparam int unsigned TrackCountW = $clog2(TrackDepth + 1);
+
+  typedef logic [EngIdxW-1:0] eng_idx_t;
+
+  logic      [NumEng-1:0] eng_clk;
+  logic      [NumEng-1:0] eng_en;
+  logic      [NumEng-1:0] busy;
+  logic      [NumEng-1:0] start;
+  logic      [NumEng-1:0] req_valid;
+  sba_addr_t              req_addr       [NumEng];
+  logic      [NumEng-1:0] req_take;
+  logic      [NumEng-1:0] rsp_valid;
+  logic      [NumEng-1:0] line_valid;
+  line_t                  line           [NumEng];
+  logic      [NumEng-1:0] line_take;
+  logic      [NumEng-1:0] done_valid;
+  done_t                  done           [NumEng];
+  logic      [NumEng-1:0] done_take;
+
+  // no job is taken in the cycle that reset ends
+  logic                   out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // dispatch to the lowest idle engine
+  always_comb begin
+    start = '0;
+    for (int e = NumEng - 1; e >= 0; e--) begin
+      if (!busy[e]) begin
+        start    = '0;
+        start[e] = job_valid_i && out_of_reset_q;
+      end
+    end
+  end
+
+  assign job_ready_o = out_of_reset_q && !(&busy);
+
+  // engines and their clock gates
+  for (genvar e = 0; e < NumEng; e++) begin : g_eng
+    assign eng_en[e] = busy[e] || start[e] || cg_force_i;
+
+    jg_clk_gate u_clk_gate (
+        .clk_i(clk_i),
+        .en_i(eng_en[e]),
+        .test_en_i(1'b0),
+        .clk_o(eng_clk[e])
+    );
+
+    jg_dcmp_engine #(
+        .job_t(job_t),
+        .done_t(done_t),
+        .line_t(line_t),
+        .sba_addr_t(sba_addr_t)
+    ) u_engine (
+        .clk_i(eng_clk[e]),
+        .rst_ni(rst_ni),
+        .start_i(start[e]),
+        .job_i(job_i),
+        .busy_o(busy[e]),
+        .req_valid_o(req_valid[e]),
+        .req_addr_o(req_addr[e]),
+        .req_take_i(req_take[e]),
+        .rsp_valid_i(rsp_valid[e]),
+        .rsp_data_i(sba_rd_rsp_data_i),
+        .line_valid_o(line_valid[e]),
+        .line_o(line[e]),
+        .line_take_i(line_take[e]),
+        .done_valid_o(done_valid[e]),
+        .done_o(done[e]),
+        .done_take_i(done_take[e])
+    );
+  end
+
+  assign clk_en_o = eng_en;
+
+  // sub-block requests, with the engine of every read kept until its response
+  logic     [     NumEng-1:0] req_gnt;
+  eng_idx_t                   req_idx;
+  logic                       req_skid_ready;
+  logic                       track_ready;
+  logic                       req_push;
+  logic                       track_valid;
+  eng_idx_t                   track_idx;
+  logic     [TrackCountW-1:0] track_count;
+
+  jg_rr_arb #(
+      .N(NumEng)
+  ) u_req_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(req_valid),
+      .advance_i(req_push),
+      .gnt_o(req_gnt),
+      .gnt_idx_o(req_idx)
+  );
+
+  assign req_push = (|req_valid) && req_skid_ready && track_ready;
+  assign req_take = req_push ? req_gnt : '0;
+
+  jg_skid #(
+      .T(sba_addr_t)
+  ) u_req_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(req_push),
+      .in_ready_o(req_skid_ready),
+      .in_data_i(req_addr[req_idx]),
+      .out_valid_o(sba_rd_valid_o),
+      .out_ready_i(sba_rd_ready_i),
+      .out_data_o(sba_rd_addr_o)
+  );
+
+  jg_fifo #(
+      .T(eng_idx_t),
+      .Depth(TrackDepth)
+  ) u_track (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(req_push),
+      .push_ready_o(track_ready),
+      .push_data_i(req_idx),
+      .pop_valid_o(track_valid),
+      .pop_ready_i(sba_rd_rsp_valid_i),
+      .pop_data_o(track_idx),
+      .count_o(track_count)
+  );
+
+  always_comb begin
+    rsp_valid = '0;
+    rsp_valid[track_idx] = sba_rd_rsp_valid_i;
+  end
+
+  // decoded lines, with the grant held while the granule buffer stalls
+  logic     [NumEng-1:0] line_gnt;
+  eng_idx_t              line_arb_idx;
+  eng_idx_t              line_sel;
+  logic                  line_hold_q;
+  eng_idx_t              line_hold_idx_q;
+  logic                  line_fire;
+
+  jg_rr_arb #(
+      .N(NumEng)
+  ) u_line_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(line_valid),
+      .advance_i(line_fire),
+      .gnt_o(line_gnt),
+      .gnt_idx_o(line_arb_idx)
+  );
+
+  assign line_sel     = line_hold_q ? line_hold_idx_q : line_arb_idx;
+  assign line_valid_o = |line_valid;
+  assign line_o       = line[line_sel];
+  assign line_fire    = line_valid_o && line_ready_i;
+
+  always_comb begin
+    line_take = '0;
+    line_take[line_sel] = line_fire;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_hold_q     <= 1'b0;
+      line_hold_idx_q <= '0;
+    end else begin
+      line_hold_q     <= line_valid_o && !line_ready_i;
+      line_hold_idx_q <= line_sel;
+    end
+  end
+
+  // completions
+  logic     [NumEng-1:0] done_gnt;
+  eng_idx_t              done_idx;
+  logic                  done_skid_ready;
+  logic                  done_push;
+
+  jg_rr_arb #(
+      .N(NumEng)
+  ) u_done_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(done_valid),
+      .advance_i(done_push),
+      .gnt_o(done_gnt),
+      .gnt_idx_o(done_idx)
+  );
+
+  assign done_push = (|done_valid) && done_skid_ready;
+  assign done_take = done_push ? done_gnt : '0;
+
+  jg_skid #(
+      .T(done_t)
+  ) u_done_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(done_push),
+      .in_ready_o(done_skid_ready),
+      .in_data_i(done[done_idx]),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_ready_i),
+      .out_data_o(done_o)
+  );
+
+`ifndef SYNTHESIS
+  a_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      job_i
+  ));
+  a_sba_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sba_rd_valid_o && !sba_rd_ready_i |=> sba_rd_valid_o && $stable(
+      sba_rd_addr_o
+  ));
+  a_line_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_valid_o && !line_ready_i |=> line_valid_o && $stable(
+      line_o
+  ));
+  a_done_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ));
+  a_line_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid_o |-> line_valid[line_sel]);
+  a_line_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_valid_o && !line_hold_q |-> line_gnt[line_sel]);
+  a_rsp_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> track_valid);
+  a_rsp_to_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> busy[track_idx]);
+  a_one_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start & busy) == '0);
+  a_track_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_count <= TrackCountW'(TrackDepth));
+`endif
+
+endmodule

@@ -1,0 +1,27 @@
+package jg_dcmp_pkg;
+
+  localparam int unsigned PosW = 12;
+  localparam int unsigned WinBytes = 128;
+  localparam int unsigned WordBytes = 16;
+  localparam int unsigned WordsPerGranule = 64;
+  localparam int unsigned WordIdxW = 6;
+  localparam int unsigned ParseSlots = 4;
+  localparam int unsigned CopySeqs = 5;
+  localparam int unsigned SeqDepth = 16;
+  localparam int unsigned ExtBytes = 4;
+
+  // end-of-block rules for a 1 KB granule
+  localparam int unsigned OutBytes = 1024;
+  localparam int unsigned MatchStartMax = OutBytes - 12;
+  localparam int unsigned MatchEndMax = OutBytes - 5;
+
+  // literals then a match, either of them possibly empty
+  typedef struct packed {
+    logic [9:0]  lit_addr;
+    logic [10:0] lit_len;
+    logic [10:0] match_len;
+    logic [9:0]  offset;
+    logic        last;
+  } seq_t;
+
+endpackage

@@ -1,0 +1,81 @@
+module jg_dcmp_seq_fifo #(
+    parameter int unsigned Depth = 16,
+    parameter int unsigned PushW = 4,
+    parameter int unsigned PopW = 5,
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned PtrW = $clog2(Depth),
+    localparam int unsigned PopCntW = $clog2(PopW + 1)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            clear_i,
+    input  logic              [  PushW-1:0] push_i,
+    input  jg_dcmp_pkg::seq_t [  PushW-1:0] push_data_i,
+    input  logic              [PopCntW-1:0] pop_count_i,
+    output logic              [   PopW-1:0] head_valid_o,
+    output jg_dcmp_pkg::seq_t [   PopW-1:0] head_data_o,
+    output logic              [ CountW-1:0] free_o
+);
+
+  jg_dcmp_pkg::seq_t              mem_q      [Depth];
+  logic              [  PtrW-1:0] wr_ptr_q;
+  logic              [  PtrW-1:0] rd_ptr_q;
+  logic              [CountW-1:0] count_q;
+  logic              [CountW-1:0] push_count;
+
+  // pushes are a prefix of the slots
+  always_comb begin
+    push_count = '0;
+    for (int i = 0; i < PushW; i++) begin
+      if (push_i[i]) begin
+        push_count = CountW'(i + 1);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < PopW; i++) begin
+      head_valid_o[i] = count_q > CountW'(i);
+      head_data_o[i]  = mem_q[rd_ptr_q+PtrW'(i)];
+    end
+  end
+
+  assign free_o = CountW'(Depth) - count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (clear_i) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_q + PtrW'(push_count);
+      rd_ptr_q <= rd_ptr_q + PtrW'(pop_count_i);
+      count_q  <= count_q + push_count - CountW'(pop_count_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < PushW; i++) begin
+      if (push_i[i]) begin
+        mem_q[wr_ptr_q+PtrW'(i)] <= push_data_i[i];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_pow2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) Depth == (1 << PtrW));
+  a_push_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((push_i + 1'b1) & push_i) == '0);
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |-> push_count <= free_o);
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !clear_i |-> CountW'(pop_count_i) <= count_q);
+`endif
+
+endmodule
