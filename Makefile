@@ -1,0 +1,67 @@
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_F := rtl/jg_top.f
+RTL_SRCS := $(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | grep .)
+
+# test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
+CASES := $(abspath dv/tests/cases)
+SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1
+
+top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/tb/tb.f)
+top_full_TOP := jg_tb
+top_full_DUT := jg_top
+top_full_PLUS := +CORPUS_DIR=$(CASES)
+top_full_DPI := $(wildcard dv/tb/*.c)
+top_small_FILES := $(top_full_FILES) +define+JG_CFG_SMALL
+top_small_TOP := jg_tb
+top_small_DUT := jg_top
+top_small_PLUS := $(top_full_PLUS)
+top_small_DPI := $(top_full_DPI)
+
+host_trk_FILES := -F $(abspath dv/host_trk/host_trk.f)
+host_trk_TOP := jg_host_trk_tb
+host_trk_DUT := jg_host_trk
+ctl_FILES := -F $(abspath dv/ctl/ctl.f)
+ctl_TOP := jg_ctl_tb
+ctl_DUT := jg_ctl
+
+dcmp_e4_FILES := -F $(abspath dv/dcmp/tb_dcmp.f)
+dcmp_e4_TOP := tb_dcmp
+dcmp_e4_DUT := jg_dcmp
+dcmp_e4_PARAMS := Engines=4
+dcmp_e4_PLUS := +CORPUS_DIR=$(CASES)
+dcmp_e1_FILES := $(dcmp_e4_FILES)
+dcmp_e1_TOP := tb_dcmp
+dcmp_e1_DUT := jg_dcmp
+dcmp_e1_PARAMS := Engines=1
+dcmp_e1_PLUS := $(dcmp_e4_PLUS)
+
+.PHONY: all lint elab test sim model synth pnr clean
+
+all: lint elab test
+
+lint:
+	$(VERILATOR_LINT) -f $(RTL_F)
+	$(SLANG_LINT) -f $(RTL_F)
+
+elab:
+	$(ELAB_LINT) $(SYN_OURS) $(RTL_MACRO_MODELS) -f $(RTL_F)
+
+$(foreach s,$(SUITES),$(eval $(call dpi_rule,$(s),dv/common/jg_lz4_dpi.c $($(s)_DPI))))
+
+# one test: make sim SUITE=top_full TEST=smoke SEED=1
+sim: $(BUILD)/$(SUITE)/dpi.so
+	$(call sim_cmd,$(BUILD)/$(SUITE),$($(SUITE)_FILES),$($(SUITE)_TOP),$($(SUITE)_DUT),$(SEED),+test=$(TEST) $($(SUITE)_PLUS),$($(SUITE)_PARAMS))
+
+test:
+	python3 dv/run_tests.py --list dv/tests.list --jobs $(JOBS) --build $(BUILD)/tests
+
+model:
+	sh model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
