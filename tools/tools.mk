@@ -13,9 +13,9 @@ $(BUILD)/$(1)/dpi.so: $(2)
 	$$(CC) -O2 -shared -fPIC -I$(DPI_INC) -o $$@ $(2) -llz4
 endef
 
-# one simulation run: $(call sim_cmd,BUILD-DIR,FILE-ARGS,TOP,DUT,SEED,PLUSARGS)
+# one simulation run: $(call sim_cmd,BUILD-DIR,FILE-ARGS,TOP,DUT,SEED,PLUSARGS,PARAMS)
 sim_cmd = cd $(1) && $(SIM) sim $(2) -sv_lib $(abspath $(1))/dpi --top $(3) --seed $(5) \
-  --two-state=random:$(5) --two-state-module $(4) +seed=$(5) $(6)
+  --two-state=random:$(5) --two-state-module $(4) $(addprefix -G,$(7)) +seed=$(5) $(6)
 
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module jg_top lint/verilator.vlt
 SLANG_LINT = $(SLANG) --top jg_top -Wextra
