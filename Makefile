@@ -9,7 +9,7 @@ RTL_SRCS := $(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | grep .)
 
 # test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
 CASES := $(abspath dv/tests/cases)
-SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1
+SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1
 
 top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
@@ -39,6 +39,17 @@ dcmp_e1_TOP := tb_dcmp
 dcmp_e1_DUT := jg_dcmp
 dcmp_e1_PARAMS := Engines=1
 dcmp_e1_PLUS := $(dcmp_e4_PLUS)
+
+cmp_e2_FILES := -F $(abspath dv/cmp/tb_cmp.f)
+cmp_e2_TOP := tb_cmp
+cmp_e2_DUT := jg_cmp
+cmp_e2_PARAMS := Engines=2
+cmp_e2_PLUS := +corpus=$(CASES)/corpus_granules.hex
+cmp_e1_FILES := $(cmp_e2_FILES)
+cmp_e1_TOP := tb_cmp
+cmp_e1_DUT := jg_cmp
+cmp_e1_PARAMS := Engines=1
+cmp_e1_PLUS := $(cmp_e2_PLUS)
 
 .PHONY: all lint elab test sim model synth pnr clean
 

@@ -1,0 +1,270 @@
+module jg_cmp_hash
+  import jg_cmp_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  inbuf_t                   inbuf_i,
+    input  logic                     issue_i,
+    input  logic                     issue_slot_i,
+    input  logic        [ChunkW-1:0] issue_chunk_i,
+    output logic        [       1:0] inflight_o,
+    output logic                     info_valid_o,
+    output chunk_info_t              info_o
+);
+
+  localparam int unsigned WindowBytes = 2 * WordBytes;
+
+  typedef logic [WindowBytes-1:0][7:0] window_t;
+  typedef logic [KeyBytes-1:0][7:0] key_t;
+
+  // each byte rotated by its own amount, so permuted bytes hash apart
+  function automatic logic [HashW-1:0] hash4(logic [3:0][7:0] bytes);
+    logic [  HashW-1:0] value;
+    logic [2*HashW-1:0] wide;
+    value = '0;
+    for (int i = 0; i < 4; i++) begin
+      wide  = (2 * HashW)'(bytes[i]) << ((3 * i + 2 * i * i) % HashW);
+      value = value ^ wide[HashW-1:0] ^ wide[2*HashW-1:HashW];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [3:0] leading_equal(key_t a, key_t b);
+    logic [3:0] count;
+    logic       run;
+    count = '0;
+    run   = 1'b1;
+    for (int t = 0; t < KeyBytes; t++) begin
+      run = run && (a[t] == b[t]);
+      if (run) begin
+        count = count + 4'd1;
+      end
+    end
+    return count;
+  endfunction
+
+  // issue stage: window, hashes, bank arbitration
+  window_t                            window;
+  logic    [WordBytes-1:0][HashW-1:0] hash;
+  logic    [WordBytes-1:0]            insert_ok;
+  logic    [WordBytes-1:0][ OffW-1:0] position;
+
+  assign window[WordBytes-1:0] = inbuf_i[issue_slot_i][issue_chunk_i];
+  assign window[WindowBytes-1:WordBytes] =
+      (issue_chunk_i == ChunkW'(LastChunk)) ? '0 : inbuf_i[issue_slot_i][issue_chunk_i+1'b1];
+
+  for (genvar j = 0; j < WordBytes; j++) begin : g_hash
+    assign hash[j] = hash4(window[j+:4]);
+    assign position[j] = {issue_chunk_i, 3'(j)};
+    assign insert_ok[j] = (position[j] <= OffW'(MatchStartMax));
+  end
+
+  logic [HashBanks-1:0]      bank_rd;
+  logic [HashBanks-1:0][2:0] bank_rd_sel;
+  logic [HashBanks-1:0]      bank_wr;
+  logic [HashBanks-1:0][2:0] bank_wr_sel;
+  logic [WordBytes-1:0]      granted;
+
+  // lowest position reads a bank, highest position writes it; positions with the same hash share the read
+  always_comb begin
+    bank_rd     = '0;
+    bank_rd_sel = '0;
+    bank_wr     = '0;
+    bank_wr_sel = '0;
+    for (int b = 0; b < HashBanks; b++) begin
+      for (int j = WordBytes - 1; j >= 0; j--) begin
+        if (insert_ok[j] && (hash[j][BankW-1:0] == BankW'(b))) begin
+          bank_rd[b]     = 1'b1;
+          bank_rd_sel[b] = 3'(j);
+        end
+      end
+      for (int j = 0; j < WordBytes; j++) begin
+        if (insert_ok[j] && (hash[j][BankW-1:0] == BankW'(b))) begin
+          bank_wr[b]     = 1'b1;
+          bank_wr_sel[b] = 3'(j);
+        end
+      end
+    end
+    for (int j = 0; j < WordBytes; j++) begin
+      granted[j] = insert_ok[j] && (hash[bank_rd_sel[hash[j][BankW-1:0]]] == hash[j]);
+    end
+  end
+
+  // rows written in this granule; cleared by the first chunk instead of walking the banks
+  logic [HashBanks-1:0][HashRows-1:0] seen_q;
+  logic [WordBytes-1:0]               seen;
+
+  for (genvar j = 0; j < WordBytes; j++) begin : g_seen
+    assign seen[j] = (issue_chunk_i != '0) && seen_q[hash[j][BankW-1:0]][hash[j][HashW-1:BankW]];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+    end else if (issue_i) begin
+      for (int b = 0; b < HashBanks; b++) begin
+        for (int r = 0; r < HashRows; r++) begin
+          seen_q[b][r] <= seen_q[b][r] && (issue_chunk_i != '0);
+        end
+        if (bank_wr[b]) begin
+          seen_q[b][hash[bank_wr_sel[b]][HashW-1:BankW]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [HashBanks-1:0][EntryW-1:0] bank_rdata;
+
+  for (genvar b = 0; b < HashBanks; b++) begin : g_bank
+    logic [2:0] rd_sel;
+    logic [2:0] wr_sel;
+    assign rd_sel = bank_rd_sel[b];
+    assign wr_sel = bank_wr_sel[b];
+    jg_ram_1r1w #(
+        .Depth(HashRows),
+        .Width(EntryW)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .re_i   (issue_i && bank_rd[b]),
+        .raddr_i(hash[rd_sel][HashW-1:BankW]),
+        .rdata_o(bank_rdata[b]),
+        .we_i   (issue_i && bank_wr[b]),
+        .waddr_i(hash[wr_sel][HashW-1:BankW]),
+        .wdata_i({position[wr_sel], window[wr_sel+:KeyBytes]})
+    );
+  end
+
+  // two stages while the banks read
+  logic                               s1_valid_q;
+  logic                               s1_slot_q;
+  logic    [   ChunkW-1:0]            s1_chunk_q;
+  window_t                            s1_window_q;
+  logic    [WordBytes-1:0][HashW-1:0] s1_hash_q;
+  logic    [WordBytes-1:0]            s1_granted_q;
+  logic    [WordBytes-1:0]            s1_seen_q;
+  logic                               s2_valid_q;
+  logic                               s2_slot_q;
+  logic    [   ChunkW-1:0]            s2_chunk_q;
+  window_t                            s2_window_q;
+  logic    [WordBytes-1:0][HashW-1:0] s2_hash_q;
+  logic    [WordBytes-1:0]            s2_granted_q;
+  logic    [WordBytes-1:0]            s2_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue_i;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i) begin
+      s1_slot_q    <= issue_slot_i;
+      s1_chunk_q   <= issue_chunk_i;
+      s1_window_q  <= window;
+      s1_hash_q    <= hash;
+      s1_granted_q <= granted;
+      s1_seen_q    <= seen;
+    end
+    if (s1_valid_q) begin
+      s2_slot_q    <= s1_slot_q;
+      s2_chunk_q   <= s1_chunk_q;
+      s2_window_q  <= s1_window_q;
+      s2_hash_q    <= s1_hash_q;
+      s2_granted_q <= s1_granted_q;
+      s2_seen_q    <= s1_seen_q;
+    end
+  end
+
+  // candidate choice and match length up to the key size
+  cand_t [WordBytes-1:0] cand;
+
+  always_comb begin
+    for (int j = 0; j < WordBytes; j++) begin
+      logic [EntryW-1:0] entry;
+      logic [  OffW-1:0] here;
+      logic [  OffW-1:0] table_pos;
+      logic [       3:0] table_len;
+      logic              table_ok;
+      logic [       3:0] near_len;
+      logic [       2:0] near_dist;
+      logic              near_ok;
+      logic [       3:0] best_len;
+      logic [  OffW-1:0] best_off;
+      logic [  OffW-1:0] room;
+      key_t              current;
+
+      here      = {s2_chunk_q, 3'(j)};
+      current   = s2_window_q[j+:KeyBytes];
+      entry     = bank_rdata[s2_hash_q[j][BankW-1:0]];
+      table_pos = entry[EntryW-1-:OffW];
+      table_ok  = s2_granted_q[j] && s2_seen_q[j] && (table_pos < here);
+      table_len = leading_equal(entry[8*KeyBytes-1:0], current);
+
+      // every earlier position of this chunk is compared directly, longest then nearest wins
+      near_ok   = 1'b0;
+      near_dist = '0;
+      near_len  = '0;
+      for (int i = 0; i < j; i++) begin
+        logic [3:0] length;
+        length = leading_equal(s2_window_q[i+:KeyBytes], current);
+        if (length >= near_len) begin
+          near_ok   = 1'b1;
+          near_dist = 3'(j - i);
+          near_len  = length;
+        end
+      end
+
+      best_len = '0;
+      best_off = '0;
+      if (table_ok) begin
+        best_len = table_len;
+        best_off = here - table_pos;
+      end
+      if (near_ok && (near_len >= best_len)) begin
+        best_len = near_len;
+        best_off = OffW'(near_dist);
+      end
+
+      room = OffW'(MatchEndMax) - here;
+      if ((here <= OffW'(MatchStartMax)) && (room < OffW'(best_len))) begin
+        best_len = room[3:0];
+      end
+
+      cand[j].valid = (here <= OffW'(MatchStartMax)) && (best_len >= 4'(MinMatch));
+      cand[j].len   = best_len;
+      cand[j].off   = best_off;
+    end
+  end
+
+  logic out_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      info_o.slot  <= s2_slot_q;
+      info_o.chunk <= s2_chunk_q;
+      info_o.cand  <= cand;
+    end
+  end
+
+  assign info_valid_o = out_valid_q;
+  assign inflight_o   = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(out_valid_q);
+
+`ifndef SYNTHESIS
+  a_match_in_rules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    info_valid_o |-> (info_o.cand[0].valid -> info_o.cand[0].len <= 4'(KeyBytes)));
+`endif
+
+endmodule

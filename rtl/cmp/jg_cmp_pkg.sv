@@ -1,0 +1,111 @@
+package jg_cmp_pkg;
+
+  // granule geometry seen by an encoder
+  localparam int unsigned WordBytes = 8;
+  localparam int unsigned WordW = 8 * WordBytes;
+  localparam int unsigned GranuleWords = jg_pkg::GranuleBytes / WordBytes;
+  localparam int unsigned WordsPerLine = jg_pkg::LineBytes / WordBytes;
+  localparam int unsigned ChunkW = $clog2(GranuleWords);
+  localparam int unsigned PosW = $clog2(jg_pkg::GranuleBytes) + 1;
+  localparam int unsigned OffW = $clog2(jg_pkg::GranuleBytes);
+  localparam int unsigned LineCountW = $clog2(jg_pkg::LinesPerGranule) + 1;
+  localparam int unsigned LastChunk = GranuleWords - 1;
+
+  // two input buffers and two output buffers per engine
+  localparam int unsigned Slots = 2;
+
+  // lz4 end-of-block rules
+  localparam int unsigned MinMatch = 4;
+  localparam int unsigned LastLiterals = 5;
+  localparam int unsigned MatchStartMax = jg_pkg::GranuleBytes - 12;
+  localparam int unsigned MatchEndMax = jg_pkg::GranuleBytes - LastLiterals;
+
+  // hash table: single-read banks, each entry keeps its position and the next eight bytes
+  localparam int unsigned HashBanks = 16;
+  localparam int unsigned HashRows = 64;
+  localparam int unsigned BankW = $clog2(HashBanks);
+  localparam int unsigned RowW = $clog2(HashRows);
+  localparam int unsigned HashW = BankW + RowW;
+  localparam int unsigned KeyBytes = 8;
+  localparam int unsigned EntryW = OffW + 8 * KeyBytes;
+
+  // output packing: per cycle one sequence with up to 16 literals, and one with up to 8 after it
+  localparam int unsigned LitPerCycle = 16;
+  localparam int unsigned ExtMax = 4;
+  localparam int unsigned PieceBytes = 42;
+  localparam int unsigned StageBytes = jg_pkg::LineBytes + PieceBytes;
+  localparam int unsigned SeqPerRec = 3;
+
+  typedef logic [Slots-1:0][GranuleWords-1:0][WordW-1:0] inbuf_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [3:0]      len;
+    logic [OffW-1:0] off;
+  } cand_t;
+
+  typedef struct packed {
+    logic                  slot;
+    logic [ChunkW-1:0]     chunk;
+    cand_t [WordBytes-1:0] cand;
+  } chunk_info_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic            has_match;
+    logic [PosW-1:0] lit_start;
+    logic [PosW-1:0] lit_len;
+    logic [OffW-1:0] off;
+    logic [PosW-1:0] match_len;
+  } seq_t;
+
+  typedef struct packed {
+    logic                 slot;
+    logic                 raw;
+    logic                 last;
+    seq_t [SeqPerRec-1:0] seq;
+  } rec_t;
+
+  // number of extra length bytes after a 4-bit field of 15, for values up to 1034
+  function automatic logic [2:0] ext_count(logic [PosW-1:0] value);
+    if (value < PosW'(15)) return 3'd0;
+    else if (value < PosW'(270)) return 3'd1;
+    else if (value < PosW'(525)) return 3'd2;
+    else if (value < PosW'(780)) return 3'd3;
+    else return 3'd4;
+  endfunction
+
+  // bytes one sequence adds to the block
+  function automatic logic [PosW+1:0] seq_bytes(logic has_match, logic [PosW-1:0] lit_len,
+                                                logic [PosW-1:0] match_len);
+    logic [PosW+1:0] total;
+    total = (PosW + 2)'(1) + (PosW + 2)'(ext_count(lit_len)) + (PosW + 2)'(lit_len);
+    if (has_match) begin
+      total = total + (PosW + 2)'(2) + (PosW + 2)'(ext_count(match_len - PosW'(MinMatch)));
+    end
+    return total;
+  endfunction
+
+  // the extra length bytes themselves: 255 for every full step, then the remainder
+  function automatic logic [ExtMax-1:0][7:0] ext_bytes(logic [PosW-1:0] value);
+    logic [ExtMax-1:0][7:0] bytes;
+    logic [PosW-1:0] rest;
+    logic done;
+    rest  = value - PosW'(15);
+    bytes = '0;
+    done  = 1'b0;
+    for (int i = 0; i < ExtMax; i++) begin
+      if (!done) begin
+        if (rest >= PosW'(255)) begin
+          bytes[i] = 8'hff;
+          rest     = rest - PosW'(255);
+        end else begin
+          bytes[i] = rest[7:0];
+          done     = 1'b1;
+        end
+      end
+    end
+    return bytes;
+  endfunction
+
+endpackage
