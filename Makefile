@@ -9,7 +9,7 @@ RTL_SRCS := $(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | grep .)
 
 # test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
 CASES := $(abspath dv/tests/cases)
-SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1
+SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem
 
 top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
@@ -50,6 +50,10 @@ cmp_e1_TOP := tb_cmp
 cmp_e1_DUT := jg_cmp
 cmp_e1_PARAMS := Engines=1
 cmp_e1_PLUS := $(cmp_e2_PLUS)
+
+$(foreach u,stt sba sec mem,$(eval $(u)_FILES := -F $(abspath dv/$(u)/tb_$(u).f)))
+$(foreach u,stt sba sec mem,$(eval $(u)_TOP := tb))
+$(foreach u,stt sba sec mem,$(eval $(u)_DUT := jg_$(u)))
 
 .PHONY: all lint elab test sim model synth pnr clean
 

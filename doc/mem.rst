@@ -1,0 +1,120 @@
+jg_mem: DRAM master
+===================
+
+Design
+------
+
+jg_mem is the AXI4 master of the DRAM port. It carries four traffic classes,
+each with its own queue and its own AXI ID, so responses of one class are in
+order and the classes are independent of each other:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - class
+     - ID
+     - traffic
+   * - table lines
+     - 0
+     - reads and writes of the table cache, in program order
+   * - list sectors
+     - 1
+     - reads and writes of the sector manager, in program order
+   * - gather
+     - 2
+     - reads into the sub-block array
+   * - scatter
+     - 3
+     - writes from the sub-block array
+
+Every burst is INCR with 64-byte beats (size 6) and 1 to 4 beats, all inside one
+256-byte sector. Only ``beats`` beats of a transfer are moved. The unit is split
+into the channel logic (``jg_mem``), the gather engine (``jg_mem_gather``), the
+scatter engine (``jg_mem_scatter``) and the in-flight burst trackers
+(``jg_mem_track``).
+
+Issue
+-----
+
+Each class offers one burst at a time. The table and list classes offer the head
+of their request queue. A write is offered only when all its write beats are
+already buffered in the unit, so W never waits for a client. AR and AW each pick
+a class round robin among those that pass their checks, and the picked burst is
+registered into a skid buffer that drives the channel. A read is issued only when
+its class has reserved buffer space for every beat, so R is always accepted
+(``m_rready_o`` is high from the first cycle after reset), and likewise for B.
+At most ``Cfg.DramRdMax`` (32) reads and ``Cfg.DramWrMax`` (16) writes are
+outstanding.
+
+Sector hazards
+--------------
+
+Every burst is entered in its class tracker when it is issued and leaves it with
+its last R beat or its B response. A new read is compared with every write in
+flight and waits while one targets the same sector. A new write is compared
+with every read in flight in the same way. When AR and AW pick the same sector
+in one cycle, the write waits. Table lines are 64 bytes, so four lines share one
+sector and can wait on each other.
+
+W beats follow the AW handshakes in order. Each handshake records the class and
+length, and the W channel then takes the beats from that class's buffer.
+
+Gather
+------
+
+A gather of ``beats`` beats is split into one burst per sector: sector
+``sector[k]`` gives beats ``4k`` to ``min(4k + 3, beats - 1)``. Up to four jobs
+are accepted. R beats of the gather class land in an eight-beat buffer, reserved
+at issue, and are written to the sub-block array through ``sba_gw``: beat b goes
+to sub-block ``ptr[b/2]``, half ``b%2``. A beat with SLVERR or DECERR is dropped
+and marks its job. ``gather_done_valid_o`` pulses, with ``err`` and the job's
+tag, one cycle after the last beat of the job has been written or dropped.
+Gathers complete in acceptance order.
+
+Scatter
+-------
+
+Up to two scatter jobs are accepted. The engine reads beat b from sub-block
+``ptr[b/2]``, half ``b%2``, through ``sba_sr`` into an eight-beat buffer. It
+issues a read only while the buffer has room for every read in flight, because
+the sub-block array returns data with no backpressure. A burst is offered once
+all its beats are buffered. ``scatter_done_valid_o`` pulses, with ``err`` set if
+any B response of the job was an error, one cycle after the last B response.
+
+Errors and status
+-----------------
+
+The client of a read sees its errors: ``err`` on the table and list beats, and
+``err`` in the gather done. Every write error response is reported here as
+ErrDramWrite, with the burst address of table and list writes and the sector
+address of scatter writes. ``stat_o.dram_rd_beat`` and ``stat_o.dram_wr_beat``
+pulse for each R and W beat. ``busy_o`` is high while any queue, buffer or
+burst is in use.
+
+Verification
+------------
+
+The unit testbench drives all four clients against an AXI DRAM model with random
+latency, random ready signals and out-of-order responses across IDs (R beats of
+different IDs interleave). The model fails the test on any read of a sector with
+a write in flight and any write of a sector with a read in flight, and it checks
+burst shape, WLAST and the outstanding limits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - checks
+   * - mem_mixed
+     - 600 table-line and 80 list-sector requests against a reference memory,
+       150 gathers and 100 scatters with every beat checked, all at once
+   * - mem_hazards
+     - 150 gathers and 150 scatters on the same 64 sectors
+   * - mem_errors
+     - error responses flag exactly the gathers, scatters and table reads that
+       touch a failing beat, and ErrDramWrite is reported
+   * - mem_reset_traffic
+     - reset during gathers, AXI valid and ready outputs low in reset, then one
+       request of each kind

@@ -1,0 +1,93 @@
+jg_sba: sub-block array
+=======================
+
+Design
+------
+
+jg_sba holds the compressed granules of the on-chip cache in ``Cfg.SubBlocks``
+sub-blocks of 128 bytes (8,192 in the full build, 1 MB), and it keeps the pool of
+free sub-blocks. Every access moves 64 bytes, the lower or upper half of one
+sub-block. The array is built from eight bank groups. Bank group
+``ptr[2:0]`` holds the sub-blocks of that pointer residue, so consecutive
+pointers fall in different groups. Each group is one ``jg_ram_1rw`` of
+``2 * Cfg.SubBlocks / 8`` rows of 512 bits, addressed by ``{ptr[12:3], half}``,
+which the wrapper builds from 32-byte macros (16 macros of 256 x 256 per group in
+the full build). Only the macros of the addressed row are enabled.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - port
+     - user
+     - kind
+   * - ``gw``
+     - DRAM master
+     - gather writes
+   * - ``iw``
+     - tag unit
+     - insert writes
+   * - ``dr``
+     - decoders
+     - reads, response two cycles after the handshake
+   * - ``sr``
+     - DRAM master
+     - reads, response two cycles after the handshake
+
+Each bank group has its own round-robin arbiter over the four ports, and the
+grant goes straight to the macro in the handshake cycle. A group serves one
+access per cycle, so up to four ports proceed in the same cycle on four
+different groups. A read response comes from the wrapper's output register two
+cycles after the handshake. Responses have no backpressure and return in request
+order per port because the latency is fixed. ``busy_o`` is high while a port
+request or a read is in flight, or while the pool moves pointers.
+
+Free pool
+---------
+
+``jg_sba_pool`` offers one free pointer at a time from a registered output
+(``free_valid_o``, ``free_ptr_o``). Returned pointers enter a four-entry buffer
+and are written into a list RAM of ``Cfg.SubBlocks`` entries
+(``jg_ram_1rw``), which is used as a ring. A four-entry prefetch queue in front
+of the output register is filled from the list RAM, and from the untouched range
+when the list RAM is empty. The untouched range is a counter of pointers never
+used since reset or the last pool reset, so no initialization sweep is needed.
+The RAM serves one read or one write per cycle, reads first, so returns wait
+while allocations run at full rate.
+
+``free_count_o`` counts returns and allocations and is exact every cycle.
+``pool_reset_i`` empties every queue, withdraws the offered pointer and restarts
+the untouched range at zero, which makes every sub-block free again. It is used
+only while the tag unit has dropped every tag.
+
+Assertions
+----------
+
+Besides the handshake checks, the pool asserts that ``free_count_o`` never
+exceeds ``Cfg.SubBlocks`` and, in simulation only, keeps one bit per sub-block
+and flags a pointer that is allocated while not free or returned while free.
+
+Verification
+------------
+
+The unit testbench runs the pressure build (256 sub-blocks) against a model of
+the array and of the pool.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - checks
+   * - sba_ports
+     - every row written, then 6,000 cycles of random traffic on all four ports
+       with read data and the two-cycle latency checked, and more than a quarter
+       of the cycles with parallel accesses
+   * - sba_pool
+     - every pointer taken once, returns and reallocations in rounds, exact
+       count after each round
+   * - sba_pool_reset
+     - after a pool reset every sub-block can be taken again

@@ -1,0 +1,150 @@
+jg_sec: sector manager
+======================
+
+Design
+------
+
+jg_sec allocates the 256-byte DRAM sectors of the data region and keeps the
+claims that reserve sectors for dirty data. It knows the exact number of free
+sectors, which are held in five places:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - place
+     - contents
+   * - return buffer
+     - sectors returned by the tag unit, ``Cfg.SecRetDepth`` (64) entries
+   * - allocation pool
+     - sectors refilled from the DRAM stack, ``Cfg.SecPoolDepth`` (64) entries
+   * - offer register
+     - the sector offered on ``alloc_sector_o``
+   * - DRAM stack
+     - a chain of list sectors from ``FREE_HEAD``
+   * - untouched range
+     - sectors ``BUMP`` to ``DATA_LAST``
+
+The unit is split into the counters, claims and allocation (``jg_sec``), the
+list engine that reads and writes list sectors (``jg_sec_list``), and a
+flushable queue used for both on-chip pools (``jg_sec_queue``).
+
+Allocation
+----------
+
+The offer register is loaded from the return buffer first, then from the
+allocation pool. With both empty, it waits for a refill while the DRAM stack
+holds list sectors, and otherwise takes the next sector of the untouched range.
+A refill starts only when the offer register and both pools are empty, so list
+sectors stay in DRAM until they are needed. Returned sectors enter the return
+buffer, and when it is full its 64 sectors are spilled to DRAM.
+
+List sectors
+------------
+
+A list sector holds 64 words of 32 bits. Word 0 links to the next list sector,
+words 1 to 63 name free sectors, and bit 31 of each word is its valid bit. A
+spill takes the first sector of its batch as the list sector, writes the
+current head into word 0 and up to 63 further sectors into the other words, and
+marks the remaining words invalid. The list engine assembles one word per cycle
+into a 64-byte beat and sends the four beats as one burst. When the last beat
+has gone, the list sector becomes the new head.
+
+A refill reads the head list sector as one four-beat burst. Word 0 gives the
+next head, and its place in the pool is taken by the list sector itself. Every
+valid word of words 1 to 63 is pushed into the allocation pool, one per cycle,
+and invalid words are skipped, so a partly filled list sector hands out only the
+sectors it names. A refill waits until every list write has its B response.
+
+Counters
+--------
+
+``free_count`` and ``claimed`` are 29-bit registers. Each is updated from an
+increment that was registered in the cycle before, so no stage holds more than
+one add. ``available = free_count - claimed`` is registered from the two
+counters and can be negative while allocations made under claims are in flight.
+``available_o`` shows zero in that case, and the comparisons use the signed
+value. ``low_o`` is high while ``available < WM_LOW``.
+
+Claims
+------
+
+A claim of 4 sectors is granted on ``claim_valid_i``/``claim_ready_o`` while
+``available - 4 >= WM_CRIT``. A grant is not seen in ``available`` for two
+cycles, so ``claim_ready_o`` is low for two cycles after each grant. While a
+claim is refused, ``demand_o`` is high, and ``crit_o`` pulses once for each
+refused request. ``claim_rel_gbuf_i`` and ``claim_rel_tag_i`` each release one
+claim and may pulse in the same cycle.
+
+Maintenance
+-----------
+
+A step is accepted once a spill or refill in progress has finished. UnitSpill
+spills the return buffer and then the allocation pool, as many list
+sectors as needed, and waits for every B response. The sectors counted at the
+start are spilled, and sectors returned meanwhile may stay on chip. The offered
+sector is written into the last list sector as well, unless it came from the
+untouched range, where ``BUMP`` already counts it (``BUMP`` reads as the offered
+sector then). If nothing else is on chip, a list sector is taken from the
+untouched range to hold it. The offered sector is never the first sector of a
+batch, which would make it a list sector, so a batch of 64 is cut to 63 when
+only the offered sector would remain. The offered sector stays offered. If it is then
+allocated, its word is struck out by rewriting that one beat of its list sector,
+and a refill of that list sector while it is still offered leaves it out. After
+UnitSpill with no other traffic, the chain from ``FREE_HEAD``, the range from
+``BUMP`` to ``DATA_LAST`` and the allocated sectors name every data-region
+sector exactly once, and ``FREE_COUNT`` equals the number of free sectors named.
+Allocation waits while a spill takes sectors. An offered sector from the pools
+cannot be listed when nothing else is on chip and the untouched range is empty,
+and the image then misses that one sector until it is allocated.
+
+UnitDrop waits for the list engine to finish, then sets ``BUMP`` to
+``DATA_FIRST``, empties the stack and both pools, sets ``free_count`` to
+``DATA_LAST - DATA_FIRST + 1`` (zero if ``DATA_LAST < DATA_FIRST``) and clears
+the claims. The offered sector is withdrawn, which is safe only because FORMAT
+holds every client.
+
+Errors
+------
+
+A list read with an error response, or a list write with an error response,
+leaves the chain below the head unreadable. The unit keeps the sectors of the
+failed refill that came from good beats, and drops the rest of the stack. The
+number of sectors lost is the stack count less the sectors kept, and it is
+taken off ``free_count`` so the count stays exact. A read error is reported as
+ErrListRead with the address of the list sector. Write errors are reported by
+the DRAM master. The lost sectors return only at the next FORMAT.
+
+Verification
+------------
+
+The unit testbench uses a 700-sector region, a DRAM model for list sectors and
+a model of the allocator written from this page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - checks
+   * - sec_format
+     - free count, ``BUMP``, ``FREE_HEAD`` and claims after UnitDrop
+   * - sec_waves
+     - six rounds of allocation and return with random backpressure, which
+       spill and refill, no sector handed out twice or outside the region,
+       exact free count after each step
+   * - sec_spill_image
+     - after UnitSpill every sector is accounted exactly once
+   * - sec_spill_image_offer
+     - the same with the offered sector taken from the return buffer
+   * - sec_spill_image_patch
+     - the listed offer is allocated, then the image is exact again after the
+       next UnitSpill
+   * - sec_spill_image_batch
+     - 64 sectors on chip besides the offered one, so the batch is cut
+   * - sec_claims
+     - number of claims granted down to ``WM_CRIT``, one ``crit_o`` pulse,
+       ``demand_o`` and ``low_o``, a waiting claim granted after a release
+   * - sec_list_error
+     - a failed beat on the head list sector, ErrListRead with its address,
+       loss counted exactly, allocation continues

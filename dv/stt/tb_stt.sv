@@ -1,0 +1,510 @@
+module tb;
+  import jg_pkg::*;
+
+  localparam jg_cfg_t Cfg = JgCfgSmall;
+  localparam int unsigned NumLines = 64;
+  localparam int unsigned NumGranules = 4 * NumLines;
+  localparam int unsigned NumOps = 6000;
+  localparam int unsigned NumIds = 1 << SttReqIdW;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam logic [4:0] SttBase = 5'd3;
+
+  typedef logic [DramAddrW-1:0] addr_t;
+
+  logic         clk;
+  logic         rst_n;
+
+  jg_regs_t     regs;
+  logic         req_valid;
+  logic         req_ready;
+  jg_stt_req_t  req;
+  logic         rsp_valid;
+  logic         rsp_ready;
+  jg_stt_rsp_t  rsp;
+  logic         mreq_valid;
+  logic         mreq_ready;
+  jg_mreq_t     mreq;
+  logic         mw_valid;
+  logic         mw_ready;
+  jg_mwdata_t   mw;
+  logic         mr_valid;
+  logic         mr_ready;
+  jg_mrdata_t   mr;
+  logic         mb_valid;
+  logic         mb_err;
+  logic         mnt_valid;
+  logic         mnt_ready;
+  jg_mnt_req_t  mnt;
+  logic         mnt_done;
+  logic         busy;
+  jg_stat_evt_t stat;
+  logic         err_valid;
+  jg_err_t      err;
+
+  jg_stt #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .regs_i(regs),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .req_i(req),
+      .rsp_valid_o(rsp_valid),
+      .rsp_ready_i(rsp_ready),
+      .rsp_o(rsp),
+      .mreq_valid_o(mreq_valid),
+      .mreq_ready_i(mreq_ready),
+      .mreq_o(mreq),
+      .mw_valid_o(mw_valid),
+      .mw_ready_i(mw_ready),
+      .mw_o(mw),
+      .mr_valid_i(mr_valid),
+      .mr_ready_o(mr_ready),
+      .mr_i(mr),
+      .mb_valid_i(mb_valid),
+      .mb_err_i(mb_err),
+      .mnt_valid_i(mnt_valid),
+      .mnt_ready_o(mnt_ready),
+      .mnt_i(mnt),
+      .mnt_done_o(mnt_done),
+      .busy_o(busy),
+      .stat_o(stat),
+      .err_valid_o(err_valid),
+      .err_o(err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned misses;
+  int unsigned err_events;
+  jg_err_t     last_err;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("FAIL stt watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // DRAM model: requests are served in order, as the DRAM master does for one client
+  jg_data_t dram    [addr_t];
+  bit       bad_line[addr_t];
+  typedef struct {
+    logic  we;
+    addr_t addr;
+  } dreq_t;
+  dreq_t       dreq_q  [$];
+  jg_mrdata_t  rd_q    [$];
+  int unsigned rd_due_q[$];
+  int unsigned b_due_q [$];
+
+  function automatic jg_data_t dram_line(addr_t addr);
+    return dram.exists(addr) ? dram[addr] : '0;
+  endfunction
+
+  function automatic addr_t granule_line_addr(jg_granule_t g);
+    return {SttBase, g[GranuleW-1:2], 6'h00};
+  endfunction
+
+`ifdef TB_TRACE
+  always @(negedge clk) begin
+    if (dut.s2_valid_q && (dut.s2_op_q.granule[GranuleW-1:2] == `TB_TRACE)) begin
+      $display("%0d s2 g %0d kind %0d replay %0d hit %0b way %0d mshr %0b/%0d alloc %0b park %0b",
+               cycle, dut.s2_op_q.granule, dut.s2_op_q.kind, dut.s2_op_q.replay, dut.hit,
+               dut.hit_way, dut.mshr_match, dut.mshr_match_idx, dut.mshr_alloc, dut.park);
+    end
+    if ((cycle > 20) && (cycle < 45))
+      $display("%0d neg: valid %0b ready %0b g %0d", cycle, req_valid, req_ready, req.granule);
+    if (req_valid && req_ready && (req.granule[GranuleW-1:2] == `TB_TRACE)) begin
+      $display("%0d s0 sees req g %0d", cycle, req.granule);
+    end
+  end
+`endif
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dreq_q.delete();
+      rd_q.delete();
+      rd_due_q.delete();
+      b_due_q.delete();
+    end else begin
+      if (mreq_valid && mreq_ready) begin
+        if (mreq.beats_m1 != 2'd0) begin
+          $error("FAIL stt line request with %0d beats", mreq.beats_m1 + 1);
+        end
+        dreq_q.push_back('{we: mreq.we, addr: mreq.addr});
+`ifdef TB_TRACE
+        if (mreq.addr[30:6] == `TB_TRACE) $display("%0d mreq we %0d", cycle, mreq.we);
+`endif
+      end
+      if (dreq_q.size() != 0) begin
+        if (!dreq_q[0].we) begin
+          jg_mrdata_t beat;
+          beat.data = dram_line(dreq_q[0].addr);
+          beat.last = 1'b1;
+          beat.err  = bad_line.exists(dreq_q[0].addr);
+          if (beat.err) begin
+            beat.data = {16{32'hdead_beef}};
+          end
+          rd_q.push_back(beat);
+          rd_due_q.push_back(cycle + 10 + $urandom_range(0, 40));
+          void'(dreq_q.pop_front());
+        end else if (mw_valid && mw_ready) begin
+          dram[dreq_q[0].addr] = mw.data;
+          b_due_q.push_back(cycle + 5 + $urandom_range(0, 30));
+          void'(dreq_q.pop_front());
+        end
+      end else if (mw_valid && mw_ready) begin
+        $error("FAIL stt write data before its request");
+      end
+      if (mr_valid && mr_ready) begin
+        void'(rd_q.pop_front());
+        void'(rd_due_q.pop_front());
+      end
+      if (mb_valid) begin
+        void'(b_due_q.pop_front());
+      end
+    end
+  end
+
+  logic ready_toss;
+
+  always_comb begin
+    mr_valid = (rd_q.size() != 0) && (rd_due_q[0] <= cycle);
+    mr       = (rd_q.size() != 0) ? rd_q[0] : '0;
+    mb_valid = (b_due_q.size() != 0) && (b_due_q[0] <= cycle);
+    mb_err   = 1'b0;
+    mw_ready = (dreq_q.size() != 0) && dreq_q[0].we && ready_toss;
+  end
+
+  always @(posedge clk) begin
+    ready_toss <= ($urandom_range(0, 3) != 0);
+    mreq_ready <= ($urandom_range(0, 3) != 0);
+    rsp_ready  <= ($urandom_range(0, 4) != 0);
+  end
+
+  // reference table and outstanding reads
+  jg_stt_entry_t ref_table  [NumGranules];
+  bit            id_busy    [     NumIds];
+  jg_granule_t   id_granule [     NumIds];
+  jg_stt_entry_t id_expect  [     NumIds];
+  bit            id_err     [     NumIds];
+  int unsigned   reads_done;
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      if (!id_busy[rsp.id]) begin
+        $error("FAIL stt response for idle id %0d", rsp.id);
+        errors++;
+      end else if (rsp.granule != id_granule[rsp.id]) begin
+        $error("FAIL stt response id %0d granule %0d, expected %0d", rsp.id, rsp.granule,
+               id_granule[rsp.id]);
+        errors++;
+      end else if (rsp.err != id_err[rsp.id]) begin
+        $error("FAIL stt response granule %0d err %0b, expected %0b", rsp.granule, rsp.err,
+               id_err[rsp.id]);
+        errors++;
+      end else if (!rsp.err && (rsp.entry !== id_expect[rsp.id])) begin
+        $error("FAIL stt granule %0d read %h, expected %h", rsp.granule, rsp.entry,
+               id_expect[rsp.id]);
+        errors++;
+      end
+      id_busy[rsp.id] = 1'b0;
+      reads_done++;
+    end
+    if (rst_n && stat.stt_miss) begin
+      misses++;
+    end
+    if (rst_n && err_valid) begin
+      err_events++;
+      last_err = err;
+    end
+  end
+
+  function automatic jg_stt_entry_t random_entry();
+    jg_stt_entry_t e;
+    e = {$urandom(), $urandom(), $urandom(), $urandom()};
+    return e;
+  endfunction
+
+  function automatic bit any_id_busy();
+    for (int i = 0; i < NumIds; i++) begin
+      if (id_busy[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // inputs change and ready is sampled mid-cycle, away from the clock edge
+  typedef enum int {
+    WaitReq,
+    WaitMntReady,
+    WaitMntDone
+  } wait_e;
+
+  task automatic wait_handshake(wait_e what);
+    bit taken;
+    do begin
+      #1;
+      unique case (what)
+        WaitReq:      taken = req_ready;
+        WaitMntReady: taken = mnt_ready;
+        default:      taken = mnt_done;
+      endcase
+      @(posedge clk);
+      #1;
+      if (!taken) @(negedge clk);
+    end while (!taken);
+  endtask
+
+  task automatic send(jg_stt_op_e op, jg_granule_t g, jg_stt_entry_t e, bit expect_err);
+    int id;
+    id = -1;
+    if (op == SttRead) begin
+      while (id < 0) begin
+        for (int i = 0; i < NumIds; i++) begin
+          if (!id_busy[i] && (id < 0)) id = i;
+        end
+        if (id < 0) @(posedge clk);
+      end
+      id_busy[id]    = 1'b1;
+      id_granule[id] = g;
+      id_expect[id]  = ref_table[g];
+      id_err[id]     = expect_err;
+    end
+    @(negedge clk);
+    req_valid   = 1'b1;
+    req.op      = op;
+    req.id      = (id < 0) ? '0 : SttReqIdW'(id);
+    req.granule = g;
+    req.entry   = e;
+    wait_handshake(WaitReq);
+    if (op == SttWrite) begin
+      ref_table[g] = e;
+    end
+`ifdef TB_TRACE
+    if (g[GranuleW-1:2] == `TB_TRACE)
+      $display("%0d send op %0d g %0d id %0d e %h", cycle, op, g, id, e);
+`endif
+    req_valid = 1'b0;
+  endtask
+
+  task automatic wait_reads();
+    while (any_id_busy()) @(posedge clk);
+  endtask
+
+  task automatic maintenance(jg_unit_op_e op, jg_granule_t g);
+    @(negedge clk);
+    mnt_valid   = 1'b1;
+    mnt.op      = op;
+    mnt.granule = g;
+    wait_handshake(WaitMntReady);
+    mnt_valid = 1'b0;
+    @(negedge clk);
+    wait_handshake(WaitMntDone);
+    @(negedge clk);
+  endtask
+
+  task automatic report(string name, int unsigned start_count);
+    if (errors == start_count) begin
+      $display("PASS %s", name);
+    end else begin
+      $display("FAIL %s %0d mismatches", name, errors - start_count);
+      $error("FAIL %s", name);
+    end
+  endtask
+
+  initial begin
+    int unsigned start_errors;
+    jg_granule_t g;
+
+    errors        = 0;
+    misses        = 0;
+    err_events    = 0;
+    reads_done    = 0;
+    cycle         = 0;
+    rst_n         = 1'b0;
+    req_valid     = 1'b0;
+    req           = '0;
+    mnt_valid     = 1'b0;
+    mnt           = '0;
+    regs          = '0;
+    regs.stt_base = SttBase;
+
+    // half the lines start with table contents in DRAM
+    for (int l = 0; l < NumLines; l++) begin
+      jg_data_t line;
+      line = '0;
+      if (l % 2 == 0) begin
+        for (int e = 0; e < 4; e++) begin
+          line[128*e+:128] = random_entry();
+        end
+        dram[granule_line_addr(jg_granule_t'(4*l))] = line;
+      end
+      for (int e = 0; e < 4; e++) begin
+        ref_table[4*l+e] = line[128*e+:128];
+      end
+    end
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // random reads and writes over four times the cache size
+    start_errors = errors;
+    for (int i = 0; i < NumOps; i++) begin
+      g = jg_granule_t'($urandom_range(0, NumGranules - 1));
+      if ($urandom_range(0, 9) < 6) begin
+        send(SttRead, g, '0, 1'b0);
+      end else begin
+        send(SttWrite, g, random_entry(), 1'b0);
+      end
+      if ($urandom_range(0, 3) == 0) @(posedge clk);
+    end
+    wait_reads();
+    if (misses == 0) begin
+      $error("FAIL stt_random no line misses seen");
+      errors++;
+    end
+    $display("stt_random: %0d ops, %0d reads answered, %0d line misses, %0d cycles", NumOps,
+             reads_done, misses, cycle);
+    report("stt_random", start_errors);
+
+    // flush: DRAM holds every written entry
+    start_errors = errors;
+    maintenance(UnitFlush, '0);
+    for (int l = 0; l < NumLines; l++) begin
+      jg_data_t line;
+      line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
+      for (int e = 0; e < 4; e++) begin
+        if (line[128*e+:128] !== ref_table[4*l+e]) begin
+          $error("FAIL stt_flush_image granule %0d holds %h, expected %h", 4 * l + e,
+                 line[128*e+:128], ref_table[4*l+e]);
+          errors++;
+        end
+      end
+    end
+    if (busy) begin
+      $error("FAIL stt_flush_image busy after flush");
+      errors++;
+    end
+    report("stt_flush_image", start_errors);
+
+    // drop, then every granule comes back from DRAM
+    start_errors = errors;
+    maintenance(UnitDrop, '0);
+    misses = 0;
+    for (int i = 0; i < NumGranules; i++) begin
+      send(SttRead, jg_granule_t'(i), '0, 1'b0);
+    end
+    wait_reads();
+    if (misses < NumLines) begin
+      $error("FAIL stt_drop_refetch only %0d misses after drop", misses);
+      errors++;
+    end
+    report("stt_drop_refetch", start_errors);
+
+    // writes that miss, with the flush requested while the last one is still in the pipeline
+    start_errors = errors;
+    for (int round = 0; round < 8; round++) begin
+      maintenance(UnitDrop, '0);
+      for (int i = 0; i < 3; i++) begin
+        send(SttWrite, jg_granule_t'($urandom_range(0, NumGranules - 1)), random_entry(), 1'b0);
+      end
+      maintenance(UnitFlush, '0);
+      for (int l = 0; l < NumLines; l++) begin
+        jg_data_t line;
+        line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
+        for (int e = 0; e < 4; e++) begin
+          if (line[128*e+:128] !== ref_table[4*l+e]) begin
+            $error("FAIL stt_flush_race granule %0d holds %h, expected %h", 4 * l + e,
+                   line[128*e+:128], ref_table[4*l+e]);
+            errors++;
+          end
+        end
+      end
+    end
+    report("stt_flush_race", start_errors);
+
+    // writes to a line, then zero it: the line reads as zero from DRAM and cache
+    start_errors = errors;
+    send(SttWrite, jg_granule_t'(21), random_entry(), 1'b0);
+    send(SttRead, jg_granule_t'(21), '0, 1'b0);
+    wait_reads();
+    maintenance(UnitZero, jg_granule_t'(22));
+    for (int e = 20; e < 24; e++) begin
+      ref_table[e] = '0;
+    end
+    if (dram_line(granule_line_addr(jg_granule_t'(20))) != '0) begin
+      $error("FAIL stt_zero DRAM line not zero");
+      errors++;
+    end
+    for (int e = 20; e < 24; e++) begin
+      send(SttRead, jg_granule_t'(e), '0, 1'b0);
+    end
+    wait_reads();
+    report("stt_zero", start_errors);
+
+    // a failed line read answers every waiting read with an error, then a retry works
+    start_errors = errors;
+    err_events = 0;
+    bad_line[granule_line_addr(jg_granule_t'(40))] = 1'b1;
+    maintenance(UnitDrop, '0);
+    send(SttRead, jg_granule_t'(40), '0, 1'b1);
+    send(SttRead, jg_granule_t'(41), '0, 1'b1);
+    send(SttRead, jg_granule_t'(43), '0, 1'b1);
+    wait_reads();
+    if ((err_events != 1) || (last_err.code != ErrSttRead) ||
+        (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
+            jg_granule_t'(40)
+        )))) begin
+      $error("FAIL stt_read_error %0d error events, code %0d addr %h", err_events, last_err.code,
+             last_err.addr);
+      errors++;
+    end
+    bad_line.delete();
+    send(SttRead, jg_granule_t'(41), '0, 1'b0);
+    wait_reads();
+    report("stt_read_error", start_errors);
+
+    // a reset in the middle of traffic leaves the unit idle and working
+    start_errors = errors;
+    fork
+      begin
+        for (int i = 0; i < 200; i++) begin
+          g = jg_granule_t'($urandom_range(0, NumGranules - 1));
+          send(SttRead, g, '0, 1'b0);
+        end
+      end
+      begin
+        repeat (150) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    rst_n     = 1'b0;
+    req_valid = 1'b0;
+    @(posedge clk);
+    for (int i = 0; i < NumIds; i++) id_busy[i] = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    send(SttRead, jg_granule_t'(7), '0, 1'b0);
+    wait_reads();
+    if (reads_done == 0) begin
+      errors++;
+    end
+    report("stt_reset_traffic", start_errors);
+
+    if (errors == 0) begin
+      $display("PASS tb_stt");
+    end else begin
+      $display("FAIL tb_stt %0d errors", errors);
+      $fatal(1, "tb_stt failed");
+    end
+    $finish;
+  end
+
+endmodule

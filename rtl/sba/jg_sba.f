@@ -1,0 +1,2 @@
+jg_sba_pool.sv
+jg_sba.sv

@@ -1,0 +1,239 @@
+module jg_sba
+  import jg_pkg::*;
+#(
+    parameter jg_cfg_t Cfg = JgCfgFull,
+    parameter type addr_t = jg_sba_addr_t,
+    parameter type wr_t = jg_sba_wr_t
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // gather writes from the DRAM master
+    input  logic                  gw_valid_i,
+    output logic                  gw_ready_o,
+    input  wr_t                   gw_i,
+    // insert writes from the tag unit
+    input  logic                  iw_valid_i,
+    output logic                  iw_ready_o,
+    input  wr_t                   iw_i,
+    // decoder reads
+    input  logic                  dr_valid_i,
+    output logic                  dr_ready_o,
+    input  addr_t                 dr_addr_i,
+    output logic                  dr_rsp_valid_o,
+    output jg_data_t              dr_rsp_data_o,
+    // scatter reads
+    input  logic                  sr_valid_i,
+    output logic                  sr_ready_o,
+    input  addr_t                 sr_addr_i,
+    output logic                  sr_rsp_valid_o,
+    output jg_data_t              sr_rsp_data_o,
+    // free sub-block pool
+    output logic                  free_valid_o,
+    input  logic                  free_ready_i,
+    output jg_sb_ptr_t            free_ptr_o,
+    input  logic                  ret_valid_i,
+    output logic                  ret_ready_o,
+    input  jg_sb_ptr_t            ret_ptr_i,
+    output logic       [SbPtrW:0] free_count_o,
+    input  logic                  pool_reset_i,
+    output logic                  busy_o
+);
+
+  localparam int unsigned NumGroups = 8;
+  localparam int unsigned GroupW = $clog2(NumGroups);
+  localparam int unsigned NumPorts = 4;
+  localparam int unsigned PortW = $clog2(NumPorts);
+  localparam int unsigned SbAddrW = $clog2(Cfg.SubBlocks);
+  localparam int unsigned GroupDepth = 2 * Cfg.SubBlocks / NumGroups;
+  localparam int unsigned GroupAddrW = $clog2(GroupDepth);
+
+  // port order on the arbiters
+  localparam int unsigned PortGw = 0;
+  localparam int unsigned PortIw = 1;
+  localparam int unsigned PortDr = 2;
+  localparam int unsigned PortSr = 3;
+
+  typedef logic [GroupW-1:0] group_t;
+  typedef logic [GroupAddrW-1:0] group_addr_t;
+
+  function automatic group_addr_t row_of(addr_t addr);
+    return {addr.ptr[SbAddrW-1:GroupW], addr.half};
+  endfunction
+
+  // port heads
+  logic  [NumPorts-1:0] port_valid;
+  addr_t                port_addr  [NumPorts];
+  logic  [NumPorts-1:0] port_ready;
+
+  assign port_valid[PortGw] = gw_valid_i;
+  assign port_valid[PortIw] = iw_valid_i;
+  assign port_valid[PortDr] = dr_valid_i;
+  assign port_valid[PortSr] = sr_valid_i;
+  assign port_addr[PortGw] = gw_i.addr;
+  assign port_addr[PortIw] = iw_i.addr;
+  assign port_addr[PortDr] = dr_addr_i;
+  assign port_addr[PortSr] = sr_addr_i;
+
+  assign gw_ready_o = port_ready[PortGw];
+  assign iw_ready_o = port_ready[PortIw];
+  assign dr_ready_o = port_ready[PortDr];
+  assign sr_ready_o = port_ready[PortSr];
+
+  // bank groups
+  logic     [NumGroups-1:0][NumPorts-1:0] group_gnt;
+  jg_data_t                               group_rdata[NumGroups];
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    logic        [NumPorts-1:0] req;
+    logic        [   PortW-1:0] gnt_idx;
+    logic                       ram_req;
+    logic                       ram_we;
+    group_addr_t                ram_addr;
+    jg_data_t                   ram_wdata;
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_req
+      assign req[p] = port_valid[p] && (port_addr[p].ptr[GroupW-1:0] == group_t'(g));
+    end
+
+    jg_rr_arb #(
+        .N(NumPorts)
+    ) u_arb (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .req_i(req),
+        .advance_i(ram_req),
+        .gnt_o(group_gnt[g]),
+        .gnt_idx_o(gnt_idx)
+    );
+
+    assign ram_req   = |req;
+    assign ram_we    = (gnt_idx == PortW'(PortGw)) || (gnt_idx == PortW'(PortIw));
+    assign ram_addr  = row_of(port_addr[gnt_idx]);
+    assign ram_wdata = (gnt_idx == PortW'(PortGw)) ? gw_i.data : iw_i.data;
+
+    jg_ram_1rw #(
+        .Depth(GroupDepth),
+        .Width(DataW)
+    ) u_ram (
+        .clk_i(clk_i),
+        .req_i(ram_req),
+        .we_i(ram_we),
+        .addr_i(ram_addr),
+        .wdata_i(ram_wdata),
+        .rdata_o(group_rdata[g])
+    );
+  end
+
+  always_comb begin
+    port_ready = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      port_ready |= group_gnt[g];
+    end
+  end
+
+  // read return, two cycles after the grant
+  logic   dr_d1_q;
+  logic   dr_d2_q;
+  logic   sr_d1_q;
+  logic   sr_d2_q;
+  group_t dr_group_d1_q;
+  group_t dr_group_d2_q;
+  group_t sr_group_d1_q;
+  group_t sr_group_d2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dr_d1_q <= 1'b0;
+      dr_d2_q <= 1'b0;
+      sr_d1_q <= 1'b0;
+      sr_d2_q <= 1'b0;
+    end else begin
+      dr_d1_q <= dr_valid_i && dr_ready_o;
+      dr_d2_q <= dr_d1_q;
+      sr_d1_q <= sr_valid_i && sr_ready_o;
+      sr_d2_q <= sr_d1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dr_group_d1_q <= dr_addr_i.ptr[GroupW-1:0];
+    dr_group_d2_q <= dr_group_d1_q;
+    sr_group_d1_q <= sr_addr_i.ptr[GroupW-1:0];
+    sr_group_d2_q <= sr_group_d1_q;
+  end
+
+  assign dr_rsp_valid_o = dr_d2_q;
+  assign dr_rsp_data_o  = group_rdata[dr_group_d2_q];
+  assign sr_rsp_valid_o = sr_d2_q;
+  assign sr_rsp_data_o  = group_rdata[sr_group_d2_q];
+
+  // free pool
+  logic pool_busy;
+
+  jg_sba_pool #(
+      .Cfg(Cfg)
+  ) u_pool (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .free_valid_o(free_valid_o),
+      .free_ready_i(free_ready_i),
+      .free_ptr_o(free_ptr_o),
+      .ret_valid_i(ret_valid_i),
+      .ret_ready_o(ret_ready_o),
+      .ret_ptr_i(ret_ptr_i),
+      .free_count_o(free_count_o),
+      .pool_reset_i(pool_reset_i),
+      .busy_o(pool_busy)
+  );
+
+  assign busy_o = (|port_valid) || dr_d1_q || dr_d2_q || sr_d1_q || sr_d2_q || pool_busy;
+
+`ifndef SYNTHESIS
+  a_gw_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gw_valid_i |-> 32'(gw_i.addr.ptr) < Cfg.SubBlocks);
+  a_iw_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iw_valid_i |-> 32'(iw_i.addr.ptr) < Cfg.SubBlocks);
+  a_dr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_valid_i |-> 32'(dr_addr_i.ptr) < Cfg.SubBlocks);
+  a_sr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sr_valid_i |-> 32'(sr_addr_i.ptr) < Cfg.SubBlocks);
+  a_gw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gw_valid_i && !gw_ready_o |=> gw_valid_i && $stable(
+      gw_i
+  ));
+  a_iw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iw_valid_i && !iw_ready_o |=> iw_valid_i && $stable(
+      iw_i
+  ));
+  a_dr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dr_valid_i && !dr_ready_o |=> dr_valid_i && $stable(
+      dr_addr_i
+  ));
+  a_sr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sr_valid_i && !sr_ready_o |=> sr_valid_i && $stable(
+      sr_addr_i
+  ));
+  a_one_group_per_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {
+        group_gnt[0][0],
+        group_gnt[1][0],
+        group_gnt[2][0],
+        group_gnt[3][0],
+        group_gnt[4][0],
+        group_gnt[5][0],
+        group_gnt[6][0],
+        group_gnt[7][0]
+      }
+  ));
+`endif
+
+endmodule

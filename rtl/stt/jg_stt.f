@@ -1,0 +1,2 @@
+jg_stt_mshr.sv
+jg_stt.sv
