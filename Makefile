@@ -5,11 +5,14 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 
 RTL_F := rtl/jg_top.f
-RTL_SRCS := $(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | grep .)
+MACRO_MODELS := $(wildcard dv/models/*.sv)
+
+# a cast written for every configuration is a no-op in some of them
+SLANG_WAIVERS := -Wno-useless-cast
 
 # test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
 CASES := $(abspath dv/tests/cases)
-SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem
+SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem tag gen
 
 top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
@@ -54,17 +57,23 @@ cmp_e1_PLUS := $(cmp_e2_PLUS)
 $(foreach u,stt sba sec mem,$(eval $(u)_FILES := -F $(abspath dv/$(u)/tb_$(u).f)))
 $(foreach u,stt sba sec mem,$(eval $(u)_TOP := tb))
 $(foreach u,stt sba sec mem,$(eval $(u)_DUT := jg_$(u)))
+tag_FILES := -F $(abspath dv/tag/tb_jg_tag.f)
+tag_TOP := tb
+tag_DUT := jg_tag
+gen_FILES := -F $(abspath dv/gen/tb_jg_gen.f)
+gen_TOP := tb
+gen_DUT := jg_gen
 
 .PHONY: all lint elab test sim model synth pnr clean
 
 all: lint elab test
 
 lint:
-	$(VERILATOR_LINT) -f $(RTL_F)
-	$(SLANG_LINT) -f $(RTL_F)
+	$(VERILATOR_LINT) -F $(RTL_F) $(MACRO_MODELS)
+	$(SLANG_LINT) -F $(RTL_F) $(MACRO_MODELS)
 
 elab:
-	$(ELAB_LINT) $(SYN_OURS) $(RTL_MACRO_MODELS) -f $(RTL_F)
+	$(ELAB_LINT) $(foreach m,$(MACRO_MODELS),$(SYN_OURS) $(m)) -F $(RTL_F)
 
 $(foreach s,$(SUITES),$(eval $(call dpi_rule,$(s),dv/common/jg_lz4_dpi.c $($(s)_DPI))))
 

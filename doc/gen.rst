@@ -1,0 +1,99 @@
+jg_gen: generational replacement
+================================
+
+Design
+------
+
+jg_gen ranks the tags of the compressed cache and keeps a pool of victims ready
+for jg_tag. Every tag entry has, in flops, a valid bit, a 2-bit pool level, a
+reference bit, and copies of the tag's dirty and busy flags. The state follows
+the events that jg_tag sends on its two event channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - event
+     - effect
+   * - alloc
+     - valid, level 1, referenced, clean
+   * - hit
+     - referenced
+   * - drop
+     - not valid
+   * - busy set or clear
+     - busy copy
+   * - dirty set or clear
+     - dirty copy
+
+A hit, drop, busy set or alloc also takes the tag out of the victim pool.
+
+Sweeps
+------
+
+``lookup_i`` pulses are counted, and every ``gen_period_i`` lookups (0 counts as
+65,536) a sweep runs. It promotes every referenced tag one level, demotes every
+unreferenced tag one level and clears the reference bits, 64 tags per cycle, so
+a sweep of 2,048 tags takes 32 cycles. An idle block sees no lookups and makes
+no sweeps. An event in the same cycle as the sweep of its tag wins.
+
+Victim pool
+-----------
+
+The scanner fills a pool of ``Cfg.VictimPool`` (16) slots with eligible tags:
+valid, not busy, not referenced, not already in the pool and not handed out
+since they last changed. It looks at a window of 64 tags per cycle (or
+``Cfg.ScanWidth`` if larger), so one pass over the store takes 32 cycles. It
+takes one candidate per cycle at the pass's target level and stays on a window
+while it holds more. A clean candidate is taken before a dirty one of the same
+window.
+
+The target level of the next pass is the lowest level at which the current
+pass saw an eligible tag, so the pool is filled from the lowest non-empty
+level. A pass that sees no eligible tag parks the scanner. A busy clear or a
+sweep wakes it. When the scanner is parked, or a pass comes up empty, while
+``vic_need_i`` is high, a sweep starts at once, which clears every reference
+bit and makes the next pass find candidates.
+
+The pool offers its first live slot on ``vic_valid_o`` and ``vic_idx_o``, and
+``vic_ready_i`` takes it. A slot whose tag is hit, dropped, made busy or
+allocated leaves the pool, in the cycle of the event. ``vic_valid_o`` can
+therefore fall without a handshake. This is the one exception to the
+valid/ready rule, because offering such a tag would hand out a tag that is no
+longer a victim. A taken tag is not offered again until its state changes or a
+sweep passes it.
+
+Clock gating
+------------
+
+The sweep and scan pointers run on a clock from ``jg_clk_gate``. The enable,
+reported on ``clk_en_o``, is high while a sweep is pending or running, while the
+pool is not full and the scanner is not parked, and while ``cg_force_i`` is
+high. The per-tag state stays on the free clock, because events arrive at any
+time.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - contents
+   * - ``gen_random``
+     - 30,000 cycles of random events, lookups and victim takes on 2,048 tags.
+       Every victim taken must be valid and not busy in the testbench's own
+       copy of the tag state, and not handed out before since its last event or
+       sweep.
+   * - ``gen_stuck``
+     - every tag referenced, ``GEN_PERIOD`` 0 and no lookups, then
+       ``vic_need_i``: a victim must be offered within 300 cycles (measured:
+       100)
+   * - ``gen_idle``
+     - 20 rounds of random traffic, after each the clock enable must be low
+       within 64 cycles of the last event (measured: at most 30)
+
+Assertions in the module check that an offered tag is valid, not busy and in
+the pool, that no tag is in the pool twice, that a sweep lasts exactly 32
+cycles and that nothing moves while the clock is gated.

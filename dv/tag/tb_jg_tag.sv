@@ -1,0 +1,997 @@
+module tb;
+  import jg_pkg::*;
+
+  localparam jg_cfg_t Cfg = JgCfgSmall;
+  localparam int unsigned NumTags = Cfg.TagSets * Cfg.TagWays;
+  localparam int unsigned NumGranules = 96;
+  localparam int unsigned NumEntries = 32;
+  localparam int unsigned FirstSector = 4096;
+  localparam int unsigned NumSectors = 2048;
+
+  typedef struct {
+    jg_fmt_e       fmt;
+    int            length;
+    logic [8191:0] bytes;
+    jg_triv_t      triv;
+    bit            poison;
+  } gran_t;
+
+  localparam gran_t ZeroGran = '{fmt: FmtZero, length: 0, bytes: '0, triv: '0, poison: 1'b0};
+
+  logic clk;
+  logic rst_n;
+  jg_regs_t regs;
+  string test_name;
+  int unsigned seed;
+  int cycle;
+  int errors;
+
+  // dut ports
+  logic fill_req_valid, fill_req_ready;
+  jg_fill_req_t fill_req;
+  logic fill_rsp_valid, fill_rsp_ready;
+  jg_fill_rsp_t fill_rsp;
+  logic dcmp_job_valid, dcmp_job_ready;
+  jg_dcmp_job_t dcmp_job;
+  logic dcmp_done_valid, dcmp_done_ready;
+  jg_dcmp_done_t dcmp_done;
+  logic ins_valid, ins_ready;
+  jg_ins_req_t ins;
+  logic obuf_rd_valid, obuf_rd_ready;
+  jg_obuf_rd_req_t obuf_rd;
+  logic obuf_rsp_valid;
+  jg_data_t obuf_rsp_data;
+  logic release_valid;
+  logic [CmpEngIdW-1:0] release_eng;
+  logic ins_done_valid;
+  jg_ins_done_t ins_done;
+  logic sba_wr_valid, sba_wr_ready;
+  jg_sba_wr_t sba_wr;
+  logic sb_free_valid, sb_free_ready;
+  jg_sb_ptr_t sb_free_ptr;
+  logic sb_ret_valid, sb_ret_ready;
+  jg_sb_ptr_t sb_ret_ptr;
+  logic [SbPtrW:0] sb_free_count;
+  logic stt_req_valid, stt_req_ready;
+  jg_stt_req_t stt_req;
+  logic stt_rsp_valid, stt_rsp_ready;
+  jg_stt_rsp_t stt_rsp;
+  logic gather_valid, gather_ready;
+  jg_xfer_req_t gather;
+  logic gather_done_valid;
+  jg_xfer_rsp_t gather_done;
+  logic scatter_valid, scatter_ready;
+  jg_xfer_req_t scatter;
+  logic scatter_done_valid;
+  jg_xfer_rsp_t scatter_done;
+  logic sec_alloc_valid, sec_alloc_ready;
+  jg_sector_t sec_alloc;
+  logic sec_free_valid, sec_free_ready;
+  jg_sector_t sec_free;
+  logic claim_rel;
+  logic demand;
+  logic [1:0] gen_evt_valid;
+  jg_gen_evt_t gen_evt[2];
+  logic lookup;
+  logic vic_valid, vic_ready, vic_need;
+  jg_tag_idx_t vic_idx;
+  logic mnt_valid, mnt_ready, mnt_done, mnt_err;
+  jg_mnt_req_t mnt;
+  logic tag_busy;
+  jg_stat_evt_t stat;
+  logic err_valid;
+  jg_err_t err;
+  logic gen_clk_en;
+
+  // models
+  gran_t ref_db[int];
+  logic [SectorBytes*8-1:0] dram[int];
+  jg_stt_entry_t stt_db[int];
+  logic [SubBlockBytes*8-1:0] sba_mem[Cfg.SubBlocks];
+  logic sb_is_free[Cfg.SubBlocks];
+  jg_sb_ptr_t sb_pool[$];
+  jg_sector_t sec_pool[$];
+  bit sec_in_use[int];
+  bit locked[NumGranules];
+  int entry_granule[NumEntries];
+  bit entry_busy[NumEntries];
+  bit entry_decoded[NumEntries];
+  int claims_held;
+  int fills_done;
+  int inserts_done;
+  int zeros_done;
+  int hits;
+  int misses;
+  int evictions;
+  bit inject_gather_err;
+  bit inject_scatter_err;
+  int gather_errs;
+  int scatter_errs;
+  int gather_errs_seen;
+  int gather_fails_seen;
+  int scatter_errs_seen;
+  int fill_lat_start[NumEntries];
+  int fill_lat_job[NumEntries];
+  bit fast;
+  int poison_rate;
+  int scatter_err_rate;
+  bit demand_force;
+  bit zero_enable;
+  int zero_g;
+  int dir_fill_g;
+  int dir_fill_entry;
+  int dir_ins_g;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  jg_tag #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .regs_i(regs),
+      .fill_req_valid_i(fill_req_valid),
+      .fill_req_ready_o(fill_req_ready),
+      .fill_req_i(fill_req),
+      .fill_rsp_valid_o(fill_rsp_valid),
+      .fill_rsp_ready_i(fill_rsp_ready),
+      .fill_rsp_o(fill_rsp),
+      .dcmp_job_valid_o(dcmp_job_valid),
+      .dcmp_job_ready_i(dcmp_job_ready),
+      .dcmp_job_o(dcmp_job),
+      .dcmp_done_valid_i(dcmp_done_valid),
+      .dcmp_done_ready_o(dcmp_done_ready),
+      .dcmp_done_i(dcmp_done),
+      .ins_valid_i(ins_valid),
+      .ins_ready_o(ins_ready),
+      .ins_i(ins),
+      .obuf_rd_valid_o(obuf_rd_valid),
+      .obuf_rd_ready_i(obuf_rd_ready),
+      .obuf_rd_o(obuf_rd),
+      .obuf_rsp_valid_i(obuf_rsp_valid),
+      .obuf_rsp_data_i(obuf_rsp_data),
+      .release_valid_o(release_valid),
+      .release_eng_o(release_eng),
+      .ins_done_valid_o(ins_done_valid),
+      .ins_done_o(ins_done),
+      .sba_wr_valid_o(sba_wr_valid),
+      .sba_wr_ready_i(sba_wr_ready),
+      .sba_wr_o(sba_wr),
+      .sb_free_valid_i(sb_free_valid),
+      .sb_free_ready_o(sb_free_ready),
+      .sb_free_ptr_i(sb_free_ptr),
+      .sb_ret_valid_o(sb_ret_valid),
+      .sb_ret_ready_i(sb_ret_ready),
+      .sb_ret_ptr_o(sb_ret_ptr),
+      .sb_free_count_i(sb_free_count),
+      .stt_req_valid_o(stt_req_valid),
+      .stt_req_ready_i(stt_req_ready),
+      .stt_req_o(stt_req),
+      .stt_rsp_valid_i(stt_rsp_valid),
+      .stt_rsp_ready_o(stt_rsp_ready),
+      .stt_rsp_i(stt_rsp),
+      .gather_valid_o(gather_valid),
+      .gather_ready_i(gather_ready),
+      .gather_o(gather),
+      .gather_done_valid_i(gather_done_valid),
+      .gather_done_i(gather_done),
+      .scatter_valid_o(scatter_valid),
+      .scatter_ready_i(scatter_ready),
+      .scatter_o(scatter),
+      .scatter_done_valid_i(scatter_done_valid),
+      .scatter_done_i(scatter_done),
+      .sec_alloc_valid_i(sec_alloc_valid),
+      .sec_alloc_ready_o(sec_alloc_ready),
+      .sec_alloc_i(sec_alloc),
+      .sec_free_valid_o(sec_free_valid),
+      .sec_free_ready_i(sec_free_ready),
+      .sec_free_o(sec_free),
+      .claim_rel_o(claim_rel),
+      .demand_i(demand),
+      .gen_evt_valid_o(gen_evt_valid),
+      .gen_evt_o(gen_evt),
+      .lookup_o(lookup),
+      .vic_valid_i(vic_valid),
+      .vic_ready_o(vic_ready),
+      .vic_idx_i(vic_idx),
+      .vic_need_o(vic_need),
+      .mnt_valid_i(mnt_valid),
+      .mnt_ready_o(mnt_ready),
+      .mnt_i(mnt),
+      .mnt_done_o(mnt_done),
+      .mnt_err_o(mnt_err),
+      .busy_o(tag_busy),
+      .stat_o(stat),
+      .err_valid_o(err_valid),
+      .err_o(err)
+  );
+
+  jg_gen #(
+      .Cfg(Cfg)
+  ) u_gen (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cg_force_i(1'b0),
+      .gen_period_i(regs.gen_period),
+      .evt_valid_i(gen_evt_valid),
+      .evt_i(gen_evt),
+      .lookup_i(lookup),
+      .vic_valid_o(vic_valid),
+      .vic_ready_i(vic_ready),
+      .vic_idx_o(vic_idx),
+      .vic_need_i(vic_need),
+      .clk_en_o(gen_clk_en)
+  );
+
+  function automatic bit chance(int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  task automatic fail(string reason);
+    errors++;
+    $error("FAIL %s %s (cycle %0d)", test_name, reason, cycle);
+  endtask
+
+  function automatic logic [7:0] stored_byte(gran_t g, int k);
+    return g.bytes[8*k+:8];
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // sub-block pool
+  // pool outputs are driven after the edge, so the design never sees a pop of the same edge
+  always @(posedge clk) begin
+    #1;
+    sb_free_valid = (sb_pool.size() != 0);
+    sb_free_ptr = sb_free_valid ? sb_pool[0] : '0;
+    sb_free_count = (SbPtrW + 1)'(sb_pool.size());
+    sec_alloc_valid = (sec_pool.size() != 0);
+    sec_alloc = sec_alloc_valid ? sec_pool[0] : '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sb_free_valid && sb_free_ready) begin
+        sb_is_free[sb_pool[0]] = 1'b0;
+        void'(sb_pool.pop_front());
+      end
+      if (sb_ret_valid && sb_ret_ready) begin
+        if (sb_is_free[sb_ret_ptr]) begin
+          fail($sformatf("sub-block %0d returned twice", sb_ret_ptr));
+        end
+        sb_is_free[sb_ret_ptr] = 1'b1;
+        sb_pool.push_back(sb_ret_ptr);
+      end
+      sb_ret_ready <= fast || chance(80);
+      sba_wr_ready <= fast || chance(85);
+      if (sba_wr_valid && sba_wr_ready) begin
+        sba_mem[sba_wr.addr.ptr][512*sba_wr.addr.half+:512] = sba_wr.data;
+      end
+    end
+  end
+
+  // sectors
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sec_alloc_valid && sec_alloc_ready) begin
+        sec_in_use[sec_pool[0]] = 1'b1;
+        void'(sec_pool.pop_front());
+      end
+      if (sec_free_valid && sec_free_ready) begin
+        if (!sec_in_use.exists(sec_free) || !sec_in_use[sec_free]) begin
+          fail($sformatf("sector %0d freed but not in use", sec_free));
+        end
+        sec_in_use[sec_free] = 1'b0;
+        sec_pool.push_back(sec_free);
+      end
+      sec_free_ready <= fast || chance(75);
+      if (claim_rel) begin
+        claims_held--;
+      end
+      demand <= demand_force || ((cycle % 4000) > 3000);
+    end
+  end
+
+  // translation table: reads answer out of order after a few cycles
+  typedef struct {
+    jg_stt_rsp_t rsp;
+    int          due;
+  } stt_pend_t;
+  stt_pend_t stt_pend[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stt_rsp_valid <= 1'b0;
+      stt_req_ready <= 1'b0;
+    end else begin
+      if (stt_req_valid && stt_req_ready) begin
+        if (stt_req.op == SttWrite) begin
+          stt_db[int'(stt_req.granule)] = stt_req.entry;
+        end else begin
+          stt_pend_t p;
+          p.rsp.id = stt_req.id;
+          p.rsp.granule = stt_req.granule;
+          p.rsp.entry = '0;
+          if (stt_db.exists(int'(stt_req.granule))) p.rsp.entry = stt_db[int'(stt_req.granule)];
+          p.rsp.err = 1'b0;
+          p.due = cycle + (fast ? 2 : 2 + $urandom_range(12));
+          stt_pend.push_back(p);
+        end
+      end
+      stt_req_ready <= fast || chance(70);
+      stt_rsp_valid <= 1'b0;
+      if (!stt_rsp_valid || stt_rsp_ready) begin
+        for (int i = 0; i < stt_pend.size(); i++) begin
+          if (stt_pend[i].due <= cycle) begin
+            stt_rsp_valid <= 1'b1;
+            stt_rsp <= stt_pend[i].rsp;
+            stt_pend.delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // gather and scatter through a DRAM model
+  typedef struct {
+    jg_xfer_req_t req;
+    int           due;
+  } xfer_pend_t;
+  xfer_pend_t gather_pend [$];
+  xfer_pend_t scatter_pend[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gather_done_valid  <= 1'b0;
+      scatter_done_valid <= 1'b0;
+      gather_ready       <= 1'b0;
+      scatter_ready      <= 1'b0;
+    end else begin
+      if (gather_valid && gather_ready) begin
+        xfer_pend_t p;
+        p.req = gather;
+        p.due = cycle + 10 + $urandom_range(30);
+        gather_pend.push_back(p);
+      end
+      if (scatter_valid && scatter_ready) begin
+        xfer_pend_t p;
+        p.req = scatter;
+        p.due = cycle + 10 + $urandom_range(30);
+        scatter_pend.push_back(p);
+      end
+      gather_ready <= fast || chance(70);
+      scatter_ready <= fast || chance(70);
+      gather_done_valid <= 1'b0;
+      scatter_done_valid <= 1'b0;
+      if (gather_pend.size() != 0 && gather_pend[0].due <= cycle) begin
+        jg_xfer_req_t r;
+        r = gather_pend[0].req;
+        void'(gather_pend.pop_front());
+        for (int b = 0; b < r.beats; b++) begin
+          logic [SectorBytes*8-1:0] sec;
+          sec = '0;
+          if (dram.exists(int'(r.sector[b/4]))) sec = dram[int'(r.sector[b/4])];
+          sba_mem[r.ptr[b/2]][512*(b%2)+:512] = sec[512*(b%4)+:512];
+        end
+        gather_done_valid <= 1'b1;
+        gather_done.tag   <= r.tag;
+        gather_done.err   <= inject_gather_err && chance(30);
+        if (gather_done.err) gather_errs++;
+      end
+      if (scatter_pend.size() != 0 && scatter_pend[0].due <= cycle) begin
+        jg_xfer_req_t r;
+        bit bad;
+        r = scatter_pend[0].req;
+        void'(scatter_pend.pop_front());
+        bad = inject_scatter_err && chance(scatter_err_rate);
+        if (!bad) begin
+          for (int b = 0; b < r.beats; b++) begin
+            logic [SectorBytes*8-1:0] sec;
+            sec = '0;
+            if (dram.exists(int'(r.sector[b/4]))) sec = dram[int'(r.sector[b/4])];
+            sec[512*(b%4)+:512] = sba_mem[r.ptr[b/2]][512*(b%2)+:512];
+            dram[int'(r.sector[b/4])] = sec;
+          end
+        end else begin
+          scatter_errs++;
+        end
+        scatter_done_valid <= 1'b1;
+        scatter_done.tag   <= r.tag;
+        scatter_done.err   <= bad;
+        evictions++;
+      end
+    end
+  end
+
+  // decoder: checks the stored bytes the job points at
+  typedef struct {
+    jg_dcmp_done_t done;
+    int            due;
+  } dcmp_pend_t;
+  dcmp_pend_t dcmp_pend[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dcmp_done_valid <= 1'b0;
+      dcmp_job_ready  <= 1'b0;
+    end else begin
+      if (dcmp_job_valid && dcmp_job_ready) begin
+        dcmp_pend_t p;
+        int g;
+        gran_t exp;
+        g = entry_granule[dcmp_job.entry];
+        if (!entry_busy[dcmp_job.entry]) begin
+          fail($sformatf("decode job for idle entry %0d", dcmp_job.entry));
+        end else if (!ref_db.exists(g)) begin
+          fail($sformatf("decode job for granule %0d that was never stored", g));
+        end else begin
+          exp = ref_db[g];
+          if (dcmp_job.fmt != exp.fmt || int'(dcmp_job.length) != exp.length) begin
+            fail($sformatf(
+                 "granule %0d decoded as fmt %0d len %0d, stored fmt %0d len %0d",
+                 g,
+                 dcmp_job.fmt,
+                 dcmp_job.length,
+                 exp.fmt,
+                 exp.length
+                 ));
+          end else begin
+            for (int k = 0; k < exp.length; k++) begin
+              if (sba_mem[dcmp_job.ptr[k/128]][8*(k%128)+:8] != stored_byte(exp, k)) begin
+                fail($sformatf("granule %0d byte %0d differs in the sub-blocks", g, k));
+                break;
+              end
+            end
+          end
+        end
+        entry_decoded[dcmp_job.entry] = 1'b1;
+        if (fill_lat_start[dcmp_job.entry] >= 0) begin
+          fill_lat_job[dcmp_job.entry] = cycle - fill_lat_start[dcmp_job.entry];
+        end
+        p.done.entry = dcmp_job.entry;
+        p.done.tag = dcmp_job.tag;
+        p.done.err = 1'b0;
+        p.due = cycle + 4 + $urandom_range(20);
+        dcmp_pend.push_back(p);
+      end
+      dcmp_job_ready  <= fast || chance(60);
+      dcmp_done_valid <= 1'b0;
+      for (int i = 0; i < dcmp_pend.size(); i++) begin
+        if (dcmp_pend[i].due <= cycle) begin
+          dcmp_done_valid <= 1'b1;
+          dcmp_done <= dcmp_pend[i].done;
+          dcmp_pend.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // fills from the buffer
+  bit fill_enable;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_req_valid <= 1'b0;
+      fill_rsp_ready <= 1'b0;
+    end else begin
+      if (fill_req_valid && fill_req_ready) begin
+        fill_req_valid <= 1'b0;
+        fill_lat_start[fill_req.entry] = cycle;
+      end
+      if (fill_rsp_valid && fill_rsp_ready) begin
+        int g;
+        gran_t exp;
+        g   = entry_granule[fill_rsp.entry];
+        exp = ZeroGran;
+        if (ref_db.exists(g)) exp = ref_db[g];
+        if (fill_lat_start[fill_rsp.entry] >= 0 && fill_lat_job[fill_rsp.entry] < 0) begin
+          fill_lat_job[fill_rsp.entry] = cycle - fill_lat_start[fill_rsp.entry];
+        end
+        if (exp.poison) begin
+          if (fill_rsp.kind != FillError)
+            fail($sformatf("granule %0d is poisoned but filled as %0d", g, fill_rsp.kind));
+        end else
+          case (exp.fmt)
+            FmtZero:
+            if (fill_rsp.kind != FillZero)
+              fail($sformatf("granule %0d: kind %0d, expected zero", g, fill_rsp.kind));
+            FmtTrivial: begin
+              if (fill_rsp.kind != FillTrivial || fill_rsp.triv != exp.triv) begin
+                fail($sformatf(
+                     "granule %0d: kind %0d triv %h, expected trivial %h",
+                     g,
+                     fill_rsp.kind,
+                     fill_rsp.triv,
+                     exp.triv
+                     ));
+              end
+            end
+            default: begin
+              if (fill_rsp.kind == FillError && inject_gather_err) begin
+                gather_fails_seen++;
+              end else if (fill_rsp.kind != FillDecoded || !entry_decoded[fill_rsp.entry]) begin
+                fail($sformatf(
+                     "granule %0d: kind %0d decoded %0d, expected a decode",
+                     g,
+                     fill_rsp.kind,
+                     entry_decoded[fill_rsp.entry]
+                     ));
+              end
+            end
+          endcase
+        entry_busy[fill_rsp.entry] = 1'b0;
+        locked[g] = 1'b0;
+        fills_done++;
+      end
+      fill_rsp_ready <= fast || chance(80);
+      if ((fill_enable || dir_fill_g >= 0) && (!fill_req_valid || fill_req_ready) && chance(
+              fast ? 100 : 30
+          )) begin
+        int g;
+        int e;
+        g = $urandom_range(NumGranules - 1);
+        if (dir_fill_g >= 0) begin
+          g = dir_fill_g;
+          dir_fill_g = -1;
+          dir_fill_entry = -1;
+        end
+        e = $urandom_range(NumEntries - 1);
+        if (!locked[g] && !entry_busy[e] && !(fill_req_valid && !fill_req_ready)) begin
+          locked[g] = 1'b1;
+          entry_busy[e] = 1'b1;
+          entry_decoded[e] = 1'b0;
+          entry_granule[e] = g;
+          if (dir_fill_entry == -1) dir_fill_entry = e;
+          fill_lat_start[e] = -1;
+          fill_lat_job[e]   = -1;
+          fill_req_valid   <= 1'b1;
+          fill_req.entry   <= jg_gbuf_idx_t'(e);
+          fill_req.granule <= jg_granule_t'(g);
+        end
+      end
+      if (stat.tag_hit) hits++;
+      if (stat.tag_miss) misses++;
+      if (err_valid) begin
+        if (err.code == ErrGather && inject_gather_err) begin
+          gather_errs_seen++;
+        end else if ((err.code == ErrDramWrite || err.code == ErrFlushRetry) && inject_scatter_err) begin
+          scatter_errs_seen++;
+        end else begin
+          fail($sformatf("unexpected error code %0d address %h", err.code, err.addr));
+        end
+      end
+    end
+  end
+
+  // inserts from the encoders
+  bit ins_enable;
+  gran_t ins_gran;
+  int ins_g;
+  int obuf_words;
+  int obuf_pend[$];
+  int obuf_due[$];
+  bit release_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ins_valid <= 1'b0;
+      obuf_rd_ready <= 1'b0;
+      obuf_rsp_valid <= 1'b0;
+    end else begin
+      obuf_rd_ready  <= fast || chance(75);
+      obuf_rsp_valid <= 1'b0;
+      if (obuf_rd_valid && obuf_rd_ready) begin
+        if (obuf_rd.eng != ins.eng) fail("output buffer read from the wrong engine");
+        if (int'(obuf_rd.word) >= obuf_words)
+          fail($sformatf("output buffer word %0d past %0d", obuf_rd.word, obuf_words));
+        obuf_pend.push_back(int'(obuf_rd.word));
+        obuf_due.push_back(cycle + 1 + $urandom_range(2));
+      end
+      if (obuf_pend.size() != 0 && obuf_due[0] <= cycle) begin
+        obuf_rsp_valid <= 1'b1;
+        obuf_rsp_data  <= ins_gran.bytes[512*obuf_pend[0]+:512];
+        void'(obuf_pend.pop_front());
+        void'(obuf_due.pop_front());
+      end
+      if (release_valid) begin
+        if (release_seen) fail("engine released twice");
+        release_seen = 1'b1;
+      end
+      if (ins_valid && ins_ready) begin
+        ins_valid <= 1'b0;
+      end
+      if (ins_done_valid) begin
+        if (int'(ins_done.granule) != ins_g) fail("insert done for the wrong granule");
+        if ((ins_gran.fmt == FmtLz4 || ins_gran.fmt == FmtRaw) != release_seen)
+          fail("engine release missing or extra");
+        ref_db[ins_g] = ins_gran;
+        locked[ins_g] = 1'b0;
+        ins_g = -1;
+        inserts_done++;
+      end
+      if ((ins_enable || dir_ins_g >= 0) && ins_g < 0 && !ins_valid && chance(
+              fast ? 100 : 20
+          )) begin
+        int g;
+        g = $urandom_range(NumGranules - 1);
+        if (dir_ins_g >= 0) g = dir_ins_g;
+        if (!locked[g]) begin
+          int r;
+          gran_t n;
+          locked[g] = 1'b1;
+          ins_g = g;
+          r = (dir_ins_g >= 0) ? 50 : $urandom_range(99);
+          dir_ins_g = -1;
+          n.bytes = '0;
+          n.triv = '0;
+          if (r < 10) begin
+            n.fmt = FmtZero;
+            n.length = 0;
+          end else if (r < 25) begin
+            n.fmt = FmtTrivial;
+            n.length = 14;
+            n.triv.fill = 8'($urandom);
+            n.triv.tail = {$urandom, 8'($urandom)};
+          end else if (r < 80) begin
+            n.fmt = FmtLz4;
+            n.length = 1 + $urandom_range(767);
+            for (int k = 0; k < n.length; k++) n.bytes[8*k+:8] = 8'($urandom);
+          end else begin
+            n.fmt = FmtRaw;
+            n.length = 1024;
+            for (int k = 0; k < 1024; k++) n.bytes[8*k+:8] = 8'($urandom);
+          end
+          n.poison = (n.fmt != FmtZero) && chance(poison_rate);
+          ins_gran = n;
+          obuf_words = (n.fmt == FmtLz4) ? (n.length + 63) / 64 : (n.fmt == FmtRaw) ? 16 : 0;
+          release_seen = 1'b0;
+          ins_valid <= 1'b1;
+          ins.entry <= jg_gbuf_idx_t'($urandom_range(NumEntries - 1));
+          ins.granule <= jg_granule_t'(g);
+          ins.fmt <= n.fmt;
+          ins.length <= jg_len_t'(n.length);
+          ins.triv <= n.triv;
+          ins.poison <= n.poison;
+          ins.claim <= 1'b1;
+          ins.eng <= CmpEngIdW'($urandom_range(1));
+          claims_held++;
+        end
+      end
+    end
+  end
+
+  // maintenance
+  task automatic mnt_step(jg_unit_op_e op, int g);
+    @(posedge clk);
+    mnt_valid <= 1'b1;
+    mnt.op <= op;
+    mnt.granule <= jg_granule_t'(g);
+    do @(posedge clk); while (!(mnt_valid && mnt_ready));
+    mnt_valid <= 1'b0;
+    while (!mnt_done) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int idle;
+    idle = 0;
+    while (idle < 200) begin
+      @(posedge clk);
+      if (ins_g < 0 && !fill_req_valid && !tag_busy && (stt_pend.size() == 0)) begin
+        bit any;
+        any = 1'b0;
+        for (int e = 0; e < NumEntries; e++) any |= entry_busy[e];
+        idle = any ? 0 : idle + 1;
+      end else begin
+        idle = 0;
+      end
+    end
+  endtask
+
+  // the DRAM image must hold every granule as last stored
+  task automatic check_image();
+    int checked;
+    checked = 0;
+    foreach (ref_db[g]) begin
+      jg_stt_entry_t e;
+      gran_t exp;
+      exp = ref_db[g];
+      e   = '0;
+      if (stt_db.exists(g)) e = stt_db[g];
+      checked++;
+      if (e.poison != exp.poison) begin
+        fail($sformatf("image: granule %0d poison %0d, expected %0d", g, e.poison, exp.poison));
+      end
+      if (e.fmt != exp.fmt) begin
+        fail($sformatf("image: granule %0d fmt %0d, expected %0d", g, e.fmt, exp.fmt));
+        continue;
+      end
+      case (exp.fmt)
+        FmtZero:
+        if (e.length != 0 || e.body != '0)
+          fail($sformatf("image: granule %0d zero entry not clear", g));
+        FmtTrivial: begin
+          if (e.body != triv_to_block(exp.triv) || e.length != 14) begin
+            fail($sformatf("image: granule %0d trivial block differs", g));
+          end
+        end
+        default: begin
+          if (int'(e.length) != exp.length) begin
+            fail($sformatf("image: granule %0d length %0d, expected %0d", g, e.length, exp.length));
+          end else begin
+            for (int k = 0; k < exp.length; k++) begin
+              jg_sector_t s;
+              logic [SectorBytes*8-1:0] sec;
+              s   = e.body[SectorW*(k/256)+:SectorW];
+              sec = '0;
+              if (dram.exists(int'(s))) sec = dram[int'(s)];
+              if (sec[8*(k%256)+:8] != stored_byte(exp, k)) begin
+                fail($sformatf("image: granule %0d byte %0d differs in DRAM", g, k));
+                break;
+              end
+            end
+          end
+        end
+      endcase
+    end
+    $display("image checked for %0d granules", checked);
+  endtask
+
+  // sector accounting: every sector in use is named by exactly one table entry
+  task automatic check_sectors();
+    int owner[int];
+    foreach (stt_db[g]) begin
+      int n;
+      n = sectors_for(stt_db[g].fmt, stt_db[g].length);
+      for (int i = 0; i < n; i++) begin
+        int s;
+        s = int'(stt_db[g].body[SectorW*i+:SectorW]);
+        if (owner.exists(s))
+          fail($sformatf("sector %0d held by granules %0d and %0d", s, owner[s], g));
+        owner[s] = g;
+        if (!sec_in_use.exists(s) || !sec_in_use[s])
+          fail($sformatf("sector %0d of granule %0d is free", s, g));
+      end
+    end
+    foreach (sec_in_use[s]) begin
+      if (sec_in_use[s] && !owner.exists(s)) fail($sformatf("sector %0d leaked", s));
+    end
+  endtask
+
+  // zeroing beside the traffic
+  initial begin
+    zero_g = -1;
+    forever begin
+      @(posedge clk);
+      if (zero_enable && rst_n && ($urandom_range(999) < 3)) begin
+        int g;
+        g = $urandom_range(NumGranules - 1);
+        if (!locked[g]) begin
+          locked[g] = 1'b1;
+          zero_g = g;
+          mnt_step(UnitZero, g);
+          ref_db[g] = ZeroGran;
+          locked[g] = 1'b0;
+          zero_g = -1;
+          zeros_done++;
+        end
+      end
+    end
+  end
+
+  function automatic int fold(int g, int bits);
+    int f;
+    f = 0;
+    for (int b = 0; b < GranuleW; b++) f ^= ((g >> b) & 1) << (b % bits);
+    return f;
+  endfunction
+
+  task automatic insert_one(int g);
+    int start_count;
+    start_count = inserts_done;
+    while (locked[g]) @(posedge clk);
+    dir_ins_g = g;
+    while (inserts_done == start_count) @(posedge clk);
+  endtask
+
+  task automatic fill_one(int g, output int latency);
+    int start_count;
+    int e;
+    start_count = fills_done;
+    while (locked[g]) @(posedge clk);
+    dir_fill_entry = -2;
+    dir_fill_g = g;
+    while (dir_fill_g >= 0 || dir_fill_entry < 0) @(posedge clk);
+    e = dir_fill_entry;
+    while (fills_done == start_count) @(posedge clk);
+    latency = fill_lat_job[e];
+  endtask
+
+  task automatic run_random(int inserts);
+    fill_enable = 1'b1;
+    ins_enable  = 1'b1;
+    zero_enable = 1'b1;
+    while (inserts_done < inserts && errors == 0) @(posedge clk);
+    fill_enable = 1'b0;
+    ins_enable  = 1'b0;
+    zero_enable = 1'b0;
+    while (zero_g >= 0) @(posedge clk);
+    wait_quiet();
+  endtask
+
+  task automatic flush_and_check(bit expect_err);
+    mnt_step(UnitFlush, 0);
+    if (mnt_err != expect_err)
+      fail($sformatf("flush ended with error %0d, expected %0d", mnt_err, expect_err));
+    wait_quiet();
+    if (!expect_err) begin
+      if (claims_held != 0) fail($sformatf("%0d claims still held after flush", claims_held));
+      check_image();
+    end
+    check_sectors();
+  endtask
+
+  task automatic drop_all();
+    mnt_step(UnitDrop, 0);
+    sb_pool.delete();
+    for (int i = 0; i < Cfg.SubBlocks; i++) begin
+      sb_pool.push_back(jg_sb_ptr_t'(i));
+      sb_is_free[i] = 1'b1;
+    end
+  endtask
+
+  task automatic read_back(int fills);
+    int target;
+    target = fills_done + fills;
+    fill_enable = 1'b1;
+    while (fills_done < target && errors == 0) @(posedge clk);
+    fill_enable = 1'b0;
+    wait_quiet();
+  endtask
+
+  // nine granules of one set: four home ways, a full chain and one more
+  task automatic test_chain();
+    int set_g[$];
+    int lat[9];
+    int worst_home;
+    int worst_chain;
+    fast = 1'b1;
+    for (int g = 0; g < NumGranules && set_g.size() < 9; g++) begin
+      if (fold(g, $clog2(Cfg.TagSets)) == 0) set_g.push_back(g);
+    end
+    for (int k = 0; k < 8; k++) insert_one(set_g[k]);
+    wait_quiet();
+    worst_home  = 0;
+    worst_chain = 0;
+    for (int k = 0; k < 8; k++) begin
+      fill_one(set_g[k], lat[k]);
+      $display("granule %0d: fill to decode job %0d cycles", set_g[k], lat[k]);
+      if (k < 4 && lat[k] > worst_home) worst_home = lat[k];
+    end
+    // the first chain member inserted is now the fourth in the chain
+    worst_chain = lat[4];
+    if (worst_home > 8) fail($sformatf("home hit took %0d cycles, budget 8", worst_home));
+    if (worst_chain > 16)
+      fail($sformatf("hit on the fourth chain entry took %0d cycles, budget 16", worst_chain));
+    insert_one(set_g[8]);
+    wait_quiet();
+    for (int k = 0; k < 9; k++) fill_one(set_g[k], lat[0]);
+    wait_quiet();
+    $display("home hit %0d cycles, fourth chain entry %0d cycles", worst_home, worst_chain);
+    fast = 1'b0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tag_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    claims_held = 0;
+    ins_g = -1;
+    dir_fill_g = -1;
+    dir_ins_g = -1;
+    dir_fill_entry = 0;
+    fast = 1'b0;
+    poison_rate = 0;
+    demand_force = 1'b0;
+    fill_enable = 1'b0;
+    ins_enable = 1'b0;
+    zero_enable = 1'b0;
+    inject_gather_err = 1'b0;
+    inject_scatter_err = 1'b0;
+    rst_n = 1'b0;
+    mnt_valid = 1'b0;
+    mnt = '0;
+    demand = 1'b0;
+    regs = '0;
+    regs.enable = 1'b1;
+    regs.gen_period = 16'd64;
+    regs.sba_low = jg_sb_ptr_t'(24);
+    for (int i = 0; i < Cfg.SubBlocks; i++) begin
+      sb_pool.push_back(jg_sb_ptr_t'(i));
+      sb_is_free[i] = 1'b1;
+      sba_mem[i] = '0;
+    end
+    for (int i = 0; i < NumSectors; i++) sec_pool.push_back(jg_sector_t'(FirstSector + i));
+    for (int g = 0; g < NumGranules; g++) locked[g] = 1'b0;
+    for (int e = 0; e < NumEntries; e++) entry_busy[e] = 1'b0;
+    if (test_name == "tag_gen_period_max") regs.gen_period = 16'd0;
+    if (test_name == "tag_random" || test_name == "tag_poison") poison_rate = 5;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "tag_chain": begin
+        test_chain();
+        flush_and_check(1'b0);
+      end
+      "tag_gather_err": begin
+        inject_gather_err = 1'b1;
+        run_random(600);
+        inject_gather_err = 1'b0;
+        flush_and_check(1'b0);
+        read_back(1000);
+        if (gather_errs == 0 || gather_errs_seen != gather_errs) begin
+          fail($sformatf("%0d gather errors injected, %0d reported", gather_errs, gather_errs_seen
+               ));
+        end
+      end
+      "tag_scatter_err": begin
+        // every attempt fails while injection is on, so the flush must give up and keep the data dirty
+        inject_scatter_err = 1'b1;
+        scatter_err_rate   = 40;
+        run_random(600);
+        scatter_err_rate = 100;
+        mnt_step(UnitFlush, 0);
+        if (!mnt_err) fail("flush with failing DRAM writes ended without an error");
+        wait_quiet();
+        check_sectors();
+        inject_scatter_err = 1'b0;
+        flush_and_check(1'b0);
+        drop_all();
+        read_back(1500);
+        if (scatter_errs == 0 || scatter_errs_seen < scatter_errs) begin
+          fail($sformatf("%0d write errors injected, %0d reported", scatter_errs, scatter_errs_seen
+               ));
+        end
+      end
+      default: begin
+        run_random(1500);
+        // demand alone must clean every dirty tag
+        demand_force = 1'b1;
+        wait_quiet();
+        if (claims_held != 0) fail($sformatf("%0d claims still held under demand", claims_held));
+        demand_force = 1'b0;
+        flush_and_check(1'b0);
+        drop_all();
+        read_back(4000);
+        flush_and_check(1'b0);
+      end
+    endcase
+
+    $display("fills %0d inserts %0d zeros %0d hits %0d misses %0d scatters %0d", fills_done,
+             inserts_done, zeros_done, hits, misses, evictions);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s %0d errors", test_name, errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 400000;
+    #(limit * 10);
+    $display("FAIL %s watchdog after %0d cycles (fills %0d inserts %0d)", test_name, limit,
+             fills_done, inserts_done);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+jg_gen.sv

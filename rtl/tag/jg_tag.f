@@ -1,0 +1,11 @@
+jg_tag_pkg.sv
+jg_tag_arb.sv
+jg_tag_idx_fifo.sv
+jg_tag_lookup.sv
+jg_tag_fill.sv
+jg_tag_ins.sv
+jg_tag_evict.sv
+jg_tag_evict_ctl.sv
+jg_tag_maint.sv
+jg_tag_release.sv
+jg_tag.sv
