@@ -18,7 +18,35 @@ sim_cmd = cd $(1) && $(SIM) sim $(2) -sv_lib $(abspath $(1))/dpi --top $(3) --se
   --two-state=random:$(5) --two-state-module $(4) $(addprefix -G,$(7)) +seed=$(5) $(6)
 
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module jg_top lint/verilator.vlt
-SLANG_LINT = $(SLANG) --top jg_top -Wextra
-ELAB_LINT = $(SYN) lint --top jg_top --rules chip --no-latches --gate jg_clk_gate \
+SLANG_LINT = $(SLANG) --top jg_top -Wextra -Werror $(SLANG_WAIVERS)
+ELAB_LINT = $(SYN) lint --top jg_top --rules chip --no-latches --blackbox jg_clk_gate \
   --clock clk_i --reset rst_ni
 SYN_OURS = --ours
+
+# synthesis at the slow ASAP7 corner
+ASAP7_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELL_LIBS = $(wildcard $(addprefix $(ASAP7_LIBS)/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib))
+SYN_MACRO_LIBS = $(addprefix $(ASAP7_LIBS)/, \
+  $(addsuffix .lib,fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_2048x39 fakeram7_128x64 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46))
+SYN_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+
+# one synthesis run: $(call syn_run,TOP,OUT-DIR,SOURCES)
+syn_run = SYN_LIBS="$(SYN_LIBS)" SYN_THREADS=$(JOBS) $(SYN) tools/synth.tcl $(1) syn/jg_top.sdc $(2) $(3) \
+  > $(2).log 2>&1 || { tail -20 $(2).log; false; }
+
+# layout under the OpenROAD flow scripts, with the layout tool in place of openroad
+PNR_EXE ?= $(shell command -v laypnr)
+PNR_DIR = $(abspath $(BUILD)/pnr)
+PNR_NETLIST = $(PNR_DIR)/syn/jg_top_layout.v
+PNR_RESULTS = $(PNR_DIR)/results/asap7/jg_top_layout/base
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout/config.mk) \
+  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS)
+
+# equivalence of the routed netlist with its RTL: $(call eq_run,TOP,WORK-DIR,NETLIST,STAGES,SOURCES)
+eq_run = SYN_LIBS="$(SYN_LIBS)" sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
