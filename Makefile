@@ -14,7 +14,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 CASES := $(abspath dv/tests/cases)
 SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem tag gen
 
-top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/tb/tb.f)
+top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/models/models.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
 top_full_DUT := jg_top
 top_full_PLUS := +CORPUS_DIR=$(CASES)

@@ -1,1 +1,1 @@
-rtl/ctl/jg_ctl.sv
+jg_ctl.sv

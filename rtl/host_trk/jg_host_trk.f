@@ -1,3 +1,3 @@
-rtl/host_trk/jg_host_trk_rd.sv
-rtl/host_trk/jg_host_trk_wr.sv
-rtl/host_trk/jg_host_trk.sv
+jg_host_trk_rd.sv
+jg_host_trk_wr.sv
+jg_host_trk.sv
