@@ -12,7 +12,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 
 # test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
 CASES := $(abspath dv/tests/cases)
-SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem tag gen
+SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem tag gen gbuf
 
 top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/models/models.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
@@ -57,6 +57,9 @@ cmp_e1_PLUS := $(cmp_e2_PLUS)
 $(foreach u,stt sba sec mem,$(eval $(u)_FILES := -F $(abspath dv/$(u)/tb_$(u).f)))
 $(foreach u,stt sba sec mem,$(eval $(u)_TOP := tb))
 $(foreach u,stt sba sec mem,$(eval $(u)_DUT := jg_$(u)))
+gbuf_FILES := -F $(abspath dv/gbuf/tb_gbuf.f)
+gbuf_TOP := tb
+gbuf_DUT := jg_gbuf
 tag_FILES := -F $(abspath dv/tag/tb_jg_tag.f)
 tag_TOP := tb
 tag_DUT := jg_tag

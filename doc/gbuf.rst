@@ -1,0 +1,187 @@
+Granule buffer
+==============
+
+``jg_gbuf`` holds up to 32 uncompressed granules and is the point of coherence for host traffic. Every host read and write is served from it, every fill from the compressed cache or DRAM lands in it, and every dirty granule leaves it through a write-back job. An entry is found by a granule CAM of 32 registers, compared in parallel by each request stream. The data is kept in a 32 KB RAM of four one-port banks.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - function
+   * - ``jg_gbuf``
+     - entry state, CAM, read and write lookup, held write, fills, write-back selection and triggers, maintenance
+   * - ``jg_gbuf_commit``
+     - host line writes and read-modify-write, write responses
+   * - ``jg_gbuf_wb``
+     - write-back job preparation: snapshot of the line flags, classification, job register
+   * - ``jg_gbuf_banks``
+     - four banks of 128 lines of 64 B, one round-robin arbiter per bank over four ports
+   * - ``jg_gbuf_rdq``
+     - looked-up reads, one per tracker slot, woken when their line is stored
+   * - ``jg_gbuf_lru``
+     - 32 by 32 age matrix, oldest entry of a set
+   * - ``jg_gbuf_expand``
+     - writes a zero or trivial granule one line per cycle
+   * - ``jg_gbuf_flags``
+     - uniform flag, first byte and tail of a line, computed as the line is stored
+
+Entry state
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``valid``, ``granule``
+     - the entry holds the granule, and no other valid entry holds it
+   * - ``line_valid[16]``
+     - the line is readable
+   * - ``written[16]``
+     - the line was written by the host since the entry was allocated, so a fill never overwrites it
+   * - ``uniform[16]``, ``value[16]``, ``tail``
+     - the line is one repeated byte (line 15 over its first 59 bytes), that byte, and granule bytes 1019 to 1023
+   * - ``dirty``
+     - the entry holds a claim and must be written back
+   * - ``poison``
+     - a fill failed under host-written lines
+   * - ``fill_want``, ``fill_run``
+     - a fill is wanted, or has been requested and not yet completed
+   * - ``wb_want``, ``flight``
+     - a write-back is wanted, or its job was sent and ``ins_done`` has not arrived
+
+An entry is pinned while a fill is wanted or running, a read of it is parked or issued, a host write to it is in the commit stage, the held write refers to it, or its write-back is being prepared or in flight. A pinned or dirty entry is never chosen as a victim.
+
+Data RAM
+--------
+
+Line ``l`` of entry ``e`` is held in bank ``l % 4`` at address ``4e + l / 4``, so the 16 lines of a fill, expansion or encoder read rotate over the banks. Each bank is a ``jg_ram_1rw`` of 128 by 512 bits with a read latency of two cycles. Four ports request banks, each with one line per cycle: the fill stage (decoded and expanded lines), the read issue stage, the host commit stage (writes and the read of a read-modify-write) and the encoder read stage. A port that loses arbitration holds its request. Line writes from the fill stage skip host-written lines without a bank access.
+
+Read path
+---------
+
+A read is registered, compared with the CAM and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked round-robin, reads its bank and is pushed into a four-entry response queue. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
+
+A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
+
+Write path
+----------
+
+Writes enter through a skid buffer, so ``wr_req_ready_o`` comes from a register, and are looked up in order. A write that hits a dirty entry whose job is not being prepared goes straight to the commit stage: a full-strobe write is stored in one bank access, a partial-strobe write to a valid line reads the line, merges the strobed bytes and stores it. Every other write moves to the held slot, and later writes continue as long as they hit dirty entries and are not to the held granule. A later write that needs the held slot, or is to the held granule, waits.
+
+The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. ``wr_held_o`` is high while the claim request is refused. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
+
+Write-back
+----------
+
+A write-back is wanted for one of four reasons. UnitZero and UnitDrop start none, and wait for write-backs in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - trigger
+     - rule
+   * - DIRTY_MAX
+     - dirty entries plus the new dirty entries needed by the held write and the next write exceed 24 plus the write-backs already wanted
+   * - demand
+     - a claim is refused and no write-back is wanted
+   * - victim
+     - a read or the held write finds no victim, and no write-back is wanted or in flight
+   * - FLUSH
+     - every entry dirty when the command is accepted
+
+The first three pick the least recently used dirty entry that is not already wanted or in flight. An entry whose lines are not all valid starts its fill first. A selected entry is classified from its line flags one cycle later: ZERO when all lines are uniform with value 0 and the tail is zero, TRIVIAL when all lines are uniform with the same value, and COMPRESS otherwise. A poisoned entry is sent as a ZERO job with the poison bit, because its lines are unreadable and some may never have been filled. While a job is being prepared or presented, writes to its entry go to the held slot, so the job always matches the data. A selection made in the same cycle as a direct write to the entry is dropped one cycle later, when that write is seen in the commit stage, and made again afterwards. When the job is accepted the entry turns clean, its claim leaves with the job, and it stays in flight until ``ins_done``. A write during the flight takes a new claim, and the entry is written back again only after ``ins_done``.
+
+Fills
+-----
+
+A fill request names the entry and the granule. For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError ends the fill and fails every parked read of the entry, with one ``err_o`` event (ErrPoisonRead, the granule host address). If the entry has host-written lines it is poisoned and its other lines become invalid. Otherwise it is dropped. A held partial write to that entry is answered with an error. A read or partial write of an invalid line of a poisoned entry is answered with an error at once, and starts no fill. Poison is cleared when all 16 lines have been written by the host.
+
+Maintenance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - step
+     - behaviour
+   * - UnitFlush
+     - writes back every entry dirty at acceptance and waits for its ``ins_done``, and for the ``ins_done`` of entries already in flight
+   * - UnitDrop
+     - waits until no fill, parked read, commit or write-back is in progress, then drops every entry in one cycle and releases the claim of each dirty one
+   * - UnitZero
+     - waits until the granule's entry has no fill, parked read, commit or write-back in progress, then drops it and releases its claim if dirty. A write held on its claim does not delay it and completes afterwards.
+   * - UnitSpill
+     - done at once
+
+UnitDrop releases claims for dirty entries in every case. After INVALIDATE no entry should be dirty. For FORMAT the releases reach ``jg_sec`` before its own reset of the claims, so they cancel exactly the claims held by the dropped entries. ``claim_rel_o`` carries one release per cycle from a counter.
+
+Status outputs
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - output
+     - meaning
+   * - ``dirty_count_o``
+     - number of dirty entries, never above 24
+   * - ``busy_o``
+     - any request, fill, write-back, claim or maintenance step in progress
+   * - ``stat_o.gbuf_hit``
+     - one pulse per read or write that found its granule, two in one cycle leave one cycle apart
+   * - ``stat_o.writeback``
+     - one pulse per job sent
+
+Verification
+------------
+
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX and handshake stability.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - checks
+   * - ``gbuf_hit_latency``
+     - hit latency of 8 cycles or less from the ``rd_req`` handshake to the ``rd_rsp`` handshake (6 measured)
+   * - ``gbuf_partial_granule``
+     - a read of another line of a written granule starts its fill, a partial write merges, the flushed image is right, and a fully written granule needs no fill
+   * - ``gbuf_trivial_kinds``
+     - ZERO, TRIVIAL with a tail, TRIVIAL of zeros with a nonzero tail, a granule broken at byte 1018 and a random one give the right job kinds, then read back through the expander and line port
+   * - ``gbuf_fill_error``
+     - poisoned entry, error event, partial write error, dropped entry, reads of lines decoded before a failure, poison cleared by a full rewrite
+   * - ``gbuf_write_during_write_back``
+     - a write during a write-back takes a new claim, UnitDrop waits for an open insert, dropped dirty entries release their claims
+   * - ``gbuf_write_while_job_waits``
+     - a write to an entry whose ZERO job is waiting for the encoders is not lost
+   * - ``gbuf_zero_passes_held_write``
+     - UnitZero finishes while a write to the same granule waits for its claim, and the write lands after it
+   * - ``gbuf_dirty_max``
+     - 32 writes to distinct granules leave a clean victim, and a read miss asks for its fill within a few cycles with write-backs stopped
+   * - ``gbuf_demand``
+     - with sectors for four claims only, held writes obtain claims by writing back dirty entries
+   * - ``gbuf_read_flood``
+     - 300 reads over 40 granules with the read response almost always back-pressured
+   * - ``gbuf_random``, ``gbuf_random_pressure``
+     - random reads and partial or full writes over 48 and 40 granules, random back-pressure and claim refusal, flushes, final image and claim check
+
+Every test passes with assertions on, on seeds 1 to 12 in both simulators and from a random start state. Synthesis of the unit alone at the slow corner, with 0.5 ns of input and output delay, gives 86,681 cells (17,717 registers) and meets 2.5 ns by the layout estimate with 48 ps to spare. The worst path runs from the write-back job register through victim selection to ``rd_req_ready_o``.
+
+Limitations
+-----------
+
+The buffer does not know which command a maintenance step belongs to. During INVALIDATE a write held on its claim can take the claim between the FLUSH steps and UnitDrop, and UnitDrop then discards an acknowledged write. The hold must come from the command sequence, which keeps the held write from being granted a claim until the command ends.
+
+UnitZero drops the entry and finishes before the tag unit zeroes the granule. A read or held write that misses in that interval requests a fill, and a fill served before the tag step returns the old data, which then stays in the buffer after the command.
+
+A read-modify-write holds the commit stage for about five cycles, so partial-strobe writes are committed at about one every five cycles. Full-strobe writes are committed at one per cycle when their banks are free.

@@ -1,0 +1,8 @@
+jg_gbuf_flags.sv
+jg_gbuf_expand.sv
+jg_gbuf_lru.sv
+jg_gbuf_rdq.sv
+jg_gbuf_banks.sv
+jg_gbuf_commit.sv
+jg_gbuf_wb.sv
+jg_gbuf.sv

@@ -1,0 +1,117 @@
+module jg_gbuf_rdq
+  import jg_pkg::*;
+#(
+    parameter jg_cfg_t Cfg = JgCfgFull,
+    localparam int unsigned Slots = Cfg.RdOutstanding,
+    localparam int unsigned Entries = Cfg.GbufEntries
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // park a looked-up read
+    input  logic                       park_valid_i,
+    input  logic         [RdSlotW-1:0] park_slot_i,
+    input  jg_gbuf_idx_t               park_entry_i,
+    input  jg_line_idx_t               park_line_i,
+    input  logic                       park_ready_i,
+    input  logic                       park_err_i,
+    // a line became valid, or a fill failed
+    input  logic                       wake_valid_i,
+    input  jg_gbuf_idx_t               wake_entry_i,
+    input  jg_line_idx_t               wake_line_i,
+    input  logic                       fail_valid_i,
+    input  jg_gbuf_idx_t               fail_entry_i,
+    // reads ready for the data RAM
+    output logic                       out_valid_o,
+    input  logic                       out_ready_i,
+    output logic         [RdSlotW-1:0] out_slot_o,
+    output jg_gbuf_idx_t               out_entry_o,
+    output jg_line_idx_t               out_line_o,
+    output logic                       out_err_o,
+    // entry use
+    output logic         [Entries-1:0] pending_o,
+    output logic                       empty_o
+);
+
+  logic         [  Slots-1:0] used_q;
+  logic         [  Slots-1:0] ready_q;
+  logic         [  Slots-1:0] err_q;
+  jg_gbuf_idx_t [  Slots-1:0] entry_q;
+  jg_line_idx_t [  Slots-1:0] line_q;
+  logic         [  Slots-1:0] pick;
+  logic         [RdSlotW-1:0] pick_idx;
+  logic                       take;
+
+  jg_rr_arb #(
+      .N(Slots)
+  ) u_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(ready_q),
+      .advance_i(take),
+      .gnt_o(pick),
+      .gnt_idx_o(pick_idx)
+  );
+
+  assign out_valid_o = |pick;
+  assign take        = out_valid_o && out_ready_i;
+  assign out_slot_o  = pick_idx;
+  assign out_entry_o = entry_q[pick_idx];
+  assign out_line_o  = line_q[pick_idx];
+  assign out_err_o   = err_q[pick_idx];
+  assign empty_o     = (used_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q  <= '0;
+      ready_q <= '0;
+      err_q   <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        // a failed fill also fails reads of lines it had already written
+        if (used_q[s] && fail_valid_i && entry_q[s] == fail_entry_i) begin
+          ready_q[s] <= 1'b1;
+          err_q[s]   <= 1'b1;
+        end else if (used_q[s] && !ready_q[s] && wake_valid_i && entry_q[s] == wake_entry_i &&
+                     line_q[s] == wake_line_i) begin
+          ready_q[s] <= 1'b1;
+        end
+      end
+      if (take) begin
+        used_q[pick_idx]  <= 1'b0;
+        ready_q[pick_idx] <= 1'b0;
+      end
+      if (park_valid_i) begin
+        used_q[park_slot_i]  <= 1'b1;
+        ready_q[park_slot_i] <= park_ready_i;
+        err_q[park_slot_i]   <= park_err_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_valid_i) begin
+      entry_q[park_slot_i] <= park_entry_i;
+      line_q[park_slot_i]  <= park_line_i;
+    end
+  end
+
+  always_comb begin
+    pending_o = '0;
+    for (int s = 0; s < Slots; s++) begin
+      if (used_q[s]) begin
+        pending_o[entry_q[s]] = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_park_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_i |-> !used_q[park_slot_i]);
+  a_pick_used :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~used_q) == '0);
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o);
+`endif
+
+endmodule
