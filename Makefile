@@ -88,7 +88,7 @@ test:
 	python3 dv/run_tests.py --list dv/tests.list --jobs $(JOBS) --build $(BUILD)/tests
 
 model:
-	sh model/run.sh $(BUILD)/model
+	MODEL_OUT=$(BUILD)/model sh model/run.sh
 
 clean:
 	rm -rf $(BUILD)
