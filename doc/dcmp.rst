@@ -45,32 +45,61 @@ At the start of a job the engine checks the length. An LZ4 job needs a length of
 Sub-block reads
 ---------------
 
-An engine reads the ``ceil(length/64)`` halves of its block in order: half ``h`` is sub-block ``ptr[h/2]``, upper half when ``h`` is odd. A round-robin arbiter picks one engine request per cycle and passes it through a register slice to the port. The engine number of every read is kept in a 16-entry tracking queue, and the port is only requested while this queue has room. Responses are routed to the engine at the head of the queue. Because an engine holds its whole block, it always has room for the data it asks for.
+An engine reads the ``ceil(length/64)`` halves of its block in order: half ``h`` is sub-block ``ptr[h/2]``, upper half when ``h`` is odd. The first half is requested in the cycle the job is taken, with the pointer taken straight from the job. A round-robin arbiter picks one engine request per cycle and passes it through a register slice to the port. The engine number of every read is kept in a 16-entry tracking queue, and the port is only requested while this queue has room. Responses are routed to the engine at the head of the queue. Because an engine holds its whole block, it always has room for the data it asks for.
 
 Input buffer
 ------------
 
-Each engine keeps the stored block in 16 line registers of 64 B, written as the responses arrive. The parser and the copy stage each read two neighbouring lines at once. Lines that have not arrived read as zero at the parser.
+Each engine keeps the stored block in 16 line registers of 64 B, written as the responses arrive. The parser and the copy stage each read two neighbouring lines at once. Lines that have not arrived read as zero at the scan stage.
 
 Parser
 ------
 
-The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later. Both read a 128-B window of two input lines, the scan stage at its own position and the check stage at the position the scan stage had.
+The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later. The scan stage reads a 128-B window of two input lines at its own position, and the check stage keeps a registered copy of that window.
 
-The scan stage decodes every byte of its window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone. Starting at its position it follows this table for up to four sequences per cycle. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived.
+The scan stage decodes every byte of its window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone. Starting at its position it follows this table for up to four sequences per cycle. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier.
 
-The check stage decodes each taken sequence, keeps the output position, and checks every rule of the block format (see Errors). It pushes the sequences in front of the first error, then stops the parser. A queued sequence holds the input address and length of its literals, the match length and offset, and a flag for the last sequence. The queue holds 16 sequences, and the scan stage runs only while it has room for the four sequences it may take and for those the check stage holds.
+The check stage decodes each taken sequence and checks every rule of the block format (see Errors). Only the first slot has a full decoder. The other slots hold short sequences, so their output positions are the first slot's end plus the sums of their token lengths. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
+
+A queued sequence holds absolute positions rather than lengths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - field
+     - bits
+     - meaning
+   * - ``lit_end``
+     - 11
+     - input byte after the last literal
+   * - ``match_start``
+     - 11
+     - output byte where the match starts (the end of the literals)
+   * - ``out_end``
+     - 11
+     - output byte after the match
+   * - ``offset``
+     - 10
+     - match offset
+   * - ``last``
+     - 1
+     - last sequence of the block
+
+The queue holds 16 sequences in a shift register, so the oldest five are read straight from flops. The scan stage runs only while the queue has room for the four sequences it may take and for those the check stage holds.
 
 Copy stage
 ----------
 
 The copy stage builds one 16-B output word per cycle in two steps.
 
-The front step looks at the first five queued sequences and the number of bytes of the first one already written. From the running sums of their lengths it finds, for each of the 16 output bytes, its sequence and whether it is a literal or a match byte. Because every match is at least 4 B long and a literal run that is queued alone is longer than 50 B, five sequences always cover the word. A literal byte takes its input address. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset smaller than its position in the word) copies that earlier byte, and the chain of such copies is resolved by four rounds of pointer doubling, so that every byte names a literal or a history byte. The front step then pops the sequences that end in the word.
+The front step looks at the first five queued sequences. For word ``w`` every byte ``16*w + j`` belongs to the first sequence whose ``out_end`` lies past it, and it is a literal byte when it lies before that sequence's ``match_start``. These tests compare the upper bits of the positions with ``w`` and the lower bits with the constant ``j``, so no running sums are formed. Because every match is at least 4 B long and a literal run that is queued alone is longer than 50 B, five sequences always cover the word. A literal byte takes the input address ``lit_end - match_start + 16*w + j``. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset of at most ``j``) copies that earlier byte. The chain of such copies is resolved by four rounds of pointer doubling on the byte index alone, and the index then selects the final source. The front step pops the sequences that end in the word.
+
+The front step starts a word only when the literal bytes of the word have arrived. For each sequence in the word this is its ``lit_end``, or the address after byte 15 when its literals run past the word.
 
 The back step reads the sources and writes the word into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
 
-The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*word - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. Literal bytes are taken from the two input lines that start at the line of the word's first literal.
+The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. Literal bytes are taken from the two input lines that start at the line of the word's first literal, which is found from the first sequence with literals in the word.
 
 RAW jobs
 --------
@@ -132,39 +161,69 @@ The figures below were measured with ``make test`` (testbench ``tb_dcmp``, the s
      - 14.8, 14.63
      - 16.00
      - 70
-     - 75
+     - 74
    * - corpus granules, RAW
      - 51
      - 56.9, 56.89
      - 64.00
      - 18
-     - 23
+     - 22
    * - hand-built valid blocks
      - 54
      - 14.8, 14.63
      - 16.00
      - 70
-     - 75
+     - 74
    * - 128 literals, then 111 matches of 8 B from 16-B aligned sources
      - 1
      - 14.84
      - 16.00
      - 69
-     - 74
+     - 73
    * - 1 literal and a 4-B or 5-B match per sequence, and 4-B matches without literals
      - 3
      - 14.84
      - 16.00
      - 69
-     - 74
+     - 73
 
-The copy stage writes one word in every cycle on every valid block tested, so the line-to-line rate is 16 B per cycle on all of them. The first line is accepted 8 or 9 cycles after the first sub-block data, and done follows the first line by 63 cycles. The rate from first data therefore stays below 16 B per cycle on every LZ4 block, because it includes these cycles before the first line.
+The copy stage writes one word in every cycle on every valid block tested, so the line-to-line rate is 16 B per cycle on all of them. The first line is accepted 8 or 9 cycles after the first sub-block data, and done follows the first line by 63 cycles. The rate from first data therefore stays below 16 B per cycle on every LZ4 block, because it includes these cycles before the first line. The first data arrives 4 cycles after the job is taken. The blocks that take 9 cycles to their first line start with a sequence that has extension bytes, which the scan stage takes alone.
+
+Synthesis
+---------
+
+The figures below come from synthesis estimates at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.5 ns of input and output delay), of one engine alone and of the unit with four engines. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - one engine
+     - unit, four engines
+   * - path slack
+     - -318 ps
+     - -446 ps
+   * - layout estimate
+     - met with 67 ps to spare
+     - missed by 269 ps
+   * - cells
+     - 168,400
+     - 671,800
+   * - registers
+     - 20,000
+     - 80,200
+   * - area
+     - 22,830 um2
+     - 91,650 um2
+
+The paths that remain negative before repair in the engine are mostly in the scan stage. The worst is the position loop, from the position through the window select and the table chain or the first slot's decode back to the position (-318 ps). The same logic also decides whether the scan stage advances, which the check stage registers as its take and valid flags (about -190 ps). In the copy front step the word number passes through the byte map and the pointer doubling (-199 ps). The sequence queue misses by 77 ps and the check stage by 9 ps. In the unit the same paths lead, with the copy front step first (-446 ps) and the shift of the sequence queue by the copy stage's pop count second (-391 ps).
 
 Limitations
 -----------
 
 * The rate from first data to last line is 14.63 to 14.84 B per cycle on LZ4 blocks, below the required 16. The test that checks it fails.
-* The time from job to last line is 74 or 75 cycles, against the 70 cycles that the cache-hit budget gives the decode. The time from the first sub-block data to the last line is at most 70 cycles.
-* The input buffer and the history are flops, 16 Kbit per engine. A synthesis estimate of one engine at the slow corner gives about 223,000 cells, 19,000 of them registers, and 22,300 um2.
-* The same estimate misses the 2.5 ns clock by about 2.2 ns. The longest path runs from the read pointer of the sequence queue through the copy front step.
-* With jobs queued back to back and every port ready, four engines deliver 53.4 B per cycle together and one engine 13.6, because an engine takes its next job only after its done, about 75 cycles per granule.
+* The time from job to last line is 73 or 74 cycles, against the 70 cycles that the cache-hit budget gives the decode. The time from the first sub-block data to the last line is at most 70 cycles.
+* Before repair, the synthesis estimate misses the 2.5 ns clock by 318 ps for one engine and by 446 ps for the unit, whose layout estimate also misses by 269 ps (see Synthesis).
+* The input buffer and the history are flops, 16 Kbit per engine, and the check stage holds its own 1 Kbit copy of the scan window.
+* With jobs queued back to back and every port ready, four engines deliver 54.2 B per cycle together and one engine 13.8, because an engine takes its next job only after its done, about 74 cycles per granule.

@@ -21,7 +21,7 @@ module jg_dcmp_copy
 
   localparam int unsigned PopW = $clog2(CopySeqs + 1);
   localparam int unsigned PortW = $clog2(CopySeqs);
-  localparam int unsigned SW = 13;
+  localparam int unsigned LinkRounds = $clog2(WordBytes);
 
   typedef enum logic [1:0] {
     SrcLit  = 2'd0,
@@ -38,103 +38,131 @@ module jg_dcmp_copy
 
   // copy front
   logic                        active_q;
-  logic        [         10:0] consumed_q;
   logic        [          6:0] word_q;
 
-  logic signed [       SW-1:0] seq_end       [ CopySeqs];
-  logic signed [       SW-1:0] lit_bound     [ CopySeqs];
-  logic        [          9:0] lit_base      [ CopySeqs];
-  logic        [          9:0] match_src     [ CopySeqs];
+  logic        [         10:0] word_base;
+  logic        [ CopySeqs-1:0] end_here;
+  logic        [ CopySeqs-1:0] match_here;
+  logic        [ CopySeqs-1:0] match_after;
+  logic        [ CopySeqs-1:0] lit_first;
+  logic signed [         11:0] rel_match   [ CopySeqs];
+  logic        [         10:0] lit_base    [ CopySeqs];
+  logic        [          9:0] match_src   [ CopySeqs];
+  logic        [ CopySeqs-1:0] in_word;
   logic        [ CopySeqs-1:0] reach;
   logic        [ CopySeqs-1:0] done_seq;
+  logic        [ CopySeqs-1:0] lit_wait;
   logic                        covered;
   logic        [     PopW-1:0] pop_count;
-  logic        [     PopW-1:0] byte_seq      [WordBytes];
-  logic        [          9:0] byte_addr     [WordBytes];
+  logic        [     PopW-1:0] byte_seq    [WordBytes];
+  logic        [          9:0] byte_addr   [WordBytes];
   logic        [WordBytes-1:0] byte_lit;
-  desc_t                       desc          [WordBytes];
-  desc_t                       desc_next     [WordBytes];
+  logic        [WordBytes-1:0] byte_fwd;
+  logic        [          3:0] link_first  [WordBytes];
+  logic        [          3:0] link        [WordBytes];
+  desc_t                       desc        [WordBytes];
+  desc_t                       desc_next   [WordBytes];
   logic        [          3:0] lit_line;
   logic                        lit_ok;
   logic                        go;
-  logic        [         10:0] consumed_next;
 
+  assign word_base = {word_q, 4'b0};
+
+  // every queued sequence carries its absolute positions, so no running sums are needed
   always_comb begin
-    logic signed [SW-1:0] pos;
-    pos = -SW'(signed'({1'b0, consumed_q}));
     for (int i = 0; i < CopySeqs; i++) begin
-      lit_bound[i] = pos + SW'(signed'({1'b0, head_i[i].lit_len}));
-      seq_end[i]   = lit_bound[i] + SW'(signed'({1'b0, head_i[i].match_len}));
-      lit_base[i]  = head_i[i].lit_addr - 10'(pos);
-      match_src[i] = {word_q[5:0], 4'b0} - head_i[i].offset;
-      reach[i]     = head_valid_i[i] && (seq_end[i] >= SW'(WordBytes) || head_i[i].last);
-      done_seq[i]  = head_valid_i[i] && (seq_end[i] <= SW'(WordBytes));
-      pos          = seq_end[i];
+      logic [10:0] need;
+      end_here[i] = head_i[i].out_end[10:4] == word_q;
+      match_here[i] = head_i[i].match_start[10:4] == word_q;
+      match_after[i] = head_i[i].match_start[10:4] > word_q;
+      rel_match[i] = signed'({1'b0, head_i[i].match_start}) - signed'({1'b0, word_base});
+      lit_base[i] = head_i[i].lit_end - head_i[i].match_start + word_base;
+      match_src[i] = word_base[9:0] - head_i[i].offset;
+      reach[i] = head_valid_i[i] && (!end_here[i] || head_i[i].last);
+      done_seq[i] = head_valid_i[i] &&
+                    (end_here[i] || (head_i[i].out_end == word_base + 11'(WordBytes)));
+      need = (rel_match[i] > 12'sd16) ? lit_base[i] + 11'(WordBytes) : head_i[i].lit_end;
+      lit_wait[i] = (rel_match[i] > 12'sd0) && (need > {lines_i, 6'b0});
+    end
+    in_word[0] = head_valid_i[0];
+    for (int i = 1; i < CopySeqs; i++) begin
+      in_word[i] = head_valid_i[i] && end_here[i-1];
     end
   end
 
   always_comb begin
     covered   = |reach;
+    lit_ok    = (lit_wait & in_word) == '0;
     pop_count = '0;
     for (int i = 0; i < CopySeqs; i++) begin
       if (done_seq[i]) begin
         pop_count = PopW'(i + 1);
       end
     end
-    if (pop_count == '0) begin
-      consumed_next = consumed_q + 11'(WordBytes);
-    end else begin
-      consumed_next = 11'(SW'(WordBytes) - seq_end[pop_count-1]);
+  end
+
+  // line of the first literal of the word, from the first sequence with literals in it
+  always_comb begin
+    logic [3:0] first_line;
+    lit_line = '0;
+    for (int i = CopySeqs - 1; i >= 0; i--) begin
+      if (i == 0) begin
+        first_line   = lit_base[0][9:6];
+        lit_first[i] = in_word[0] && (rel_match[0] > 12'sd0);
+      end else begin
+        first_line   = 4'((head_i[i].lit_end - head_i[i].match_start + head_i[i-1].out_end) >> 6);
+        lit_first[i] = in_word[i] && (head_i[i].match_start != head_i[i-1].out_end);
+      end
+      if (lit_first[i]) begin
+        lit_line = first_line;
+      end
     end
   end
 
   // source of every output byte
   always_comb begin
-    lit_line = '0;
-    lit_ok   = 1'b1;
     for (int j = WordBytes - 1; j >= 0; j--) begin
       byte_seq[j] = '0;
       for (int i = 0; i < CopySeqs; i++) begin
-        if (head_valid_i[i] && seq_end[i] <= SW'(j)) begin
+        if (head_valid_i[i] && end_here[i] && head_i[i].out_end[3:0] <= 4'(j)) begin
           byte_seq[j] = PopW'(i + 1);
         end
       end
       if (byte_seq[j] >= PopW'(CopySeqs)) begin
         byte_seq[j] = PopW'(CopySeqs - 1);
       end
-      byte_lit[j]  = SW'(j) < lit_bound[byte_seq[j]];
-      byte_addr[j] = lit_base[byte_seq[j]] + 10'(j);
+      byte_lit[j]  = match_after[byte_seq[j]] ||
+                     (match_here[byte_seq[j]] && (head_i[byte_seq[j]].match_start[3:0] > 4'(j)));
+      byte_addr[j] = lit_base[byte_seq[j]][9:0] + 10'(j);
+      byte_fwd[j] = !byte_lit[j] && (10'(j) >= head_i[byte_seq[j]].offset);
+      link_first[j] = byte_fwd[j] ? 4'(10'(j) - head_i[byte_seq[j]].offset) : 4'(j);
       if (byte_lit[j]) begin
         desc[j].kind = SrcLit;
-        desc[j].sel  = 7'(byte_addr[j][5:0]);
-        lit_line     = byte_addr[j][9:6];
-      end else if (10'(j) >= head_i[byte_seq[j]].offset) begin
+        desc[j].sel  = {byte_addr[j][9:6] != lit_line, byte_addr[j][5:0]};
+      end else if (byte_fwd[j]) begin
         desc[j].kind = SrcFwd;
-        desc[j].sel  = 7'(4'(10'(j) - head_i[byte_seq[j]].offset));
+        desc[j].sel  = 7'(link_first[j]);
       end else begin
         desc[j].kind = SrcHist;
         desc[j].sel  = {PortW'(byte_seq[j]), 4'(10'(j) - head_i[byte_seq[j]].offset)};
       end
     end
-    for (int j = 0; j < WordBytes; j++) begin
-      if (byte_lit[j]) begin
-        if (5'(byte_addr[j][9:6]) >= lines_i) begin
-          lit_ok = 1'b0;
-        end
-        desc[j].sel[6] = byte_addr[j][9:6] != lit_line;
-      end
-    end
   end
 
-  // overlapping matches copy from earlier bytes of the same word, resolved by pointer doubling
+  // a match that overlaps its own word copies an earlier byte of it, and the chain of such
+  // copies is followed by pointer doubling on the byte index alone, beside the literal and
+  // history selects
   always_comb begin
-    desc_next = desc;
-    for (int round = 0; round < 4; round++) begin
-      for (int j = WordBytes - 1; j >= 0; j--) begin
-        if (desc_next[j].kind == SrcFwd) begin
-          desc_next[j] = desc_next[desc_next[j].sel[3:0]];
-        end
+    logic [3:0] hop[WordBytes];
+    link = link_first;
+    for (int round = 0; round < LinkRounds; round++) begin
+      hop = link;
+      for (int j = 0; j < WordBytes; j++) begin
+        link[j] = hop[hop[j]];
       end
+    end
+    for (int j = 0; j < WordBytes; j++) begin
+      desc_next[j] = desc[link[j]];
     end
   end
 
@@ -144,16 +172,13 @@ module jg_dcmp_copy
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q   <= 1'b0;
-      consumed_q <= '0;
-      word_q     <= '0;
+      active_q <= 1'b0;
+      word_q   <= '0;
     end else if (start_i) begin
-      active_q   <= 1'b1;
-      consumed_q <= '0;
-      word_q     <= '0;
+      active_q <= 1'b1;
+      word_q   <= '0;
     end else if (go) begin
-      consumed_q <= consumed_next;
-      word_q     <= word_q + 7'd1;
+      word_q <= word_q + 7'd1;
     end
   end
 
@@ -186,15 +211,15 @@ module jg_dcmp_copy
     end
   end
 
+  // loaded in every cycle, because the back step only uses them under c2_valid_q and the stall
+  // condition is late
   always_ff @(posedge clk_i) begin
-    if (go) begin
-      c2_word_q <= word_q[5:0];
-      c2_desc_q <= desc_next;
-      c2_line_q <= lit_line;
-      for (int i = 0; i < CopySeqs; i++) begin
-        c2_row_q[i] <= match_src[i][9:4];
-        c2_bnd_q[i] <= match_src[i][3:0];
-      end
+    c2_word_q <= word_q[5:0];
+    c2_desc_q <= desc_next;
+    c2_line_q <= lit_line;
+    for (int i = 0; i < CopySeqs; i++) begin
+      c2_row_q[i] <= match_src[i][9:4];
+      c2_bnd_q[i] <= match_src[i][3:0];
     end
   end
 
@@ -247,7 +272,7 @@ module jg_dcmp_copy
   for (genvar i = 0; i < CopySeqs; i++) begin : g_last
     a_last_ends_word :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      go && head_valid_i[i] && head_i[i].last |-> seq_end[i] >= SW'(WordBytes));
+      go && head_valid_i[i] && head_i[i].last |-> !end_here[i]);
   end
   a_word_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_q <= 7'(WordsPerGranule));

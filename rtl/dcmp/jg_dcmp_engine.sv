@@ -126,17 +126,19 @@ module jg_dcmp_engine #(
   // sub-block reads
   logic [3:0] req_half;
 
-  assign req_half        = req_count_q[3:0];
-  assign req_valid_o     = (state_q == EngRun) && !fail && (req_count_q < lines_total_q);
-  assign req_addr_o.ptr  = ptr_q[req_half[3:1]];
-  assign req_addr_o.half = req_half[0];
+  // the first half is requested in the cycle the job is taken, straight from the job
+  assign req_half = req_count_q[3:0];
+  assign req_valid_o     = ((state_q == EngRun) && !fail && (req_count_q < lines_total_q)) ||
+                           (start_i && !job_bad);
+  assign req_addr_o.ptr = start_i ? job_i.ptr[0] : ptr_q[req_half[3:1]];
+  assign req_addr_o.half = !start_i && req_half[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_count_q <= '0;
       rsp_count_q <= '0;
     end else if (start_i) begin
-      req_count_q <= '0;
+      req_count_q <= 5'(req_take_i);
       rsp_count_q <= '0;
     end else begin
       if (req_take_i) begin
@@ -181,11 +183,7 @@ module jg_dcmp_engine #(
     return win;
   endfunction
 
-  logic [3:0] check_line;
-  logic [WinBytes-1:0][7:0] check_win;
-
   assign parse_win = window(inbuf_q, parse_line, rsp_count_q);
-  assign check_win = window(inbuf_q, check_line, rsp_count_q);
 
   jg_dcmp_parse u_parse (
       .clk_i(clk_i),
@@ -195,8 +193,6 @@ module jg_dcmp_engine #(
       .lines_i(rsp_count_q),
       .scan_line_o(parse_line),
       .scan_win_i(parse_win),
-      .check_line_o(check_line),
-      .check_win_i(check_win),
       .seq_free_i(seq_free),
       .push_o(push),
       .push_seq_o(push_seq),

@@ -6,8 +6,6 @@ module jg_dcmp_parse (
     input  logic              [                                4:0]      lines_i,
     output logic              [                                3:0]      scan_line_o,
     input  logic              [                              127:0][7:0] scan_win_i,
-    output logic              [                                3:0]      check_line_o,
-    input  logic              [                              127:0][7:0] check_win_i,
     input  logic              [$clog2(jg_dcmp_pkg::SeqDepth+1)-1:0]      seq_free_i,
     output logic              [        jg_dcmp_pkg::ParseSlots-1:0]      push_o,
     output jg_dcmp_pkg::seq_t [        jg_dcmp_pkg::ParseSlots-1:0]      push_seq_o,
@@ -19,6 +17,7 @@ module jg_dcmp_parse (
 
   localparam int unsigned FreeW = $clog2(SeqDepth + 1);
   localparam logic [PosW-1:0] SplitRel = PosW'(WinBytes - 6);
+  localparam int unsigned LineBytes = WinBytes / 2;
 
   typedef struct packed {
     logic       found;
@@ -61,34 +60,49 @@ module jg_dcmp_parse (
     return x;
   endfunction
 
+  // extension bytes decoded from every byte of a window at once, so a slot needs one lookup
+  function automatic ext_t [WinBytes-1:0] ext_table(input logic [WinBytes-1:0][7:0] win);
+    ext_t [WinBytes-1:0] tab;
+    logic [ExtBytes-1:0][7:0] ext;
+    for (int i = 0; i < WinBytes; i++) begin
+      for (int b = 0; b < ExtBytes; b++) begin
+        ext[b] = byte_at(win, PosW'(i + b));
+      end
+      tab[i] = ext_decode(ext);
+    end
+    return tab;
+  endfunction
+
+  function automatic ext_t ext_at(input ext_t [WinBytes-1:0] tab, input logic [PosW-1:0] idx);
+    return (idx < PosW'(WinBytes)) ? tab[idx[6:0]] : ext_decode('0);
+  endfunction
+
   function automatic slot_t parse_slot(
-      input logic [WinBytes-1:0][7:0] win, input logic [PosW-1:0] q, input logic [PosW-1:0] base,
-      input logic [PosW-1:0] length, input logic [PosW-1:0] out_pos, input logic at_offset,
-      input logic [3:0] match_code_saved);
-    slot_t                     s;
-    logic  [    PosW-1:0]      tok_abs;
-    logic  [    PosW-1:0]      lit_rel;
-    logic  [    PosW-1:0]      lit_end;
-    logic  [    PosW-1:0]      lit_len;
-    logic  [    PosW-1:0]      off_rel;
-    logic  [    PosW-1:0]      match_start;
-    logic  [    PosW-1:0]      match_len;
-    logic  [         7:0]      token;
-    logic  [         3:0]      lit_code;
-    logic  [         3:0]      match_code;
-    logic  [ExtBytes-1:0][7:0] ext;
-    ext_t                      lit_ext;
-    ext_t                      match_ext;
-    logic  [        15:0]      offset;
+      input logic [WinBytes-1:0][7:0] win, input ext_t [WinBytes-1:0] ext_tab,
+      input logic [PosW-1:0] q, input logic [PosW-1:0] win_base,
+      input logic [PosW-1:0] block_length, input logic [PosW-1:0] out_pos, input logic at_offset,
+      input logic [3:0] match_code_saved, input logic short_only, input logic use_pre,
+      input logic [PosW-1:0] lit_len_pre, input logic [PosW-1:0] lit_rel_pre);
+    slot_t            s;
+    logic  [PosW-1:0] tok_abs;
+    logic  [PosW-1:0] lit_rel;
+    logic  [PosW-1:0] lit_end;
+    logic  [PosW-1:0] lit_len;
+    logic  [PosW-1:0] off_rel;
+    logic  [PosW-1:0] match_start;
+    logic  [PosW-1:0] match_len;
+    logic  [     7:0] token;
+    logic  [     3:0] lit_code;
+    logic  [     3:0] match_code;
+    ext_t             lit_ext;
+    ext_t             match_ext;
+    logic  [    15:0] offset;
 
     s        = '0;
-    tok_abs  = base + q;
+    tok_abs  = win_base + q;
     token    = byte_at(win, q);
     lit_code = token[7:4];
-    for (int i = 0; i < ExtBytes; i++) begin
-      ext[i] = byte_at(win, q + PosW'(1 + i));
-    end
-    lit_ext = ext_decode(ext);
+    lit_ext  = ext_at(ext_tab, q + PosW'(1));
 
     // literal part
     if (at_offset) begin
@@ -98,11 +112,11 @@ module jg_dcmp_parse (
     end else begin
       match_code = token[3:0];
       s.need_end = tok_abs + PosW'(1);
-      if (tok_abs >= length) begin
+      if (tok_abs >= block_length) begin
         s.err = 1'b1;
       end
-      if (lit_code == 4'hf) begin
-        if (!lit_ext.found || (tok_abs + PosW'(lit_ext.count) + PosW'(1) >= length)) begin
+      if (lit_code == 4'hf && !short_only) begin
+        if (!lit_ext.found || (tok_abs + PosW'(lit_ext.count) + PosW'(1) >= block_length)) begin
           s.err = 1'b1;
         end
         lit_len    = PosW'(15) + PosW'(lit_ext.sum);
@@ -112,27 +126,32 @@ module jg_dcmp_parse (
         lit_len = PosW'(lit_code);
         lit_rel = q + PosW'(1);
       end
+      if (use_pre) begin
+        lit_len = lit_len_pre;
+        lit_rel = lit_rel_pre;
+      end
     end
-    lit_end        = base + lit_rel + lit_len;
-    off_rel        = lit_rel + lit_len;
-    match_start    = out_pos + lit_len;
-    s.seq.lit_addr = 10'(base + lit_rel);
-    s.seq.lit_len  = 11'(lit_len);
-    s.match_code   = match_code;
-    s.out_next     = match_start;
-    s.next_rel     = off_rel;
+    lit_end           = win_base + lit_rel + lit_len;
+    off_rel           = lit_rel + lit_len;
+    match_start       = out_pos + lit_len;
+    s.seq.lit_end     = 11'(lit_end);
+    s.seq.match_start = 11'(match_start);
+    s.seq.out_end     = 11'(match_start);
+    s.match_code      = match_code;
+    s.out_next        = match_start;
+    s.next_rel        = off_rel;
 
-    if (!at_offset && lit_end > length) begin
+    if (!at_offset && lit_end > block_length) begin
       s.err = 1'b1;
     end
 
-    if (!at_offset && lit_end == length) begin
+    if (!at_offset && lit_end == block_length) begin
       // final literals
       s.seq.last = 1'b1;
       if (match_start != PosW'(OutBytes)) begin
         s.err = 1'b1;
       end
-    end else if (!at_offset && off_rel > SplitRel) begin
+    end else if (!at_offset && off_rel > SplitRel && !short_only) begin
       // offset lies past the window, so the literals go first on their own
       s.split = 1'b1;
       if (match_start > PosW'(MatchStartMax)) begin
@@ -140,17 +159,14 @@ module jg_dcmp_parse (
       end
     end else begin
       // match part
-      for (int i = 0; i < ExtBytes; i++) begin
-        ext[i] = byte_at(win, off_rel + PosW'(2 + i));
-      end
-      match_ext  = ext_decode(ext);
+      match_ext  = ext_at(ext_tab, off_rel + PosW'(2));
       offset     = {byte_at(win, off_rel + PosW'(1)), byte_at(win, off_rel)};
       s.need_end = lit_end + PosW'(2);
-      if (lit_end + PosW'(2) > length) begin
+      if (lit_end + PosW'(2) > block_length) begin
         s.err = 1'b1;
       end
-      if (match_code == 4'hf) begin
-        if (!match_ext.found || (lit_end + PosW'(match_ext.count) + PosW'(2) >= length)) begin
+      if (match_code == 4'hf && !short_only) begin
+        if (!match_ext.found || (lit_end + PosW'(match_ext.count) + PosW'(2) >= block_length)) begin
           s.err = 1'b1;
         end
         match_len  = PosW'(19) + PosW'(match_ext.sum);
@@ -164,12 +180,13 @@ module jg_dcmp_parse (
           match_start + match_len > PosW'(MatchEndMax)) begin
         s.err = 1'b1;
       end
-      s.seq.match_len = 11'(match_len);
-      s.seq.offset    = 10'(offset);
-      s.out_next      = match_start + match_len;
+      s.seq.offset  = 10'(offset);
+      s.out_next    = match_start + match_len;
+      s.seq.out_end = 11'(s.out_next);
     end
 
-    s.simple = !at_offset && (lit_code != 4'hf) && (s.seq.last || match_code != 4'hf) && !s.split;
+    s.simple = !at_offset && (lit_code != 4'hf) &&
+               (s.seq.last || (match_code != 4'hf && off_rel <= SplitRel));
     return s;
   endfunction
 
@@ -186,29 +203,48 @@ module jg_dcmp_parse (
   assign avail_end   = all_arrived ? length : {1'b0, lines_i, 6'b0};
 
   // scan stage
-  logic                        scan_active_q;
-  logic                        scan_done_q;
-  logic                        at_offset_q;
-  logic  [           3:0]      match_code_q;
-  logic  [      PosW-1:0]      pos_q;
-  logic  [      PosW-1:0]      base;
-  logic                        err_q;
+  logic                       scan_active_q;
+  logic                       scan_done_q;
+  logic                       at_offset_q;
+  logic [           3:0]      match_code_q;
+  logic [      PosW-1:0]      pos_q;
+  logic [      PosW-1:0]      base;
+  logic [      PosW-1:0]      length_rel;
+  logic [      PosW-1:0]      avail_rel;
+  logic                       err_q;
 
-  logic  [  WinBytes-1:0][7:0] next_tab;
-  logic  [  WinBytes-1:0]      last_tab;
-  logic  [  WinBytes-1:0]      ok_tab;
-  // only the position fields of the first slot are used here
+  logic [  WinBytes-1:0][7:0] next_tab;
+  logic [  WinBytes-1:0]      last_tab;
+  logic [  WinBytes-1:0]      ok_tab;
+  ext_t [  WinBytes-1:0]      scan_ext;
+  logic [ParseSlots-1:0]      chain;
+  logic [      PosW-1:0]      pos_next;
+  logic                       done_next;
+  logic [      PosW-1:0]      off_tab          [ LineBytes];
+  logic [      PosW-1:0]      len_tab          [ LineBytes];
+  logic [      PosW-1:0]      rel_tab          [ LineBytes];
+  logic [      PosW-1:0]      first_next;
+  logic [      PosW-1:0]      first_need;
+  logic                       first_last;
+  logic                       first_split;
+  // only the count of the match extension is used by the scan
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                       first;
+  ext_t                       first_ext;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        first_simple;
-  logic  [ParseSlots-1:0]      take;
-  logic  [           7:0]      scan_q        [ParseSlots];
-  logic  [     FreeW-1:0]      pending;
-  logic                        go;
+  logic [           3:0]      first_match_code;
+  logic                       first_simple;
+  logic [ParseSlots-1:0]      take;
+  logic [           7:0]      scan_q           [ParseSlots];
+  logic [     FreeW-1:0]      pending;
+  logic                       go;
 
   assign base        = {pos_q[PosW-1:6], 6'b0};
   assign scan_line_o = pos_q[9:6];
+
+  // the block end and the arrived bytes relative to the window, so every table entry compares
+  // small numbers
+  assign length_rel  = length - base;
+  assign avail_rel   = (avail_end > base) ? avail_end - base : '0;
 
   // every byte of the window taken as the token of a short sequence
   always_comb begin
@@ -218,32 +254,72 @@ module jg_dcmp_parse (
       logic [PosW-1:0] lit_end;
       lit_code    = scan_win_i[i][7:4];
       match_code  = scan_win_i[i][3:0];
-      lit_end     = base + PosW'(i + 1) + PosW'(lit_code);
+      lit_end     = PosW'(i + 1) + PosW'(lit_code);
       next_tab[i] = 8'(i + 3) + 8'(lit_code);
-      last_tab[i] = lit_end == length;
+      last_tab[i] = lit_end == length_rel;
       if (last_tab[i]) begin
-        ok_tab[i] = (lit_code != 4'hf) && (base + PosW'(i + 1) <= avail_end);
+        ok_tab[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel);
       end else begin
-        ok_tab[i] = (lit_code != 4'hf) && (match_code != 4'hf) &&
-                    (PosW'(i + 1) + PosW'(lit_code) <= SplitRel) && (lit_end + PosW'(2) <= avail_end);
+        ok_tab[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
+                    (lit_end + PosW'(2) <= avail_rel);
       end
     end
   end
 
+  // literal length and start for a token at every position of the first line, so the first slot
+  // only looks up where its offset lies, and the check stage takes both over
+  assign scan_ext = ext_table(scan_win_i);
+
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      if (scan_win_i[i][7:4] == 4'hf) begin
+        len_tab[i] = PosW'(15) + PosW'(scan_ext[i+1].sum);
+        rel_tab[i] = PosW'(i + 2) + PosW'(scan_ext[i+1].count);
+      end else begin
+        len_tab[i] = PosW'(scan_win_i[i][7:4]);
+        rel_tab[i] = PosW'(i + 1);
+      end
+      off_tab[i] = rel_tab[i] + len_tab[i];
+    end
+  end
+
   // the first slot takes any sequence, but one with extension bytes goes alone
-  assign first = parse_slot(
-      scan_win_i, {6'b0, pos_q[5:0]}, base, length, '0, at_offset_q, match_code_q
-  );
+  always_comb begin
+    logic [PosW-1:0] off_rel;
+    if (at_offset_q) begin
+      off_rel          = {6'b0, pos_q[5:0]};
+      first_need       = '0;
+      first_match_code = match_code_q;
+    end else begin
+      off_rel          = off_tab[pos_q[5:0]];
+      first_need       = rel_tab[pos_q[5:0]];
+      first_match_code = scan_win_i[pos_q[5:0]][3:0];
+    end
+    first_ext   = ext_at(scan_ext, off_rel + PosW'(2));
+    first_last  = !at_offset_q && (off_rel == length_rel);
+    first_split = !at_offset_q && !first_last && (off_rel > SplitRel);
+    first_next  = off_rel;
+    if (!first_last && !first_split) begin
+      if (first_match_code == 4'hf) begin
+        first_next = off_rel + PosW'(first_ext.count) + PosW'(3);
+      end else begin
+        first_next = off_rel + PosW'(2);
+      end
+      first_need = first_next;
+    end
+  end
+
   assign first_simple = !at_offset_q && ok_tab[{1'b0, pos_q[5:0]}];
   assign go = scan_active_q && !scan_done_q && !err_q &&
               (seq_free_i >= FreeW'(ParseSlots) + pending) &&
-              (first_simple || all_arrived || first.need_end <= avail_end);
+              (first_simple || all_arrived || first_need <= avail_rel);
 
+  // the chain is built without go, which only arrives late through the first slot's decode
   always_comb begin
     logic [7:0] at;
     logic       more;
     at   = {2'b0, pos_q[5:0]};
-    more = go;
+    more = 1'b1;
     for (int k = 0; k < ParseSlots; k++) begin
       if (k > 0) begin
         more = more && (k > 1 || first_simple) && !last_tab[at[6:0]];
@@ -251,7 +327,24 @@ module jg_dcmp_parse (
         more = more && !at[7] && ok_tab[at[6:0]];
       end
       scan_q[k] = at;
-      take[k]   = more;
+      chain[k]  = more;
+      take[k]   = go && more;
+    end
+  end
+
+  always_comb begin
+    if (!first_simple) begin
+      pos_next  = base + first_next;
+      done_next = first_last;
+    end else begin
+      pos_next  = '0;
+      done_next = 1'b0;
+      for (int k = 0; k < ParseSlots; k++) begin
+        if (chain[k]) begin
+          pos_next  = base + PosW'(next_tab[scan_q[k][6:0]]);
+          done_next = last_tab[scan_q[k][6:0]];
+        end
+      end
     end
   end
 
@@ -269,38 +362,32 @@ module jg_dcmp_parse (
       match_code_q  <= '0;
       pos_q         <= '0;
     end else if (go) begin
-      if (!first_simple) begin
-        pos_q        <= base + first.next_rel;
-        at_offset_q  <= first.split;
-        match_code_q <= first.match_code;
-        scan_done_q  <= first.seq.last;
-      end else begin
-        at_offset_q <= 1'b0;
-        for (int k = 0; k < ParseSlots; k++) begin
-          if (take[k]) begin
-            pos_q       <= base + PosW'(next_tab[scan_q[k][6:0]]);
-            scan_done_q <= last_tab[scan_q[k][6:0]];
-          end
-        end
-      end
+      pos_q        <= pos_next;
+      scan_done_q  <= done_next;
+      at_offset_q  <= !first_simple && first_split;
+      match_code_q <= first_match_code;
     end
   end
 
   // check stage, one cycle behind, stops at the first error
-  logic                   check_valid_q;
-  logic  [      PosW-1:0] check_base_q;
-  logic  [           7:0] check_q_q          [ParseSlots];
-  logic  [ParseSlots-1:0] check_take_q;
-  logic                   check_offset_q;
-  logic  [           3:0] check_match_code_q;
-  logic  [      PosW-1:0] out_pos_q;
-  logic                   done_q;
+  // the check stage keeps its own copy of the scan window, so no line select sits in front of it
+  logic  [  WinBytes-1:0][7:0] check_win_q;
+  logic                        check_valid_q;
+  logic  [      PosW-1:0]      check_base_q;
+  logic  [           7:0]      check_q_q          [ParseSlots];
+  logic  [ParseSlots-1:0]      check_take_q;
+  logic                        check_offset_q;
+  logic  [           3:0]      check_match_code_q;
+  logic  [      PosW-1:0]      check_lit_len_q;
+  logic  [      PosW-1:0]      check_lit_rel_q;
+  logic  [      PosW-1:0]      out_pos_q;
+  logic                        done_q;
 
-  slot_t                  slot               [ParseSlots];
-  logic  [ParseSlots-1:0] bad;
-  logic  [ParseSlots-1:0] push;
+  ext_t  [  WinBytes-1:0]      check_ext;
 
-  assign check_line_o = check_base_q[9:6];
+  slot_t                       check_first;
+  slot_t                       slot               [ParseSlots];
+  logic  [ParseSlots-1:0]      bad;
 
   always_comb begin
     pending = '0;
@@ -311,32 +398,62 @@ module jg_dcmp_parse (
     end
   end
 
+  assign check_ext = ext_table(check_win_q);
+  assign check_first = parse_slot(
+      check_win_q,
+      check_ext,
+      {
+        4'b0, check_q_q[0]
+      },
+      check_base_q,
+      length,
+      out_pos_q,
+      check_offset_q,
+      check_match_code_q,
+      1'b0,
+      1'b1,
+      check_lit_len_q,
+      check_lit_rel_q
+  );
+
+  // the slots after the first have no extension bytes, so their output positions follow from the
+  // first slot's end and their token lengths, without a chain through every slot's decode
   always_comb begin
-    logic [PosW-1:0] out;
-    logic            more;
-    out  = out_pos_q;
-    more = check_valid_q && !err_q;
+    logic [7:0] token;
+    logic [6:0] short_sum;
+    short_sum = '0;
     for (int k = 0; k < ParseSlots; k++) begin
-      slot[k] = parse_slot(
-        check_win_i,
-        {
-          4'b0, check_q_q[k]
-        },
-        check_base_q,
-        length,
-        out,
-        (k == 0) && check_offset_q,
-        check_match_code_q
-      );
-      bad[k] = check_take_q[k] && slot[k].err;
-      more = more && check_take_q[k] && !bad[k];
-      push[k] = more;
+      if (k == 0) begin
+        slot[k] = check_first;
+      end else begin
+        slot[k] = parse_slot(
+          check_win_q,
+          check_ext,
+          {
+            4'b0, check_q_q[k]
+          },
+          check_base_q,
+          length,
+          check_first.out_next + PosW'(short_sum),
+          1'b0,
+          check_match_code_q,
+          1'b1,
+          1'b0,
+          '0,
+          '0
+        );
+        token = byte_at(check_win_q, {4'b0, check_q_q[k]});
+        short_sum = short_sum + 7'(token[7:4]) + 7'(token[3:0]) + 7'd4;
+      end
+      bad[k]        = check_take_q[k] && slot[k].err;
       push_seq_o[k] = slot[k].seq;
-      out = slot[k].out_next;
     end
   end
 
-  assign push_o = push;
+  // every taken sequence goes to the queue, the bad one included, because the copy stage sees the
+  // error in the same cycle as that sequence and never reads it, which keeps the checks off the
+  // queue count
+  assign push_o = (check_valid_q && !err_q) ? check_take_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,8 +471,9 @@ module jg_dcmp_parse (
       if (check_valid_q && !err_q && (bad != '0)) begin
         err_q <= 1'b1;
       end
+      // follows the queue, so a bad sequence can leave any value here once err_q is set
       for (int k = 0; k < ParseSlots; k++) begin
-        if (push[k]) begin
+        if (push_o[k]) begin
           out_pos_q <= slot[k].out_next;
           done_q    <= slot[k].seq.last;
         end
@@ -363,15 +481,17 @@ module jg_dcmp_parse (
     end
   end
 
+  // loaded in every cycle, because the check stage only acts under check_valid_q
   always_ff @(posedge clk_i) begin
-    if (go) begin
-      check_base_q <= base;
-      check_take_q <= take;
-      check_offset_q <= at_offset_q;
-      check_match_code_q <= match_code_q;
-      for (int k = 0; k < ParseSlots; k++) begin
-        check_q_q[k] <= scan_q[k];
-      end
+    check_win_q        <= scan_win_i;
+    check_base_q       <= base;
+    check_take_q       <= take;
+    check_offset_q     <= at_offset_q;
+    check_match_code_q <= match_code_q;
+    check_lit_len_q    <= len_tab[pos_q[5:0]];
+    check_lit_rel_q    <= rel_tab[pos_q[5:0]];
+    for (int k = 0; k < ParseSlots; k++) begin
+      check_q_q[k] <= scan_q[k];
     end
   end
 
@@ -382,18 +502,23 @@ module jg_dcmp_parse (
   for (genvar k = 1; k < ParseSlots; k++) begin : g_chk
     a_take_prefix :
     assert property (@(posedge clk_i) disable iff (!rst_ni) take[k] |-> take[k-1]);
-    a_push_prefix :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) push[k] |-> push[k-1]);
   end
   a_out_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_pos_q <= PosW'(OutBytes));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !err_q |-> out_pos_q <= PosW'(OutBytes));
   a_done_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> out_pos_q == PosW'(OutBytes));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_q && !err_q |-> out_pos_q == PosW'(OutBytes));
   a_no_push_after_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q || err_q) |-> push_o == '0);
   a_slots_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_q && check_take_q[1] && !err_q |-> slot[0].simple);
+  // slots after the first are decoded without extension bytes or a split
+  for (genvar k = 1; k < ParseSlots; k++) begin : g_short
+    a_short_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      check_valid_q && check_take_q[k] && !err_q |-> slot[k].simple);
+  end
 `endif
 
 endmodule

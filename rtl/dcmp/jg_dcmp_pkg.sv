@@ -15,11 +15,11 @@ package jg_dcmp_pkg;
   localparam int unsigned MatchStartMax = OutBytes - 12;
   localparam int unsigned MatchEndMax = OutBytes - 5;
 
-  // literals then a match, either of them possibly empty
+  // literals then a match, either of them possibly empty, with absolute input and output positions
   typedef struct packed {
-    logic [9:0]  lit_addr;
-    logic [10:0] lit_len;
-    logic [10:0] match_len;
+    logic [10:0] lit_end;
+    logic [10:0] match_start;
+    logic [10:0] out_end;
     logic [9:0]  offset;
     logic        last;
   } seq_t;

@@ -1,0 +1,6 @@
+jg_dcmp_pkg.sv
+jg_dcmp_parse.sv
+jg_dcmp_seq_fifo.sv
+jg_dcmp_copy.sv
+jg_dcmp_engine.sv
+jg_dcmp.sv
