@@ -40,6 +40,7 @@ module jg_ctl_tb;
   logic         [    SectorW:0] free_count;
   logic         [    SectorW:0] claimed;
   logic         [    SectorW:0] available;
+  logic                         claim_hold;
   logic         [         31:0] free_head;
   logic         [  SectorW-1:0] bump;
   logic                         sec_low;
@@ -64,6 +65,7 @@ module jg_ctl_tb;
       .irq_o(irq),
       .regs_o(regs),
       .trk_hold_o(trk_hold),
+      .claim_hold_o(claim_hold),
       .trk_rd_idle_i(trk_rd_idle),
       .trk_wr_idle_i(trk_wr_idle),
       .gbuf_wr_held_i(gbuf_wr_held),
@@ -346,6 +348,7 @@ module jg_ctl_tb;
       for (longint unsigned g = 0; g < count; g++) begin
         push_step(list, UnitGbuf, UnitZero, GranuleW'(longint'(base) + g));
         push_step(list, UnitTag, UnitZero, GranuleW'(longint'(base) + g));
+        push_step(list, UnitGbuf, UnitZero, GranuleW'(longint'(base) + g));
       end
     end
   endfunction
@@ -774,5 +777,8 @@ module jg_ctl_tb;
     while (cycle < watchdog) @(posedge clk);
     fail($sformatf("watchdog at %0d cycles", watchdog));
   end
+
+  a_claim_hold_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) claim_hold |-> trk_hold);
 
 endmodule

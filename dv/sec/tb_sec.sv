@@ -62,6 +62,7 @@ module tb;
       .free_valid_i(free_valid),
       .free_ready_o(free_ready),
       .free_sector_i(free_sector),
+      .claim_hold_i(1'b0),
       .claim_valid_i(claim_valid),
       .claim_ready_o(claim_ready),
       .claim_rel_gbuf_i(claim_rel_gbuf),
@@ -543,7 +544,8 @@ module tb;
     settle();
     give_back(64 - dut.pool_count - dut.ret_count);
     settle();
-    $display("sec_spill_image_batch: %0d on chip besides the offer", dut.pool_count + dut.ret_count);
+    $display("sec_spill_image_batch: %0d on chip besides the offer",
+             dut.pool_count + dut.ret_count);
     maintenance(UnitSpill);
     settle();
     check_image("sec_spill_image_batch");

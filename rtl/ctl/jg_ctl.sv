@@ -21,6 +21,7 @@ module jg_ctl
     output jg_regs_t                     regs_o,
     // host tracker hold and drain
     output logic                         trk_hold_o,
+    output logic                         claim_hold_o,
     input  logic                         trk_rd_idle_i,
     input  logic                         trk_wr_idle_i,
     input  logic                         gbuf_wr_held_i,
@@ -115,6 +116,7 @@ module jg_ctl
     StSecDrop,
     StGbufZero,
     StTagZero,
+    StGbufRezero,
     StSttZero,
     StDone
   } step_e;
@@ -162,6 +164,7 @@ module jg_ctl
   jg_mnt_cmd_e                   cmd_q;
   logic                          mnt_err_q;
   logic                          hold_q;
+  logic                          claim_hold_q;
   step_e                         step_q;
   logic                          sent_q;
   jg_granule_t                   item_q;
@@ -384,6 +387,11 @@ module jg_ctl
         unit_op      = UnitZero;
         unit_granule = item_q;
       end
+      StGbufRezero: begin
+        unit_gbuf    = 1'b1;
+        unit_op      = UnitZero;
+        unit_granule = item_q;
+      end
       StSttZero: begin
         unit_stt     = 1'b1;
         unit_op      = UnitZero;
@@ -435,20 +443,21 @@ module jg_ctl
   always_comb begin
     step_next = StIdle;
     case (step_q)
-      StDrain:     step_next = (cmd_q == MntFormat) ? StGbufDrop : StGbufFlush;
-      StGbufFlush: step_next = StTagFlush;
-      StTagFlush:  step_next = StSttFlush;
-      StSttFlush:  step_next = StSecSpill;
-      StSecSpill:  step_next = (cmd_q == MntInvalidate) ? StGbufDrop : StDone;
-      StGbufDrop:  step_next = StTagDrop;
-      StTagDrop:   step_next = StSbaReset;
-      StSbaReset:  step_next = StSttDrop;
-      StSttDrop:   step_next = (cmd_q == MntFormat) ? StSecDrop : StDone;
-      StSecDrop:   step_next = StSttZero;
-      StGbufZero:  step_next = StTagZero;
-      StTagZero:   step_next = last_item ? StDone : StGbufZero;
-      StSttZero:   step_next = last_item ? StDone : StSttZero;
-      default:     step_next = StIdle;
+      StDrain:      step_next = (cmd_q == MntFormat) ? StGbufDrop : StGbufFlush;
+      StGbufFlush:  step_next = StTagFlush;
+      StTagFlush:   step_next = StSttFlush;
+      StSttFlush:   step_next = StSecSpill;
+      StSecSpill:   step_next = (cmd_q == MntInvalidate) ? StGbufDrop : StDone;
+      StGbufDrop:   step_next = StTagDrop;
+      StTagDrop:    step_next = StSbaReset;
+      StSbaReset:   step_next = StSttDrop;
+      StSttDrop:    step_next = (cmd_q == MntFormat) ? StSecDrop : StDone;
+      StSecDrop:    step_next = StSttZero;
+      StGbufZero:   step_next = StTagZero;
+      StTagZero:    step_next = StGbufRezero;
+      StGbufRezero: step_next = last_item ? StDone : StGbufZero;
+      StSttZero:    step_next = last_item ? StDone : StSttZero;
+      default:      step_next = StIdle;
     endcase
   end
 
@@ -458,13 +467,14 @@ module jg_ctl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q    <= StIdle;
-      sent_q    <= 1'b0;
-      cmd_q     <= MntNone;
-      hold_q    <= 1'b0;
-      mnt_err_q <= 1'b0;
-      item_q    <= '0;
-      remain_q  <= '0;
+      step_q       <= StIdle;
+      sent_q       <= 1'b0;
+      cmd_q        <= MntNone;
+      hold_q       <= 1'b0;
+      claim_hold_q <= 1'b0;
+      mnt_err_q    <= 1'b0;
+      item_q       <= '0;
+      remain_q     <= '0;
     end else if (cmd_start) begin
       cmd_q     <= cmd_new;
       sent_q    <= 1'b0;
@@ -493,19 +503,27 @@ module jg_ctl
       if (step_end) begin
         step_q <= step_next;
         sent_q <= 1'b0;
-        if ((step_q == StTagZero) || (step_q == StSttZero)) begin
+        if ((step_q == StGbufRezero) || (step_q == StSttZero)) begin
           item_q   <= item_q + ((step_q == StSttZero) ? GranuleW'(4) : GranuleW'(1));
           remain_q <= remain_q - SectorW'(1);
         end
+        if (step_q == StDrain) begin
+          claim_hold_q <= 1'b1;
+        end
         if (step_q == StDone) begin
-          cmd_q  <= MntNone;
+          cmd_q <= MntNone;
           hold_q <= 1'b0;
+          claim_hold_q <= 1'b0;
         end
       end
     end
   end
 
-  assign trk_hold_o = hold_q;
+  assign trk_hold_o   = hold_q;
+
+  // a write held on sectors at the end of the drain must stay held until the command ends,
+  // because the flush frees sectors and the drop would discard the write once it is taken
+  assign claim_hold_o = claim_hold_q;
 
   // error capture, a new error in the cycle of a clear is kept
   logic    err_any;
@@ -657,7 +675,7 @@ module jg_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) sba_pool_reset_o |=> !sba_pool_reset_o);
   a_remain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (step_q inside {StGbufZero, StTagZero, StSttZero}) |-> remain_q != '0);
+    (step_q inside {StGbufZero, StTagZero, StGbufRezero, StSttZero}) |-> remain_q != '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -18,6 +18,7 @@ module jg_sec
     output logic                     free_ready_o,
     input  jg_sector_t               free_sector_i,
     // claims
+    input  logic                     claim_hold_i,
     input  logic                     claim_valid_i,
     output logic                     claim_ready_o,
     input  logic                     claim_rel_gbuf_i,
@@ -503,7 +504,7 @@ module jg_sec
 
   // free count and claims, each updated from a registered increment
   assign claim_ok      = (available_q >= scount_t'({1'b0, crit_level_q}));
-  assign claim_ready_o = claim_ok && (claim_lock_q == '0);
+  assign claim_ready_o = claim_ok && (claim_lock_q == '0) && !claim_hold_i;
   assign claim_grant   = claim_valid_i && claim_ready_o;
   assign demand_o      = claim_valid_i && !claim_ok;
 

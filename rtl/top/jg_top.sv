@@ -99,6 +99,7 @@ module jg_top
   logic                              wr_rsp_valid;
   jg_wr_rsp_t                        wr_rsp;
   logic                              trk_hold;
+  logic                              claim_hold;
   logic                              trk_rd_idle;
   logic                              trk_wr_idle;
 
@@ -661,6 +662,7 @@ module jg_top
       .free_valid_i(sec_free_valid),
       .free_ready_o(sec_free_ready),
       .free_sector_i(sec_free),
+      .claim_hold_i(claim_hold),
       .claim_valid_i(claim_valid),
       .claim_ready_o(claim_ready),
       .claim_rel_gbuf_i(claim_rel_gbuf),
@@ -799,6 +801,7 @@ module jg_top
       .irq_o(irq_o),
       .regs_o(regs),
       .trk_hold_o(trk_hold),
+      .claim_hold_o(claim_hold),
       .trk_rd_idle_i(trk_rd_idle),
       .trk_wr_idle_i(trk_wr_idle),
       .gbuf_wr_held_i(gbuf_wr_held),
