@@ -1,0 +1,280 @@
+Verification
+============
+
+The top-level testbench drives ``jg_top`` through its three ports and checks it against one transaction-level reference model. It is a module-based SystemVerilog harness (``jg_tb``) with bus-functional models for the host AXI4 port, the DRAM AXI4 port and APB3. The tests and the model were written from the interface specification and the architecture, without reference to the unit RTL. Where the testbench and the RTL disagree, the specification decides which one is fixed.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - file
+     - contents
+   * - ``dv/tb/jg_tb.sv``
+     - harness: clock, reset, ``jg_top`` (``JgCfgFull``, or ``JgCfgSmall`` under ``JG_CFG_SMALL``), DRAM model, watchdog, reset checks, test selection
+   * - ``dv/tb/jg_tb_host.svh``
+     - host AXI4 master, reference model and scoreboard
+   * - ``dv/tb/jg_tb_apb.svh``
+     - APB3 master and register tasks (setup, commands, FORMAT)
+   * - ``dv/tb/jg_tb_image.svh``
+     - DRAM image checker
+   * - ``dv/tb/jg_tb_tests.svh``
+     - the tests
+   * - ``dv/tb/jg_tb_dram.sv``
+     - DRAM AXI4 slave model
+   * - ``dv/tb/jg_tb_pkg.sv``
+     - register offsets, transaction records, DPI imports of the lz4 library
+   * - ``dv/tb/jg_tb_standin.sv``
+     - behavioural stand-in for ``jg_top``, used only to check the testbench itself
+   * - ``dv/tb/tb.f``, ``dv/tb/selftest.f``
+     - file lists of the testbench and of the testbench self-check
+
+Host master
+~~~~~~~~~~~
+
+Tests queue single-line reads and writes, and illegal requests with any ``len`` and ``size``. The master keeps presenting requests as long as the block accepts them, so all 64 reads and 32 writes can be in flight. Knobs set the gap probability on AR, AW and W, a lag of W behind its AW, and the probability of ``s_rready`` and ``s_bready`` in each cycle. W data is shown as soon as its AW is shown, never after waiting for ``s_awready``. ``s_awburst`` and ``s_arburst`` are random, and address bits 5 to 0 are random because the block ignores them.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is a flat memory of 64-byte lines. Because the testbench knows the data of every write when it queues it, a write is applied to the model in the cycle of its AW handshake, whether or not its W has arrived. A read takes a snapshot of its line in the cycle of its AR handshake. Handshakes of one cycle are processed AR first, so a read never sees a write accepted in the same cycle. This is exactly the ordering rule of the interface specification (Host port, Ordering on one line), and it holds for any W timing because W data is bound to AWs in order.
+
+Each R beat is matched with the oldest outstanding read of its ID and checked for data, response and ``s_rlast``. Each B is matched with the oldest outstanding write, whatever its ID, because B follows AW order. A request gets SLVERR and zero data when it is illegal, when ``CTRL.ENABLE`` is 0 in the model, or when the granule is marked poisoned. A test can mark a granule as zeroing, so that a read may return the snapshot or zero, or as unknown, so that its reads are not checked. A test can also mark the next writes to a granule as failing, which expects SLVERR and leaves the model unchanged.
+
+The model also records every granule that was written, and the sector accounting is done from the DRAM image (below).
+
+DRAM model
+~~~~~~~~~~
+
+The DRAM model stores 64-byte beats in an associative array. Its read and write latencies, a random jitter and the readiness of AR, AW and W are programmable. Responses are returned in order per ID and out of order across IDs. A chosen sector can answer reads or writes with SLVERR or DECERR, and a write with an error response is not stored. The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR, beat-aligned, inside one sector, ``wlast``) and the limits of 32 reads and 16 writes outstanding. It counts read beats in the data region and in the table region separately. Tests read and write it by backdoor.
+
+DRAM image checker
+~~~~~~~~~~~~~~~~~~
+
+After a FLUSH with no host traffic, the checker requires ``CLAIMED`` and ``DIRTY_ENTRIES`` to be 0. For every granule that the test wrote it reads the table entry, checks the reserved bits, the poison bit and the length for the format, decodes TRIVIAL and LZ4 blocks with the lz4 library and compares the result with the model byte for byte. An all-zero granule must be stored as ZERO and a trivial granule as TRIVIAL. It then walks the free-list stack from ``FREE_HEAD``, and it requires every sector from ``DATA_FIRST`` to ``BUMP - 1`` to belong to exactly one granule, list sector or list entry, and ``FREE_COUNT`` to equal the list sectors, the listed sectors and the sectors from ``BUMP`` to ``DATA_LAST``.
+
+Running
+-------
+
+The harness is the top module ``jg_tb``. The test is chosen by ``+test=NAME`` (with or without the ``test_`` prefix) and the seed by ``+seed=N``. ``+corpus=PATH`` names the corpus file, which is otherwise looked for as ``dv/tests/cases/corpus_granules.hex`` in the working folder and up to five folders above it. The lz4 library is reached through ``dv/common/jg_lz4_dpi.c``, which must be linked with ``-llz4``. Every test prints ``PASS NAME`` or ``FAIL NAME REASON`` and ends with ``$finish`` or ``$fatal``. A watchdog fails any test that runs past its cycle budget. Every test also fails on a DRAM protocol error and on any ready or valid output of the block that is high during reset.
+
+The self-check (``dv/tb/selftest.f``, define ``JG_TB_SELFTEST``) replaces ``jg_top`` with the stand-in. The stand-in applies writes when their W arrives and answers reads when all older writes are applied, so it checks the model's ordering with a second, independent implementation. It also copies every write to the DRAM model and reads along, which exercises the DRAM model's channels and error injection. Its tests are ``smoke``, ``illegal_req``, ``reset_first_cycle``, ``selftest_traffic`` and ``selftest_image``.
+
+Tests
+-----
+
+Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data region from sector 0x100_0000), runs FORMAT over the granules it uses and sets ``CTRL.ENABLE``, unless it says otherwise. Figures are printed on the PASS or FAIL line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 22 16
+
+   * - test
+     - checks
+     - cover points
+     - covers
+   * - ``smoke``
+     - one write and two reads
+     - first read and write
+     - bring-up
+   * - ``uc1_directed``
+     - a text granule is stored as LZ4. A one-sector granule grows to RAW while reads of it are in flight, is recompressed, turns trivial, LZ4, zero and trivial again. Same-line AR and AW in one cycle. Image check after each step
+     - growth 1 to 4 sectors, shrink, TRIVIAL to LZ4, ZERO, same-cycle AR and AW
+     - UC1, corner cases 1 and 2
+   * - ``uc1_random``
+     - 64 reads and 32 writes accepted with R and B stalled, then 4,500 random requests on 64 IDs and on one ID with random strobes, W lag and backpressure on both ports. Final image check. Runs in the full and the small configuration
+     - 96 outstanding, W after AW, partial strobes
+     - UC1, DR-04 (small)
+   * - ``uc2_corpus``
+     - the corpus is written and flushed, every stored granule decodes bit-exactly, stored bytes at most 1.10 times the library's, counted as the LZ4 length or 1,024 above 768. Library blocks (up to 1,024 bytes), RAW, TRIVIAL and ZERO entries placed by backdoor read back correctly
+     - every corpus class, LZ4 above 768 bytes on the read path
+     - UC2
+   * - ``lat_gbuf_hit``
+     - AR handshake to first R beat at most 12 cycles on buffer hits
+     - hit on host-written and on filled lines
+     - UC3
+   * - ``lat_cache_hit``
+     - nine granules of one tag set, flushed and pushed out of the buffer, each read of line 15 that counts in ``STAT_TAG_HITS`` takes at most 110 cycles, and at least eight of them hit
+     - hit on the fourth chain entry
+     - UC3, DR-13
+   * - ``bw_stream``
+     - all 16 lines of cache-resident granules with 64 reads in flight, at least 0.75 beats per cycle on 64 IDs and on one ID
+     - 64 reads in flight
+     - UC3, DR-12
+   * - ``reset_mid_traffic``
+     - reset asserted between clock edges during random traffic (once during FLUSH), outputs low in reset, register reset values, SLVERR before enable, then FORMAT, traffic and image check
+     - reset with reads, writes and a command in flight
+     - reset requirement
+   * - ``reset_first_cycle``
+     - an AR and an AW held valid through reset and into the first cycle after it both get SLVERR, also after the block was enabled
+     - request in the first cycle after reset
+     - reset requirement
+   * - ``illegal_req``
+     - ``len`` 1, 3, 15 and 255 and ``size`` 0, 4, 5 and 7 get SLVERR with ``len`` + 1 zero beats or one B, and change no data
+     - long illegal burst, illegal and legal requests on one ID
+     - Host port
+   * - ``disabled_slverr``
+     - SLVERR and zero data before enable and after clearing ``CTRL.ENABLE``, no data changed
+     - disabled read and write
+     - Reset and enable
+   * - ``err_gather``
+     - gather SLVERR on a read miss (SLVERR, ``ERR_STATUS`` code 1 with the granule address, then a good retry), under a full write (poisoned), under a partial write (SLVERR, not merged), DECERR under both. Poison bit in the image, cleared by ZERO
+     - SLVERR and DECERR, full and partial write
+     - DR-08
+   * - ``err_malformed``
+     - five malformed blocks (short, long, offset 0, offset past the start, truncated) placed in stored granules return SLVERR with code 2, and the block keeps working
+     - each malformed shape
+     - error handling
+   * - ``uc4_watermarks``
+     - random granules until writes stall. LOW is set when ``AVAILABLE`` is first seen below ``WM_LOW``, and CRIT when ``AVAILABLE - 4`` is below ``WM_CRIT``. Reads pass the held writes, ZERO of 40 granules raises ``FREE_COUNT`` and releases them. Image check
+     - LOW, CRIT, held write, ZERO with held writes
+     - UC4, DR-06
+   * - ``uc5_idle_power``
+     - ``CLK_STATUS`` is 0 and ``STATUS.IDLE`` is 1 within 64 cycles of the last response. Reads of ZERO and TRIVIAL granules move no DRAM beat in the data region, and no decoder enable is seen while they run
+     - idle after decode, trivial read from DRAM
+     - UC5
+   * - ``zero_range``
+     - ZERO of 44 granules held in DRAM, in the cache and dirty in the buffer, beside traffic. Reads of the range during the command return the old line or zero, and zero afterwards. Image check
+     - ZERO of each residency
+     - Maintenance
+   * - ``flush_image``
+     - FLUSH beside traffic on other granules. When ``MNT_BUSY`` falls, every granule written before the command decodes from DRAM to the model. Final image check
+     - FLUSH under traffic
+     - Maintenance
+   * - ``invalidate_traffic``
+     - INVALIDATE four times under random traffic. No AR or AW is accepted while ``MNT_BUSY`` is seen high. No compressed-cache hit after it. Image check
+     - INVALIDATE with reads and writes in flight
+     - DR-09
+   * - ``dr01``
+     - one ID, the oldest read misses while younger reads hit every entry, with R stalled, and reads chained behind writes on one ID
+     - 32 entries busy, R stalled
+     - DR-01
+   * - ``dr02``
+     - a line written into a granule held in DRAM, then a read of another line, and a single-line granule written back
+     - fill after partial granule write
+     - DR-02
+   * - ``dr03``
+     - twelve granules of one tag set resident and read at once, then rewritten
+     - chain at its limit
+     - DR-03
+   * - ``dr04``
+     - more granules than the sub-block array holds (random data), random reads and writes over them and over a hot range. Image check
+     - eviction under read and write hits
+     - DR-04
+   * - ``dr05``
+     - after 32 writes to distinct granules, a cache hit takes at most 110 cycles
+     - 32 dirty candidates
+     - DR-05
+   * - ``dr07``
+     - ``GEN_PERIOD`` 0 (65,536), 1.25 times as many granules as tags written and read in a stream without a hang
+     - empty victim pool
+     - DR-07
+   * - ``dr08``
+     - a malformed block under a full and then a partial write (poisoned, partial write SLVERR), a gather error under a partial write alone (entry dropped, data intact), writes continue
+     - poison from each source
+     - DR-08
+   * - ``dr10``
+     - writes during the write-back of their granule, ``CLAIMED`` a multiple of 4 and at least 4 times ``DIRTY_ENTRIES``, and ``AVAILABLE`` equal to ``FREE_COUNT`` after the final FLUSH
+     - write during write-back
+     - DR-10
+   * - ``dr13``
+     - as ``lat_cache_hit`` with ten set members
+     - fourth chain entry
+     - DR-13
+   * - ``dr15``
+     - ZERO of eight granules beside traffic, with more random granules than sub-blocks so that evictions are in flight. Image check
+     - ZERO during eviction
+     - DR-15
+   * - ``rev2_1``
+     - a dirty granule with an older tag copy is written back while reads push its entry out of the buffer. Its reads return the latest data. In odd trials it is overwritten with zeros during the write-back and must be stored as ZERO
+     - hit during own write-back
+     - second review 1, corner case 4
+   * - ``rev2_2``
+     - with every copy clean and ``WM_CRIT`` at ``AVAILABLE - 3``, a write is held. ZERO of a range starting at its granule completes, and so does INVALIDATE. The held write then completes when ``WM_CRIT`` is lowered
+     - command with a held write
+     - second review 2
+   * - ``rev2_3``
+     - FLUSH after ZERO spills a partly filled list sector, later writes refill from it. Image check after each FLUSH
+     - partial spill and refill
+     - second review 3
+   * - ``rev2_4``
+     - growth from one sector to four with a failing write to the old sector. FLUSH ends with ``MNT_ERR`` and code 4 or 8, ``FREE_COUNT`` does not fall over a retry, and the image is exact once the error is removed
+     - write error during growth
+     - second review 4
+   * - ``rev2_6``
+     - poison from a failed fill under a host-written line survives the write-back, buffer eviction and INVALIDATE
+     - poison in each residency
+     - second review 6
+
+Results
+-------
+
+The self-check tests pass in both simulators, and deliberate faults in the stand-in (a stale read, a B on the wrong ID, a flipped data bit) are each caught by the scoreboard. Against the RTL every test runs in both configurations. The latency, bandwidth and compression targets are those of the full configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - measured (full configuration, seed 1)
+   * - buffer-hit latency
+     - 9 cycles (limit 12)
+   * - compressed-cache hit latency, fourth chain entry included
+     - 99 cycles (limit 110)
+   * - cache hit after 32 writes to distinct granules
+     - 91 cycles (limit 110)
+   * - read streaming, many IDs and one ID
+     - 0.773 and 0.758 beats per cycle (target 0.75)
+   * - corpus stored bytes against the library
+     - 136,643 against 133,630, ratio 1.023 (limit 1.10)
+
+The failures are listed below, each with the rule of the specification that it breaks.
+
+Known issues and specification questions
+----------------------------------------
+
+Failing tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - failure
+   * - ``invalidate_traffic``
+     - Writes accepted around the ``CMD`` write of an INVALIDATE are lost. In a directed case 16 line writes of a trivial granule are queued over a ZERO granule, and INVALIDATE is written while they stream in. The AW of line 0 is accepted in the cycle of the ``CMD`` access phase and that of line 1 one cycle later, and both get OKAY during the command. When ``MNT_BUSY`` falls the table entry is still ZERO, and a later read of line 0 returns zero instead of the written data. Under random traffic a read after the command returns zero for a written line. The specification (Maintenance beside host traffic) requires these writes to reach DRAM and the data to be preserved, and it holds new requests from the ``CMD`` write on.
+   * - ``reset_mid_traffic``
+     - In the second simulator (full configuration, seed 1) the stability assertion of the line FIFO in decoder engine 0 fails at cycle 32,170, during random traffic about 8,000 cycles after the third reset: its output changed while valid and not ready. The first simulator, which starts from a random state, passes the same test.
+   * - ``bw_stream`` (small configuration)
+     - 0.22 beats per cycle on many IDs and 0.23 on one. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25, so the target applies to the full configuration only and the test list runs it there.
+
+Specification questions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - description and proposed rule
+   * - tag set index
+     - The specification does not give the set hash. The architecture names an XOR fold. The tests pick granules ``g ^ k ^ (k << 9)``, which fall into one set under any XOR fold of 9-bit slices, whereas ``g ^ (k << 9)`` alone would change the set.
+   * - host-written line of a poisoned entry
+     - The interface returns SLVERR for a read of a poisoned granule, and the architecture says the other lines of the entry return SLVERR. It is not said whether the host-written lines still read back while the entry is in the buffer. Proposed rule: every line returns SLVERR. The tests do not read such lines before the write-back.
+   * - reads behind a held write
+     - Reads never wait on sectors, but a read of a line with an older write held for a claim must wait for that write by the ordering rule. Proposed rule: ordering wins, and the specification says so.
+   * - data after reset
+     - Reset loses the allocator state, so FORMAT is the only defined way back and the DRAM contents cannot be reused. The tests re-format after every reset.
+   * - CRIT compare
+     - ``AVAILABLE - 4 < WM_CRIT`` should be stated as ``AVAILABLE < WM_CRIT + 4`` to rule out an unsigned wrap when ``AVAILABLE`` is below 4.
+   * - end-of-block rules
+     - The outcome for a stored block that decodes to 1,024 bytes but breaks LZ4's end-of-block rules is not given. Proposed rule: malformed, code 2. No test depends on it.
+   * - error code 7
+     - The package defines an error for illegal host requests that the register table does not list. Proposed rule: illegal requests are not recorded in ``ERR_STATUS``.
+   * - TRIVIAL length field
+     - The length of a TRIVIAL entry is taken to be 14, the length of its block. The image checker requires it.
+   * - match offset 0
+     - The lz4 library decodes a block with a match offset of 0, which the LZ4 format forbids. The specification should say whether such a stored block is malformed. The tests avoid it.
+   * - reads outstanding
+     - The block accepted 65 to 66 reads that had not yet returned their beat (``uc1_random``). The specification gives 64 as the host's limit. Proposed rule: the block never has more than 64 reads and 32 writes accepted and unanswered.

@@ -1,0 +1,1473 @@
+  // common steps
+  function automatic void pass(string figures = "");
+    if (figures.len() == 0) $display("PASS %s", test_name);
+    else $display("PASS %s %s", test_name, figures);
+    $finish;
+  endfunction
+
+  function automatic void dram_backpressure(int ready_pct, int latency, int jitter);
+    u_dram.ar_ready_pct = ready_pct;
+    u_dram.aw_ready_pct = ready_pct;
+    u_dram.w_ready_pct = ready_pct;
+    u_dram.rd_latency = latency;
+    u_dram.wr_latency = latency / 2;
+    u_dram.jitter = jitter;
+  endfunction
+
+  function automatic void host_backpressure(int pct);
+    rready_pct = pct;
+    bready_pct = pct;
+    ar_gap_pct = 100 - pct;
+    aw_gap_pct = 100 - pct;
+    w_gap_pct = 100 - pct;
+    w_lag = pct < 100 ? 6 : 0;
+  endfunction
+
+
+
+  // reads of zero granules far from the test data push clean entries out of the buffer
+  bit [26:0] evict_base = 27'h40_0000;
+  task automatic evict_buffer();
+    for (int i = 0; i < 2 * Cfg.GbufEntries; i++) rd_line(evict_base + 27'(i), 0, 8'(i));
+    evict_base += 27'(2 * Cfg.GbufEntries);
+    drain(100000, "buffer eviction reads");
+  endtask
+
+  task automatic read_latency(bit [26:0] g, int l, output longint latency);
+    rd_line(g, l, 8'h11);
+    drain(20000, "latency read");
+    latency = last_rd_latency;
+  endtask
+
+  task automatic random_traffic(int count, bit [26:0] base, int granules, int ids, int write_pct = 50);
+    int style[bit [26:0]];
+    for (int i = 0; i < count; i++) begin
+      bit [26:0] g;
+      int l;
+      bit [7:0] id;
+      g = base + 27'(rnd() % granules);
+      l = rnd() % 16;
+      id = ids <= 1 ? 8'h0 : 8'(rnd() % ids);
+      if (!style.exists(g) || chance(5)) style[g] = rnd() % 4;
+      if (chance(write_pct)) wr_line(g, l, gen_line(style[g]), chance(60) ? '1 : rnd_strb(), id);
+      else rd_line(g, l, id);
+      while (aw_todo.size() + ar_todo.size() > 200) @(posedge clk);
+    end
+  endtask
+
+  task automatic clk_status(output bit [31:0] value);
+    reg_rd(RegClkStatus, value);
+  endtask
+
+  task automatic check_err(bit [3:0] code, bit [36:0] addr, string where);
+    bit [31:0] status;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    reg_rd(RegErrStatus, status);
+    reg_rd(RegErrAddrLo, lo);
+    reg_rd(RegErrAddrHi, hi);
+    if (status[3:0] != code)
+      fail($sformatf("%s: ERR_STATUS.CODE %0d, expected %0d", where, status[3:0], code));
+    if ({hi[4:0], lo} != addr)
+      fail($sformatf("%s: ERR_ADDR %h, expected %h", where, {hi[4:0], lo}, addr));
+    reg_wr(RegErrStatus, 32'h8000_000f);
+  endtask
+
+  function automatic bit [27:0] first_sector(bit [26:0] g);
+    bit [127:0] entry;
+    entry = read_entry(g);
+    return entry[27:0];
+  endfunction
+
+  // LZ4 block of one literal, one match at offset 1 and five final literals
+  function automatic int fill_block(bit [7:0] fill, int match_len, bit [15:0] offset,
+                                    output granule_t block);
+    int n;
+    int rest;
+    block = '0;
+    n = 0;
+    rest = match_len - 4;
+    block[8*n+:8] = 8'h10 | 8'(rest >= 15 ? 15 : rest);
+    n++;
+    block[8*n+:8] = fill;
+    n++;
+    block[8*n+:8] = offset[7:0];
+    n++;
+    block[8*n+:8] = offset[15:8];
+    n++;
+    if (rest >= 15) begin
+      rest -= 15;
+      while (rest >= 255) begin
+        block[8*n+:8] = 8'hff;
+        n++;
+        rest -= 255;
+      end
+      block[8*n+:8] = 8'(rest);
+      n++;
+    end
+    block[8*n+:8] = 8'h50;
+    n++;
+    for (int i = 0; i < 5; i++) begin
+      block[8*n+:8] = fill;
+      n++;
+    end
+    return n;
+  endfunction
+
+  function automatic void write_list_word(bit [27:0] sector, int w, bit [31:0] word);
+    bit [511:0] beat;
+    beat = u_dram.read_beat({sector, 8'b0} + 36'(4 * w));
+    beat[32*(w%16)+:32] = word;
+    u_dram.write_beat({sector, 8'b0} + 36'(4 * w), beat);
+  endfunction
+
+  function automatic void place_block(bit [27:0] sector, granule_t block, int length);
+    for (int k = 0; k < length; k++) write_sector_byte(sector + 28'(k / 256), k % 256, block[8*k+:8]);
+  endfunction
+
+  function automatic bit [127:0] make_entry(bit [1:0] fmt, int length, bit [27:0] sector,
+                                            bit poison = 0);
+    bit [127:0] entry;
+    entry = '0;
+    for (int i = 0; i < 4; i++) entry[28*i+:28] = sector + 28'(i);
+    if (fmt == 2'd2) for (int i = (length + 255) / 256; i < 4; i++) entry[28*i+:28] = '0;
+    entry[122:112] = 11'(length);
+    entry[124:123] = fmt;
+    entry[125] = poison;
+    return entry;
+  endfunction
+
+  // granules of one tag set under any fold of 9-bit slices
+  function automatic bit [26:0] set_member(bit [26:0] g, int k);
+    return g ^ 27'(k) ^ (27'(k) << 9);
+  endfunction
+
+  // tests
+
+  task automatic test_smoke();
+    line_t data;
+    setup(16);
+    data = gen_line(3);
+    wr_line(5, 3, data);
+    rd_line(5, 3);
+    rd_line(5, 4);
+    drain(20000);
+    pass();
+  endtask
+
+  task automatic test_uc1_directed();
+    granule_t value;
+    bit [127:0] entry;
+    setup(256);
+    dram_backpressure(80, 24, 16);
+
+    // compression
+    wr_granule(1, gen_granule(KindText));
+    flush_and_check("compression");
+    entry = read_entry(1);
+    if (entry[124:123] != 2'd2) fail($sformatf("text granule stored as format %0d", entry[124:123]));
+
+    // growth from one sector to four with reads in flight
+    wr_granule(2, gen_sparse());
+    flush_and_check("one sector");
+    entry = read_entry(2);
+    if (sectors_for(jg_fmt_e'(entry[124:123]), entry[122:112]) != 1)
+      fail($sformatf("sparse granule takes %0d sectors", sectors_for(jg_fmt_e'(entry[124:123]), entry[122:112])));
+    run_cmd(OpInvalidate);
+    value = gen_granule(KindRandom);
+    for (int l = 0; l < 16; l++) begin
+      wr_line(2, l, value[512*l+:512], '1, 8'(l));
+      rd_line(2, (l + 5) % 16, 8'(l + 1));
+      rd_line(2, l, 8'(l + 2));
+    end
+    flush_and_check("growth");
+    entry = read_entry(2);
+    if (entry[124:123] != 2'd3) fail($sformatf("random granule stored as format %0d", entry[124:123]));
+
+    // recompression
+    run_cmd(OpInvalidate);
+    value = gen_granule(KindSmallInt);
+    for (int l = 0; l < 16; l++) begin
+      wr_line(2, l, value[512*l+:512]);
+      rd_line(2, 15 - l, 8'h33);
+    end
+    flush_and_check("recompression");
+
+    // trivial and back
+    wr_granule(3, gen_granule(KindTrivial));
+    flush_and_check("trivial");
+    entry = read_entry(3);
+    if (entry[124:123] != 2'd1) fail($sformatf("trivial granule stored as format %0d", entry[124:123]));
+    run_cmd(OpInvalidate);
+    wr_line(3, 7, gen_line(3));
+    rd_granule(3, 8'h44);
+    flush_and_check("trivial to LZ4");
+    wr_granule(3, '0);
+    rd_granule(3, 8'h45);
+    flush_and_check("zero");
+    wr_granule(3, gen_granule(KindTrivial));
+    drain();
+    run_cmd(OpInvalidate);
+    rd_granule(3, 8'h46);
+    flush_and_check("trivial again");
+
+    // address handshakes of one line in the same cycle
+    for (int i = 0; i < 16; i++) begin
+      rd_line(4, i % 4, 8'(i));
+      wr_line(4, i % 4, gen_line(3), rnd_strb(), 8'(i + 1));
+    end
+    flush_and_check("same-cycle requests");
+    pass();
+  endtask
+
+  task automatic test_uc1_random();
+    int granules;
+    longint start;
+    granules = Cfg.TagSets == 512 ? 192 : 96;
+    setup(1024);
+    dram_backpressure(70, 30, 40);
+    host_backpressure(80);
+
+    // all 96 in flight with both response channels stalled
+    rready_pct = 0;
+    bready_pct = 0;
+    for (int i = 0; i < 64; i++) rd_line(27'(i), i % 16, 8'(i));
+    for (int i = 0; i < 32; i++) wr_line(27'(100 + i), i % 16, gen_line(3), '1, 8'(i % 7));
+    start = cycle;
+    while (rd_out.size() < 64 || b_out.size() < 32) begin
+      @(posedge clk);
+      if (cycle - start > 20000)
+        fail($sformatf("only %0d reads and %0d writes accepted with R and B stalled", rd_out.size(),
+                       b_out.size()));
+    end
+    host_backpressure(80);
+    drain(100000);
+
+    // random traffic, many IDs and then one
+    random_traffic(3000, 0, granules, 64);
+    random_traffic(1500, 0, granules / 2, 1);
+    drain(2000000);
+    flush_and_check("final");
+    pass($sformatf("cfg %s reads %0d writes %0d max outstanding %0d/%0d", CfgName, rd_done, wr_done,
+                   rd_out_max, wr_out_max));
+  endtask
+
+  // corpus file lines: <class> <2048 hex digits>
+  task automatic load_corpus(output granule_t corpus[$], output string classes[$]);
+    string path;
+    string candidates[$];
+    int fd;
+    string line;
+    if ($value$plusargs("corpus=%s", path)) candidates.push_back(path);
+    path = "dv/tests/cases/corpus_granules.hex";
+    for (int up = 0; up < 6; up++) begin
+      candidates.push_back(path);
+      path = {"../", path};
+    end
+    fd = 0;
+    foreach (candidates[i]) begin
+      fd = $fopen(candidates[i], "r");
+      if (fd != 0) break;
+    end
+    if (fd == 0) fail("corpus file not found (+corpus=PATH)");
+    while ($fgets(line, fd)) begin
+      string cls;
+      granule_t value;
+      int space;
+      int nibbles;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      space = -1;
+      for (int c = 0; c < line.len(); c++)
+        if (line[c] == " ") begin
+          space = c;
+          break;
+        end
+      if (space < 0) fail({"corpus line without class: ", line.substr(0, 40)});
+      cls = line.substr(0, space - 1);
+      value = '0;
+      nibbles = 0;
+      for (int c = space + 1; c < line.len(); c++) begin
+        bit [3:0] nib;
+        byte ch;
+        ch = line[c];
+        if (ch >= "0" && ch <= "9") nib = 4'(ch - "0");
+        else if (ch >= "a" && ch <= "f") nib = 4'(ch - "a" + 10);
+        else if (ch >= "A" && ch <= "F") nib = 4'(ch - "A" + 10);
+        else if (ch == "\n" || ch == "\r" || ch == " ") continue;
+        else fail($sformatf("corpus line %0d: bad character", corpus.size()));
+        // first digit of a pair is the high nibble of the byte
+        value[4*(nibbles ^ 1)+:4] = nib;
+        nibbles++;
+      end
+      if (nibbles != 2048) fail($sformatf("corpus line %0d has %0d digits", corpus.size(), nibbles));
+      corpus.push_back(value);
+      classes.push_back(cls);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic test_uc2_corpus();
+    granule_t corpus[$];
+    string classes[$];
+    longint lib_total;
+    longint ours;
+    real ratio;
+    bit [27:0] spare;
+    load_corpus(corpus, classes);
+    if (corpus.size() == 0) fail("corpus is empty");
+    setup(1024);
+    watchdog = 4000000;
+
+    // stored by the block
+    foreach (corpus[i]) wr_granule(27'(i), corpus[i], 8'(i));
+    flush_and_check("corpus");
+    ours = img_stored_bytes;
+    lib_total = 0;
+    foreach (corpus[i]) begin
+      granule_t block;
+      int length;
+      length = jg_lz4_compress(corpus[i], block);
+      if (length <= 0) fail("library compression failed");
+      lib_total += length > 768 ? 1024 : length;
+    end
+    ratio = real'(ours) / real'(lib_total);
+    if (ratio > 1.10)
+      fail($sformatf("stored %0d bytes, library %0d, ratio %.3f above 1.10", ours, lib_total, ratio));
+
+    // library blocks placed behind hand-written entries, outside the allocator's sectors
+    spare = cfg_data_last + 1;
+    foreach (corpus[i]) begin
+      granule_t block;
+      int length;
+      bit [26:0] g;
+      g = 27'(2048 + i);
+      length = jg_lz4_compress(corpus[i], block);
+      if (corpus[i] == '0) begin
+        write_entry(g, '0);
+      end else if (classes[i] == "trivial" && is_trivial(corpus[i])) begin
+        bit [127:0] entry;
+        jg_triv_t triv;
+        triv.fill = corpus[i][7:0];
+        triv.tail = corpus[i][8*1019+:40];
+        entry = '0;
+        entry[111:0] = triv_to_block(triv);
+        entry[122:112] = 11'd14;
+        entry[124:123] = 2'd1;
+        write_entry(g, entry);
+      end else if (length <= 1024) begin
+        place_block(spare, block, length);
+        write_entry(g, make_entry(2'd2, length, spare));
+        spare += 4;
+      end else begin
+        place_block(spare, corpus[i], 1024);
+        write_entry(g, make_entry(2'd3, 1024, spare));
+        spare += 4;
+      end
+      for (int l = 0; l < 16; l++) ref_line[{g, 4'(l)}] = corpus[i][512*l+:512];
+      rd_granule(g, 8'(i));
+    end
+    drain(2000000, "placed granules");
+    pass($sformatf("granules %0d stored %0d library %0d ratio %.3f", corpus.size(), ours, lib_total,
+                   ratio));
+  endtask
+
+  task automatic test_lat_gbuf_hit();
+    longint latency;
+    longint worst;
+    setup(64);
+    wr_granule(3, gen_granule(KindText));
+    drain();
+    worst = 0;
+    for (int l = 0; l < 16; l += 5) begin
+      read_latency(3, l, latency);
+      if (latency > worst) worst = latency;
+    end
+    rd_line(4, 0);
+    drain();
+    read_latency(4, 9, latency);
+    if (latency > worst) worst = latency;
+    if (worst > 12) fail($sformatf("buffer hit latency %0d cycles, limit 12", worst));
+    pass($sformatf("latency %0d cycles", worst));
+  endtask
+
+  task automatic cache_hit_latency(int members, output longint worst, output int hits);
+    longint latency;
+    int unsigned tag_hits;
+    int unsigned count_before;
+    setup(8 * 513 + 64);
+    for (int k = 0; k < members; k++) wr_granule(set_member(7, k), gen_granule(KindText), 8'(k));
+    drain();
+    run_cmd(OpFlush);
+    evict_buffer();
+    worst = 0;
+    hits = 0;
+    for (int k = 0; k < members; k++) begin
+      stat(RegStatTagHits, count_before);
+      read_latency(set_member(7, k), 15, latency);
+      stat(RegStatTagHits, tag_hits);
+      if (tag_hits != count_before) begin
+        hits++;
+        if (latency > worst) worst = latency;
+        if (latency > 110)
+          fail($sformatf("cache hit on member %0d took %0d cycles, limit 110", k, latency));
+      end
+    end
+  endtask
+
+  task automatic test_lat_cache_hit();
+    longint worst;
+    int hits;
+    cache_hit_latency(9, worst, hits);
+    if (hits < 8) fail($sformatf("only %0d of 9 set members hit the compressed cache", hits));
+    pass($sformatf("latency %0d cycles over %0d hits", worst, hits));
+  endtask
+
+  task automatic stream(bit [26:0] base, int granules, bit one_id, output real rate);
+    int unsigned beats0;
+    first_r_cycle = -1;
+    beats0 = r_beats;
+    for (int g = 0; g < granules; g++)
+      for (int l = 0; l < 16; l++) rd_line(base + 27'(g), l, one_id ? 8'h2a : 8'((16 * g + l) % 64));
+    drain(400000, "stream");
+    rate = real'(r_beats - beats0) / real'(last_r_cycle - first_r_cycle + 1);
+  endtask
+
+  task automatic test_bw_stream();
+    int granules;
+    real many;
+    real one;
+    granules = Cfg.TagSets == 512 ? 64 : 12;
+    setup(256);
+    for (int g = 0; g < 2 * granules; g++)
+      wr_granule(27'(g), gen_granule(g % 3 == 0 ? KindSmallInt : (g % 3 == 1 ? KindText : KindPointer)));
+    drain();
+    run_cmd(OpFlush);
+    evict_buffer();
+    stream(0, granules, 0, many);
+    stream(27'(granules), granules, 1, one);
+    if (many < 0.75 || one < 0.75)
+      fail($sformatf("beats per cycle %.3f on many IDs, %.3f on one, target 0.75", many, one));
+    pass($sformatf("beats per cycle %.3f many IDs %.3f one ID", many, one));
+  endtask
+
+  task automatic check_reset_values();
+    bit [31:0] value;
+    reg_rd(RegId, value);
+    if (value != 32'h4a47_0001) fail($sformatf("ID %08h after reset", value));
+    reg_rd(RegCtrl, value);
+    if (value != 0) fail($sformatf("CTRL %08h after reset", value));
+    reg_rd(RegIrqStatus, value);
+    if (value != 0) fail($sformatf("IRQ_STATUS %08h after reset", value));
+    reg_rd(RegErrStatus, value);
+    if (value != 0) fail($sformatf("ERR_STATUS %08h after reset", value));
+    reg_rd(RegStatus, value);
+    if (value[0]) fail("MNT_BUSY after reset");
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    for (int round = 0; round < 3; round++) begin
+      setup(512);
+      dram_backpressure(80, 30, 20);
+      host_backpressure(90);
+      fork
+        random_traffic(1500, 0, 128, 32);
+      join_none
+      wait_cycles(rnd_range(300, 3000));
+      if (round == 2) begin
+        reg_wr(RegCmd, {29'b0, OpFlush});
+        wait_cycles(rnd_range(5, 100));
+      end
+
+      // asynchronous assertion between clock edges
+      #3 rst_n = 0;
+      disable fork;
+      repeat (10) @(posedge clk);
+      rst_n <= 1;
+      model_enable = 0;
+      bfm_abort(0);
+      @(posedge clk);
+      check_reset_values();
+      rd_line(9, 0);
+      wr_line(9, 1, gen_line(3));
+      drain(20000, "requests after reset");
+    end
+    setup(512);
+    random_traffic(1500, 0, 128, 32);
+    flush_and_check("after resets");
+    pass();
+  endtask
+
+  task automatic test_reset_first_cycle();
+    longint release_cycle;
+    longint ar_at;
+    longint aw_at;
+
+    // requests shown during reset and in the first cycle after it
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        setup(64);
+        wr_granule(1, gen_granule(KindText));
+        drain();
+      end
+      @(posedge clk);
+      rst_n <= 0;
+      drive_in_reset = 1;
+      @(posedge clk);
+      bfm_abort(0);
+      rd_line(1, 0, 8'h3);
+      wr_line(1, 2, gen_line(3), '1, 8'h4);
+      repeat (6) @(posedge clk);
+      rst_n <= 1;
+      model_enable = 0;
+      release_cycle = cycle;
+      @(posedge clk);
+      drive_in_reset = 0;
+      drain(20000, "requests at reset release");
+      ar_at = last_ar_cycle - release_cycle;
+      aw_at = last_aw_cycle - release_cycle;
+    end
+    setup(64);
+    rd_granule(1);
+    drain();
+    pass($sformatf("AR accepted %0d and AW %0d cycles after release", ar_at, aw_at));
+  endtask
+
+  task automatic test_illegal_req();
+    granule_t value;
+    setup(64);
+    value = gen_granule(KindText);
+    wr_granule(1, value);
+    drain();
+    rd_bad({27'd1, 4'd0, 6'd0}, 8'd1, 3'd6, 8'h1);
+    wr_bad({27'd1, 4'd0, 6'd0}, 8'd1, 3'd6, 8'h1);
+    rd_line(1, 0, 8'h1);
+    rd_bad({27'd1, 4'd2, 6'd0}, 8'd3, 3'd6, 8'h2);
+    wr_bad({27'd1, 4'd2, 6'd0}, 8'd0, 3'd5, 8'h2);
+    rd_bad({27'd1, 4'd3, 6'd0}, 8'd0, 3'd7, 8'h2);
+    wr_bad({27'd1, 4'd3, 6'd0}, 8'd0, 3'd0, 8'h3);
+    rd_line(1, 3, 8'h2);
+    rd_bad({27'd1, 4'd4, 6'd0}, 8'd255, 3'd6, 8'h5);
+    wr_bad({27'd1, 4'd4, 6'd0}, 8'd15, 3'd6, 8'h5);
+    wr_line(1, 5, gen_line(3), rnd_strb(), 8'h5);
+    rd_line(1, 4, 8'h5);
+    rd_bad({27'd1, 4'd5, 6'd0}, 8'd7, 3'd4, 8'h6);
+    drain();
+    rd_granule(1);
+    drain();
+    pass();
+  endtask
+
+  task automatic test_disabled_slverr();
+    // not yet enabled after reset
+    rd_line(1, 0, 8'h1);
+    wr_line(1, 0, gen_line(3), '1, 8'h2);
+    drain(20000, "requests before enable");
+    setup(64);
+    wr_granule(1, gen_granule(KindText));
+    drain();
+    reg_wr(RegCtrl, 0);
+    model_enable = 0;
+    rd_line(1, 0, 8'h1);
+    wr_line(1, 0, gen_line(3), '1, 8'h2);
+    wr_line(2, 0, gen_line(3), rnd_strb(), 8'h2);
+    rd_line(1, 0, 8'h3);
+    drain(20000, "requests while disabled");
+    reg_wr(RegCtrl, 1);
+    model_enable = 1;
+    rd_granule(1);
+    rd_granule(2);
+    drain();
+    flush_and_check("after re-enable");
+    pass();
+  endtask
+
+  // granules held in DRAM only
+  task automatic store_in_dram(bit [26:0] granules[$], kind_e kind);
+    foreach (granules[i]) wr_granule(granules[i], kind == KindZero ? gen_sparse() : gen_granule(kind));
+    drain();
+    run_cmd(OpFlush);
+    run_cmd(OpInvalidate);
+  endtask
+
+  task automatic test_err_gather();
+    bit [26:0] grans[$] = '{27'd16, 27'd20, 27'd24, 27'd28};
+    line_t data;
+    setup(256);
+    store_in_dram(grans, KindText);
+
+    // read miss with a failing gather
+    u_dram.rd_err[first_sector(16)] = RespSlverr;
+    poisoned[16] = 1;
+    rd_line(16, 3);
+    drain(50000, "failed fill");
+    check_err(4'd1, {27'd16, 10'b0}, "gather SLVERR");
+    u_dram.rd_err.delete();
+    poisoned.delete(16);
+    rd_granule(16);
+    drain(50000, "retry after error");
+
+    // full-strobe write, then a read that starts the failing fill
+    u_dram.rd_err[first_sector(20)] = RespSlverr;
+    wr_line(20, 2, gen_line(3));
+    drain();
+    poisoned[20] = 1;
+    rd_line(20, 5);
+    drain(50000, "read of poisoned entry");
+
+    // partial write under a failing fill is not merged
+    u_dram.rd_err[first_sector(24)] = RespSlverr;
+    wr_fail_g[24] = 1;
+    wr_line(24, 4, gen_line(3), 64'h0000_ffff_0000_ffff);
+    drain(50000, "partial write under failed fill");
+    wr_fail_g.delete(24);
+
+    // DECERR under a full and a partial write
+    u_dram.rd_err[first_sector(28)] = RespDecerr;
+    wr_line(28, 0, gen_line(3));
+    drain();
+    wr_fail_g[28] = 1;
+    wr_line(28, 1, gen_line(3), 64'h00ff_00ff_00ff_00ff);
+    drain(50000, "partial write under DECERR");
+    wr_fail_g.delete(28);
+    poisoned[28] = 1;
+    rd_line(28, 9);
+    drain(50000, "read of poisoned entry");
+
+    // the poison survives the write-back
+    u_dram.rd_err.delete();
+    rd_granule(24);
+    flush_and_check("poisoned granules");
+    rd_line(20, 7);
+    rd_line(28, 11);
+    drain();
+
+    // zeroing clears it
+    zero_range(16, 13);
+    for (int g = 16; g <= 28; g++) model_zero(27'(g));
+    rd_line(20, 7);
+    rd_line(28, 11);
+    flush_and_check("after zero");
+    pass();
+  endtask
+
+  task automatic test_err_malformed();
+    bit [26:0] grans[$] = '{27'd32, 27'd36, 27'd40, 27'd44, 27'd48};
+    granule_t block;
+    int length[5];
+    int decoded;
+    granule_t out;
+    setup(256);
+    store_in_dram(grans, KindZero);
+
+    // five blocks that the library rejects or that decode to the wrong size
+    foreach (grans[i]) begin
+      bit [127:0] entry;
+      case (i)
+        0: length[i] = fill_block(8'h41, 990, 16'd1, block);
+        1: length[i] = fill_block(8'h42, 1100, 16'd1, block);
+        2: begin
+          // literal run longer than the block
+          length[i] = 20;
+          block = '0;
+          block[7:0] = 8'hf0;
+          block[15:8] = 8'hff;
+          for (int k = 2; k < 20; k++) block[8*k+:8] = 8'h43;
+        end
+        3: length[i] = fill_block(8'h44, 1018, 16'd2, block);
+        default: length[i] = fill_block(8'h45, 1018, 16'd1, block) - 3;
+      endcase
+      decoded = jg_lz4_decompress(block, length[i], out);
+      if (decoded == 1024) fail($sformatf("malformed block %0d decodes to 1024 bytes in the library", i));
+      entry = read_entry(grans[i]);
+      if (entry[124:123] != 2'd2 || entry[122:112] > 256)
+        fail($sformatf("granule %0d not stored as LZ4 in one sector", i));
+      place_block(entry[27:0], block, length[i]);
+      entry[122:112] = 11'(length[i]);
+      write_entry(grans[i], entry);
+      poisoned[grans[i]] = 1;
+      unknown_g[grans[i]] = 1;
+    end
+
+    foreach (grans[i]) begin
+      unknown_g.delete(grans[i]);
+      rd_line(grans[i], 15);
+      drain(50000, "read of malformed block");
+      if (i == 0) check_err(4'd2, {grans[0], 10'b0}, "malformed block");
+    end
+    rd_granule(1);
+    drain();
+    zero_range(32, 17);
+    foreach (grans[i]) model_zero(grans[i]);
+    rd_granule(40);
+    flush_and_check("after zero");
+    pass();
+  endtask
+
+  // LOW and CRIT against AVAILABLE, polled over APB
+  bit poll_run = 0;
+  int poll_avail[$];
+  bit [31:0] poll_irq[$];
+
+  task automatic poll_watermarks();
+    bit [31:0] value;
+    bit [31:0] irq_status;
+    while (poll_run) begin
+      reg_rd(RegAvailable, value);
+      reg_rd(RegIrqStatus, irq_status);
+      poll_avail.push_back(int'(value));
+      poll_irq.push_back(irq_status);
+    end
+  endtask
+
+  task automatic test_uc4_watermarks();
+    int sectors;
+    int wm_low;
+    int wm_crit;
+    int low_at;
+    int crit_at;
+    int unsigned count_before;
+    int unsigned count_after;
+    int written;
+    longint last_progress;
+    int unsigned done_before;
+    int unsigned last_write[200];
+    sectors = 640;
+    wm_low = 256;
+    wm_crit = 96;
+    setup(1024, 28'(sectors), wm_low, wm_crit);
+    reg_wr(RegIrqEnable, 32'hf);
+    watchdog = cycle + 3000000;
+    poll_run = 1;
+    fork
+      poll_watermarks();
+    join_none
+
+    // random granules until writes stall
+    written = 0;
+    last_progress = cycle;
+    done_before = wr_done;
+    while (written < 200) begin
+      wr_granule(27'(written), gen_granule(KindRandom), 8'(written));
+      last_write[written] = wr_seq;
+      written++;
+      while (aw_todo.size() > 48 && cycle - last_progress < 6000) begin
+        @(posedge clk);
+        if (wr_done != done_before) begin
+          done_before = wr_done;
+          last_progress = cycle;
+        end
+      end
+      if (cycle - last_progress >= 6000) break;
+    end
+    if (written >= 200) fail("writes never stalled on sectors");
+    poll_run = 0;
+    wait_cycles(20);
+
+    // levels
+    low_at = -1;
+    crit_at = -1;
+    foreach (poll_irq[i]) begin
+      if (low_at < 0 && poll_irq[i][0]) low_at = i;
+      if (crit_at < 0 && poll_irq[i][1]) crit_at = i;
+      if (low_at < 0 && poll_avail[i] < wm_low)
+        fail($sformatf("AVAILABLE %0d below WM_LOW with LOW clear", poll_avail[i]));
+    end
+    if (low_at < 0) fail("LOW never set");
+    if (crit_at < 0) fail("CRIT never set");
+    if (poll_avail[low_at] >= wm_low && (low_at + 1 >= poll_avail.size() || poll_avail[low_at+1] >= wm_low))
+      fail($sformatf("LOW set at AVAILABLE %0d", poll_avail[low_at]));
+    if (poll_avail[crit_at] - 4 >= wm_crit &&
+        (crit_at + 1 >= poll_avail.size() || poll_avail[crit_at+1] - 4 >= wm_crit))
+      fail($sformatf("CRIT set at AVAILABLE %0d", poll_avail[crit_at]));
+    if (!irq) fail("irq_o low with LOW and CRIT enabled and set");
+
+    // reads of granules whose writes are answered pass the held writes
+    if (last_write[39] > oldest_write()) fail("writes to the first 40 granules still outstanding");
+    for (int g = 0; g < written; g += 3) if (last_write[g] <= oldest_write()) rd_line(27'(g), g % 16, 8'h70);
+    while (rd_out.size() + ar_todo.size() != 0) begin
+      @(posedge clk);
+      if (cycle - last_progress > 200000) fail("reads held behind writes waiting for sectors");
+    end
+
+    // zeroing a range returns its sectors and releases the writes
+    stat(RegFreeCount, count_before);
+    zero_range(0, 40);
+    for (int g = 0; g < 40; g++) model_zero(27'(g));
+    stat(RegFreeCount, count_after);
+    if (count_after <= count_before) fail($sformatf("FREE_COUNT %0d before ZERO, %0d after", count_before, count_after));
+    drain(1000000, "held writes after ZERO");
+    flush_and_check("after ZERO");
+    pass($sformatf("LOW at AVAILABLE %0d CRIT at %0d, stalled after %0d granules", poll_avail[low_at],
+                   poll_avail[crit_at], written));
+  endtask
+
+  bit clk_poll_run = 0;
+  bit [31:0] clk_seen = 0;
+  int clk_polls = 0;
+
+  task automatic poll_clk_status();
+    bit [31:0] value;
+    while (clk_poll_run) begin
+      clk_status(value);
+      clk_seen |= value;
+      clk_polls++;
+    end
+  endtask
+
+  task automatic test_uc5_idle_power();
+    bit [31:0] value;
+    int unsigned beats0;
+    int unsigned table0;
+    setup(256);
+    wr_granule(5, gen_granule(KindTrivial));
+    wr_granule(6, '0);
+    wr_granule(7, gen_granule(KindText));
+    drain();
+    run_cmd(OpFlush);
+    run_cmd(OpInvalidate);
+
+    // idle after a decode
+    rd_granule(7);
+    drain();
+    wait_cycles(64 - int'(cycle - last_rsp_cycle) > 0 ? 64 - int'(cycle - last_rsp_cycle) : 0);
+    clk_status(value);
+    if (value[6:0] != 0) fail($sformatf("CLK_STATUS %02h 64 cycles after the last response", value[6:0]));
+    reg_rd(RegStatus, value);
+    if (!value[1]) fail("STATUS.IDLE low with nothing outstanding");
+
+    // zero and trivial reads move no data and start no decoder
+    beats0 = u_dram.rd_beats_data;
+    table0 = u_dram.rd_beats_table;
+    clk_seen = 0;
+    clk_poll_run = 1;
+    fork
+      poll_clk_status();
+    join_none
+    rd_granule(5);
+    rd_granule(6);
+    rd_granule(9);
+    rd_granule(5);
+    drain();
+    clk_poll_run = 0;
+    wait_cycles(8);
+    if (u_dram.rd_beats_data != beats0)
+      fail($sformatf("%0d DRAM data beats for zero and trivial reads", u_dram.rd_beats_data - beats0));
+    if (clk_seen[3:0] != 0) fail($sformatf("decoder clock enables %h during zero and trivial reads", clk_seen[3:0]));
+    wait_cycles(64);
+    clk_status(value);
+    if (value[6:0] != 0) fail($sformatf("CLK_STATUS %02h after trivial reads", value[6:0]));
+    pass($sformatf("table beats %0d, data beats 0, %0d polls", u_dram.rd_beats_table - table0, clk_polls));
+  endtask
+
+  task automatic test_zero_range();
+    setup(512);
+    dram_backpressure(80, 24, 16);
+    for (int g = 0; g < 22; g++) wr_granule(27'(g), gen_mixed());
+    drain();
+    run_cmd(OpFlush);
+    run_cmd(OpInvalidate);
+    for (int g = 22; g < 43; g++) wr_granule(27'(g), gen_mixed());
+    drain();
+    run_cmd(OpFlush);
+    for (int g = 43; g < 64; g++) wr_granule(27'(g), gen_mixed());
+    drain();
+
+    // ZERO beside traffic on other granules and reads of the range
+    for (int g = 10; g < 54; g++) zeroing[27'(g)] = 1;
+    fork
+      begin
+        random_traffic(800, 100, 64, 16);
+        for (int g = 10; g < 54; g += 3) rd_line(27'(g), g % 16, 8'h55);
+      end
+      zero_range(10, 44);
+    join
+    zeroing.delete();
+    for (int g = 10; g < 54; g++) model_zero(27'(g));
+    for (int g = 8; g < 56; g++) rd_line(27'(g), (g * 5) % 16, 8'h56);
+    flush_and_check("after ZERO");
+    pass();
+  endtask
+
+  task automatic test_flush_image();
+    bit [31:0] status;
+    setup(512);
+    dram_backpressure(70, 30, 30);
+    random_traffic(1500, 0, 96, 32);
+    drain();
+
+    // FLUSH with traffic on other granules: the first set must be in DRAM when it ends
+    fork
+      random_traffic(1500, 256, 96, 32);
+      begin
+        reg_wr(RegCmd, {29'b0, OpFlush});
+        wait_mnt(1000000, status[2]);
+        if (status[2]) fail("FLUSH ended with MNT_ERR");
+        foreach (touched[g]) begin
+          if (g < 96) begin
+            granule_t got;
+            string why;
+            why = decode_entry(g, read_entry(g), ref_granule(g), 1, got);
+            if (why != "") fail($sformatf("granule %h at FLUSH end: %s", g, why));
+          end
+        end
+      end
+    join
+    flush_and_check("final");
+    pass();
+  endtask
+
+  task automatic test_invalidate_traffic();
+    int unsigned held;
+    bit [31:0] status;
+    int unsigned seen;
+    int unsigned hits0;
+    int unsigned hits1;
+    setup(512);
+    dram_backpressure(80, 30, 20);
+    random_traffic(1000, 0, 96, 32);
+    drain();
+    for (int round = 0; round < 4; round++) begin
+      fork
+        random_traffic(1200, 0, 96, 32);
+        begin
+          wait_cycles(rnd_range(100, 1500));
+          reg_wr(RegCmd, {29'b0, OpInvalidate});
+          held = ar_handshakes + aw_handshakes;
+          do begin
+            seen = ar_handshakes + aw_handshakes;
+            reg_rd(RegStatus, status);
+            if (status[0] && seen > held + 1)
+              fail($sformatf("%0d requests accepted during INVALIDATE", seen - held));
+          end while (status[0]);
+        end
+      join
+      drain(1000000);
+    end
+    stat(RegStatTagHits, hits0);
+    run_cmd(OpInvalidate);
+    rd_granule(3);
+    drain();
+    stat(RegStatTagHits, hits1);
+    if (hits1 != hits0) fail("compressed-cache hit after INVALIDATE");
+    flush_and_check("final");
+    pass();
+  endtask
+
+  task automatic test_dr01();
+    setup(1024);
+    for (int g = 0; g < Cfg.GbufEntries; g++) wr_line(27'(g), 0, gen_line(3), '1, 8'(g));
+    drain();
+
+    // the oldest read of one ID misses while younger reads of that ID hit every entry
+    rready_pct = 0;
+    rd_line(500, 0, 8'h5);
+    for (int g = 0; g < Cfg.GbufEntries; g++) rd_line(27'(g), 1, 8'h5);
+    for (int i = 0; i < 8; i++) rd_line(27'(600 + i), 0, 8'h5);
+    wait_cycles(3000);
+    rready_pct = 30;
+    drain(200000, "one-ID reads over dirty entries");
+
+    // reads chained behind writes on one ID
+    rready_pct = 0;
+    for (int i = 0; i < 48; i++) begin
+      wr_line(27'(300 + i), i % 16, gen_line(3), rnd_strb(), 8'h7);
+      rd_line(27'(300 + i), i % 16, 8'h7);
+      rd_line(27'(700 + i), 0, 8'h7);
+    end
+    wait_cycles(3000);
+    rready_pct = 30;
+    drain(400000, "write chain");
+    host_backpressure(100);
+    flush_and_check("final");
+    pass();
+  endtask
+
+  task automatic test_dr02();
+    bit [26:0] grans[$] = '{27'd9};
+    setup(64);
+    store_in_dram(grans, KindText);
+    wr_line(9, 3, gen_line(3));
+    rd_line(9, 7);
+    rd_line(9, 3);
+    drain();
+    wr_line(13, 5, gen_line(3));
+    rd_line(13, 6);
+    drain();
+    wr_line(17, 0, gen_line(3));
+    flush_and_check("partial granules");
+    pass();
+  endtask
+
+  task automatic test_dr03();
+    int members;
+    members = 12;
+    setup(12 * 513 + 64);
+    for (int k = 0; k < members; k++) wr_granule(set_member(7, k), gen_granule(KindText), 8'(k));
+    drain();
+    run_cmd(OpFlush);
+    evict_buffer();
+    for (int k = 0; k < members; k++) rd_granule(set_member(7, k), 8'(k));
+    drain(200000, "reads of one set");
+    for (int k = 0; k < members; k++) wr_line(set_member(7, k), k, gen_line(1), '1, 8'(k));
+    for (int k = members - 1; k >= 0; k--) rd_granule(set_member(7, k), 8'(k));
+    flush_and_check("one set");
+    pass();
+  endtask
+
+  task automatic test_dr04();
+    int pool;
+    pool = Cfg.SubBlocks / 8 + Cfg.SubBlocks / 16 + 16;
+    setup(pool + 64);
+    watchdog = 20000000;
+    dram_backpressure(80, 30, 30);
+    for (int g = 0; g < pool; g++) wr_granule(27'(g), chance(70) ? gen_granule(KindRandom) : gen_mixed(), 8'(g));
+    drain(4000000, "fill");
+    random_traffic(4000, 0, pool, 64, 40);
+    random_traffic(3000, 27'(pool / 2), 24, 8, 50);
+    flush_and_check("final");
+    pass($sformatf("cfg %s pool %0d granules", CfgName, pool));
+  endtask
+
+  task automatic test_dr05();
+    longint latency;
+    int unsigned count_before;
+    int unsigned count_after;
+    setup(512);
+    wr_granule(200, gen_granule(KindText));
+    drain();
+    run_cmd(OpFlush);
+    evict_buffer();
+    for (int g = 0; g < Cfg.GbufEntries; g++) wr_line(27'(g), 0, gen_line(3), '1, 8'(g));
+    drain();
+    stat(RegStatTagHits, count_before);
+    read_latency(200, 15, latency);
+    stat(RegStatTagHits, count_after);
+    if (count_after == count_before) fail("read of granule 200 did not hit the compressed cache");
+    if (latency > 110) fail($sformatf("cache hit after 32 writes took %0d cycles, limit 110", latency));
+    pass($sformatf("latency %0d cycles", latency));
+  endtask
+
+  task automatic test_dr07();
+    int count;
+    count = Cfg.TagSets * Cfg.TagWays + Cfg.TagSets * Cfg.TagWays / 4 + 64;
+    setup(count + 64);
+    watchdog = 20000000;
+    reg_wr(RegGenPeriod, 0);
+    for (int g = 0; g < count; g++) begin
+      wr_line(27'(g), g % 16, gen_line(3), '1, 8'(g));
+      if (g % 4 == 3) rd_line(27'(g - 2), (g - 2) % 16, 8'(g));
+    end
+    drain(8000000, "streaming writes");
+    for (int g = 0; g < count; g++) rd_line(27'(g), (g + 1) % 16, 8'(g));
+    drain(8000000, "streaming reads");
+    flush_and_check("final");
+    pass($sformatf("%0d granules", count));
+  endtask
+
+  task automatic test_dr08();
+    bit [26:0] grans[$] = '{27'd64, 27'd68};
+    granule_t block;
+    int length;
+    bit [127:0] entry;
+    setup(256);
+    store_in_dram(grans, KindZero);
+
+    // malformed block under a full and then a partial write
+    length = fill_block(8'h61, 1018, 16'd0, block);
+    entry = read_entry(64);
+    place_block(entry[27:0], block, length);
+    entry[122:112] = 11'(length);
+    write_entry(64, entry);
+    unknown_g[64] = 1;
+    wr_line(64, 0, gen_line(3));
+    drain();
+    wr_fail_g[64] = 1;
+    wr_line(64, 1, gen_line(3), 64'hf0f0_f0f0_f0f0_f0f0);
+    drain(50000, "partial write under malformed fill");
+    wr_fail_g.delete(64);
+    unknown_g.delete(64);
+    poisoned[64] = 1;
+    rd_line(64, 2);
+
+    // gather error under a partial write alone drops the entry
+    u_dram.rd_err[first_sector(68)] = RespSlverr;
+    wr_fail_g[68] = 1;
+    wr_line(68, 3, gen_line(3), 64'h1);
+    drain(50000, "partial write under failed gather");
+    wr_fail_g.delete(68);
+    u_dram.rd_err.delete();
+    rd_granule(68);
+
+    // the write pipeline keeps going
+    for (int g = 80; g < 90; g++) wr_line(27'(g), 0, gen_line(3), rnd_strb());
+    flush_and_check("poisoned granule");
+    zero_range(64, 1);
+    model_zero(64);
+    rd_granule(64);
+    flush_and_check("after zero");
+    pass();
+  endtask
+
+  task automatic test_dr10();
+    bit [31:0] claimed;
+    bit [31:0] dirty;
+    bit [31:0] free_count;
+    bit [31:0] available;
+    setup(256, 28'd400, 0, 120);
+    for (int round = 0; round < 16; round++) begin
+      bit [26:0] g;
+      g = 27'(round % 4);
+      wr_granule(g, gen_granule(round % 2 ? KindRandom : KindText));
+      drain();
+      fork
+        run_cmd(OpFlush);
+        begin
+          wait_cycles(rnd_range(0, 60));
+          for (int l = 0; l < 16; l += 3) wr_line(g, l, gen_line(rnd() % 4), rnd_strb());
+          rd_granule(g);
+        end
+      join
+      drain();
+      reg_rd(RegClaimed, claimed);
+      reg_rd(RegDirtyEntries, dirty);
+      if (claimed[1:0] != 0) fail($sformatf("CLAIMED %0d not a multiple of 4", claimed));
+      if (claimed < 4 * dirty) fail($sformatf("CLAIMED %0d with %0d dirty entries", claimed, dirty));
+    end
+    flush_and_check("final");
+    reg_rd(RegFreeCount, free_count);
+    reg_rd(RegAvailable, available);
+    if (available != free_count)
+      fail($sformatf("AVAILABLE %0d, FREE_COUNT %0d with nothing dirty", available, free_count));
+    pass();
+  endtask
+
+  task automatic test_dr13();
+    longint worst;
+    int hits;
+    cache_hit_latency(10, worst, hits);
+    if (hits < 8) fail($sformatf("only %0d of 10 set members hit the compressed cache", hits));
+    pass($sformatf("latency %0d cycles over %0d hits", worst, hits));
+  endtask
+
+  task automatic test_dr15();
+    int pool;
+    pool = Cfg.SubBlocks / 8 + 32;
+    setup(pool + 64);
+    watchdog = 20000000;
+    dram_backpressure(70, 40, 40);
+    for (int g = 0; g < pool; g++) wr_granule(27'(g), gen_granule(KindRandom), 8'(g));
+    drain(4000000, "fill");
+    for (int round = 0; round < 8; round++) begin
+      bit [26:0] base;
+      int unsigned marker;
+      base = 27'(rnd() % (pool - 8));
+      for (int g = 0; g < 8; g++) wr_line(base + 27'(g), rnd() % 16, gen_line(3));
+      marker = wr_seq;
+      while (oldest_write() < marker) @(posedge clk);
+      for (int g = 0; g < 8; g++) zeroing[base+27'(g)] = 1;
+      fork
+        begin
+          for (int i = 0; i < 600; i++) begin
+            bit [26:0] g;
+            g = 27'(rnd() % pool);
+            if (g >= base && g < base + 8) rd_line(g, rnd() % 16, 8'(i));
+            else if (chance(50)) wr_line(g, rnd() % 16, gen_line(3), '1, 8'(i));
+            else rd_line(g, rnd() % 16, 8'(i));
+          end
+        end
+        zero_range(base, 8);
+      join
+      zeroing.delete();
+      for (int g = 0; g < 8; g++) model_zero(base + 27'(g));
+      drain(1000000);
+    end
+    flush_and_check("final");
+    pass();
+  endtask
+
+  // second review case 1: a hit on a granule during its own write-back
+  task automatic test_rev2_1();
+    bit [127:0] entry;
+    setup(512);
+    dram_backpressure(60, 40, 30);
+    for (int trial = 0; trial < 12; trial++) begin
+      bit [26:0] g;
+      g = 27'(300 + trial);
+      wr_granule(g, gen_granule(KindText));
+      drain();
+      run_cmd(OpFlush);
+      wr_granule(g, gen_granule(trial % 3 == 0 ? KindRandom : KindPointer));
+      drain();
+      fork
+        run_cmd(OpFlush);
+        begin
+          wait_cycles(rnd_range(0, 40));
+          if (trial % 2) wr_granule(g, '0);
+          for (int i = 0; i < 2 * Cfg.GbufEntries; i++) rd_line(evict_base + 27'(i), 0, 8'(i));
+          evict_base += 27'(2 * Cfg.GbufEntries);
+          rd_granule(g, 8'h77);
+        end
+      join
+      drain();
+      if (trial % 2) begin
+        run_cmd(OpFlush);
+        entry = read_entry(g);
+        if (entry != 0) fail($sformatf("granule %h zeroed during write-back is stored as format %0d", g, entry[124:123]));
+        rd_granule(g);
+      end
+    end
+    flush_and_check("final");
+    pass();
+  endtask
+
+  // second review case 2: ZERO and INVALIDATE with a write held for a claim
+  task automatic test_rev2_2();
+    bit [31:0] available;
+    bit [31:0] irq_status;
+    wr_rec held;
+    line_t data;
+    setup(512, 28'd400, 0, 0);
+    for (int g = 0; g < 60; g++) wr_granule(27'(g), gen_granule(KindRandom), 8'(g));
+    drain(1000000);
+    run_cmd(OpFlush);
+
+    for (int part = 0; part < 2; part++) begin
+      bit [26:0] g;
+      g = part == 0 ? 27'd100 : 27'd120;
+      if (part == 1) run_cmd(OpFlush);
+      reg_rd(RegAvailable, available);
+      reg_wr(RegWmCrit, available - 3);
+      reg_wr(RegIrqStatus, 32'hf);
+      data = gen_line(3);
+      held = wr_line_rec(g, 0, data);
+      wait_cycles(3000);
+      if (b_out.size() == 0) fail($sformatf("write to clean granule %h not held with AVAILABLE %0d", g, available));
+      reg_rd(RegIrqStatus, irq_status);
+      if (!irq_status[1]) fail("CRIT not set with a write held");
+      if (part == 0) begin
+        zero_range(g, 4, 100000);
+        for (int k = 0; k < 4; k++) model_zero(g + 27'(k));
+        ref_line[{g, 4'd0}] = data;
+      end else begin
+        run_cmd(OpInvalidate, 100000);
+      end
+      reg_wr(RegWmCrit, 0);
+      drain(200000, "held write");
+      rd_granule(g);
+      drain();
+    end
+    flush_and_check("final");
+    pass();
+  endtask
+
+  // second review case 3: a spilled partial list sector and a later refill
+  task automatic test_rev2_3();
+    int next;
+    setup(512, 28'd2048);
+    next = 0;
+    for (int round = 0; round < 3; round++) begin
+      int count;
+      count = 30 + 10 * round;
+      for (int g = next; g < next + count; g++) wr_granule(27'(g), gen_granule(KindRandom), 8'(g));
+      drain(1000000);
+      run_cmd(OpFlush);
+      zero_range(27'(next), 5 + 3 * round);
+      for (int g = next; g < next + 5 + 3 * round; g++) model_zero(27'(g));
+      flush_and_check($sformatf("spill %0d", round));
+      next += count;
+    end
+    for (int g = next; g < next + 60; g++) wr_granule(27'(g), gen_mixed(), 8'(g));
+    flush_and_check("refill");
+    pass();
+  endtask
+
+  // second review case 4: growth with a failing write to the old sector
+  task automatic test_rev2_4();
+    bit [27:0] old_sector;
+    bit [31:0] status;
+    bit [31:0] free1;
+    bit [31:0] free2;
+    setup(256, 28'd4096);
+    wr_granule(50, gen_sparse());
+    drain();
+    run_cmd(OpFlush);
+    old_sector = first_sector(50);
+    wr_granule(50, gen_granule(KindRandom));
+    drain();
+    u_dram.wr_err[old_sector] = RespSlverr;
+    reg_wr(RegCmd, {29'b0, OpFlush});
+    wait_mnt(400000, status[2]);
+    if (!status[2]) fail("FLUSH with a failing DRAM write ended without MNT_ERR");
+    reg_rd(RegErrStatus, status);
+    if (status[3:0] != 4'd4 && status[3:0] != 4'd8) fail($sformatf("ERR_STATUS.CODE %0d", status[3:0]));
+    reg_rd(RegFreeCount, free1);
+    reg_wr(RegCmd, {29'b0, OpFlush});
+    wait_mnt(400000, status[2]);
+    wait_cycles(5000);
+    reg_rd(RegFreeCount, free2);
+    if (free2 < free1) fail($sformatf("FREE_COUNT fell from %0d to %0d over a retry", free1, free2));
+    u_dram.wr_err.delete();
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    flush_and_check("after the error");
+    pass($sformatf("free %0d then %0d", free1, free2));
+  endtask
+
+  // second review case 6: poison after the entry leaves the buffer
+  task automatic test_rev2_6();
+    bit [26:0] grans[$] = '{27'd60};
+    setup(256);
+    store_in_dram(grans, KindText);
+    u_dram.rd_err[first_sector(60)] = RespSlverr;
+    wr_line(60, 0, gen_line(3));
+    drain();
+    poisoned[60] = 1;
+    rd_line(60, 5);
+    drain(50000, "read of poisoned entry");
+    u_dram.rd_err.delete();
+    run_cmd(OpFlush);
+    evict_buffer();
+    rd_line(60, 7);
+    drain();
+    run_cmd(OpInvalidate);
+    rd_line(60, 9);
+    flush_and_check("poisoned in DRAM");
+    zero_range(60, 1);
+    model_zero(60);
+    rd_granule(60);
+    flush_and_check("after zero");
+    pass();
+  endtask
+
+`ifdef JG_TB_SELFTEST
+  // host and DRAM models against the behavioural stand-in
+  task automatic test_selftest_traffic();
+    int unsigned lines;
+    setup(1024);
+    dram_backpressure(70, 30, 40);
+    host_backpressure(80);
+    rready_pct = 0;
+    bready_pct = 0;
+    for (int i = 0; i < 64; i++) rd_line(27'(i), i % 16, 8'(i));
+    for (int i = 0; i < 32; i++) wr_line(27'(100 + i), i % 16, gen_line(3), '1, 8'(i % 7));
+    while (rd_out.size() < 64 || b_out.size() < 32) @(posedge clk);
+    host_backpressure(80);
+    random_traffic(4000, 0, 64, 64);
+    random_traffic(1000, 0, 16, 1);
+    drain(400000);
+    while (u_dut.m_wr_q.size() + u_dut.m_rd_q.size() + u_dut.m_wr_out + u_dut.m_rd_out != 0) @(posedge clk);
+    lines = 0;
+    foreach (ref_line[key]) begin
+      if (u_dram.read_beat({key[29:0], 6'b0}) != ref_line[key])
+        fail($sformatf("DRAM line %h differs from the reference", key));
+      lines++;
+    end
+    if (u_dut.m_errs != 0) fail("error responses without injection");
+
+    // injected errors come back on the right channel
+    for (int i = 0; i < 8; i++) begin
+      u_dram.rd_err[28'(i * 4)] = RespSlverr;
+      u_dram.wr_err[28'(i * 4 + 1)] = RespDecerr;
+    end
+    random_traffic(2000, 0, 64, 16);
+    drain(400000);
+    while (u_dut.m_wr_q.size() + u_dut.m_rd_q.size() + u_dut.m_wr_out + u_dut.m_rd_out != 0) @(posedge clk);
+    if (u_dut.m_errs != u_dram.rd_errs_sent + u_dram.wr_errs_sent || u_dut.m_errs == 0)
+      fail($sformatf("%0d error responses seen, %0d sent", u_dut.m_errs,
+                     u_dram.rd_errs_sent + u_dram.wr_errs_sent));
+    pass($sformatf("reads %0d writes %0d max outstanding %0d/%0d, DRAM lines %0d, errors %0d", rd_done,
+                   wr_done, rd_out_max, wr_out_max, lines, u_dut.m_errs));
+  endtask
+
+  // the image checker on a hand-built image
+  task automatic test_selftest_image();
+    granule_t text;
+    granule_t block;
+    granule_t random;
+    granule_t triv;
+    bit [127:0] entry;
+    jg_triv_t triv_bytes;
+    bit [27:0] first;
+    int length;
+    setup(64);
+    first = cfg_data_first;
+    text = gen_granule(KindText);
+    length = jg_lz4_compress(text, block);
+    if (length > 768) fail("text does not compress");
+    place_block(first, block, length);
+    write_entry(1, make_entry(2'd2, length, first));
+    model_set_granule(1, text);
+    random = gen_granule(KindRandom);
+    place_block(first + 4, random, 1024);
+    write_entry(2, make_entry(2'd3, 1024, first + 4));
+    model_set_granule(2, random);
+    triv = gen_granule(KindTrivial);
+    triv_bytes.fill = triv[7:0];
+    triv_bytes.tail = triv[8*1019+:40];
+    entry = '0;
+    entry[111:0] = triv_to_block(triv_bytes);
+    entry[122:112] = 14;
+    entry[124:123] = 2'd1;
+    write_entry(3, entry);
+    model_set_granule(3, triv);
+    write_entry(4, '0);
+    model_set_granule(4, '0);
+
+    // two list sectors, listed sectors in both
+    write_list_word(first + 8, 0, {1'b1, 3'b0, first + 28'd9});
+    for (int w = 1; w <= 3; w++) write_list_word(first + 8, w, {1'b1, 3'b0, first + 28'(9 + w)});
+    write_list_word(first + 9, 1, {1'b1, 3'b0, first + 28'd13});
+    for (int s = (length + 255) / 256; s < 4; s++) write_list_word(first + 9, s + 2, {1'b1, 3'b0, first + 28'(s)});
+    u_dut.free_head_value = {1'b1, 3'b0, first + 28'd8};
+    u_dut.bump_value = 32'(first + 14);
+    u_dut.free_count_value = 32'(6 + 4 - (length + 255) / 256 + cfg_data_last + 1 - (first + 14));
+    check_image("synthetic image");
+    pass($sformatf("granules %0d stored %0d bytes", img_granules, img_stored_bytes));
+  endtask
+`endif
+
+  task automatic run_test(string name);
+    string bare;
+    bare = name.substr(0, 4) == "test_" ? name.substr(5, name.len() - 1) : name;
+    do_reset();
+    case (bare)
+      "smoke": test_smoke();
+      "uc1_directed": test_uc1_directed();
+      "uc1_random": test_uc1_random();
+      "uc2_corpus": test_uc2_corpus();
+      "lat_gbuf_hit": test_lat_gbuf_hit();
+      "lat_cache_hit": test_lat_cache_hit();
+      "bw_stream": test_bw_stream();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "reset_first_cycle": test_reset_first_cycle();
+      "illegal_req": test_illegal_req();
+      "disabled_slverr": test_disabled_slverr();
+      "err_gather": test_err_gather();
+      "err_malformed": test_err_malformed();
+      "uc4_watermarks": test_uc4_watermarks();
+      "uc5_idle_power": test_uc5_idle_power();
+      "zero_range": test_zero_range();
+      "flush_image": test_flush_image();
+      "invalidate_traffic": test_invalidate_traffic();
+      "dr01": test_dr01();
+      "dr02": test_dr02();
+      "dr03": test_dr03();
+      "dr04": test_dr04();
+      "dr05": test_dr05();
+      "dr07": test_dr07();
+      "dr08": test_dr08();
+      "dr10": test_dr10();
+      "dr13": test_dr13();
+      "dr15": test_dr15();
+      "rev2_1": test_rev2_1();
+      "rev2_2": test_rev2_2();
+      "rev2_3": test_rev2_3();
+      "rev2_4": test_rev2_4();
+      "rev2_6": test_rev2_6();
+`ifdef JG_TB_SELFTEST
+      "selftest_traffic": test_selftest_traffic();
+      "selftest_image": test_selftest_image();
+`endif
+      default: fail({"unknown test ", name});
+    endcase
+    fail("test returned without a verdict");
+  endtask

@@ -1,0 +1,5 @@
++incdir+../common
++incdir+.
+jg_tb_pkg.sv
+jg_tb_dram.sv
+jg_tb.sv
