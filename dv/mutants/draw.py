@@ -6,7 +6,9 @@ from datapath logic, and each drawn line gets the first operator of the fixed li
 applies to it. Rows already in the table are kept, so later draws only add rows.
 """
 import argparse
+import hashlib
 import pathlib
+import tempfile
 import re
 import subprocess
 
@@ -51,8 +53,14 @@ def candidates(root, units):
     return rows
 
 
-def shuf(lines, count, seed_file):
-    proc = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+def random_source(seed, path):
+    # shuf reads its randomness from this file, so the same seed draws the same lines
+    stream = b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(4096))
+    path.write_bytes(stream)
+
+
+def shuf(lines, count, source):
+    proc = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                           input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return [line for line in proc.stdout.splitlines() if line]
 
@@ -62,7 +70,7 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--seed-file", default="dv/mutants/random_source.txt")
+    parser.add_argument("--seed", default="1")
     parser.add_argument("--units", nargs="+", required=True)
     args = parser.parse_args()
     root = pathlib.Path(args.root)
@@ -73,9 +81,12 @@ def main():
     keys = [f"{r[1]}:{r[2]}" for r in rows]
     by_key = dict(zip(keys, rows))
     picked = []
-    for kind in ("control", "data"):
-        pool = [k for k in keys if by_key[k][0] == kind]
-        picked += shuf(pool, args.count // 2, args.seed_file)
+    with tempfile.TemporaryDirectory() as tmp:
+        source = pathlib.Path(tmp) / "random"
+        random_source(args.seed, source)
+        for kind in ("control", "data"):
+            pool = [k for k in keys if by_key[k][0] == kind]
+            picked += shuf(pool, args.count // 2, source)
     start = len(existing) - 1 if existing else 0
     lines = existing or ["id\tfile\tline\tkind\toperator\told\tnew\ttest"]
     for offset, key in enumerate(picked, 1):
