@@ -67,7 +67,7 @@ gen_FILES := -F $(abspath dv/gen/tb_jg_gen.f)
 gen_TOP := tb
 gen_DUT := jg_gen
 
-.PHONY: all lint elab test sim model synth pnr clean
+.PHONY: all lint elab test sim model formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -86,6 +86,12 @@ sim: $(BUILD)/$(SUITE)/dpi.so
 
 test:
 	python3 dv/run_tests.py --list dv/tests.list --jobs $(JOBS) --build $(BUILD)/tests
+
+formal:
+	sh formal/run.sh $(BUILD)/formal
+
+mutants:
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 model:
 	MODEL_OUT=$(BUILD)/model sh model/run.sh

@@ -515,7 +515,7 @@ module jg_sec
       claimed_q     <= '0;
       claim_delta_q <= '0;
       available_q   <= '0;
-      crit_level_q  <= '0;
+      crit_level_q  <= count_t'(ClaimSectors);
       claim_lock_q  <= '0;
       refused_q     <= 1'b0;
       crit_o        <= 1'b0;
@@ -540,8 +540,8 @@ module jg_sec
       available_q <= scount_t'({1'b0, free_count_q}) - scount_t'({1'b0, claimed_q});
       crit_level_q <= count_t'(regs_i.wm_crit) + count_t'(ClaimSectors);
 
-      // a grant is not seen in available_q for two cycles
-      claim_lock_q <= claim_grant ? 2'b11 : {1'b0, claim_lock_q[1]};
+      // a grant or a sector taken is not seen in available_q for two more cycles
+      claim_lock_q <= (claim_grant || offer_take || loss_valid) ? 2'b11 : {1'b0, claim_lock_q[1]};
 
       crit_o <= claim_valid_i && !claim_ok && !refused_q;
       if (claim_grant) begin

@@ -1,0 +1,208 @@
+Formal verification
+===================
+
+The allocators and the host tracker are proved with SymbiYosys at small sizes.
+Each unit has a checker module (``formal/<unit>_props.sv``) that sees only the
+unit's ports, keeps shadow state of what the environment holds, and states the
+properties. A harness module (``formal/<unit>_harness.sv``) instantiates the
+unit with a reduced configuration, drives it from free inputs, and constrains
+those inputs with the checker's environment rules and the handshake rules of
+the microarchitecture page.
+
+Every property is written twice in the checker. With ``FORMAL`` defined it is a
+clocked ``assert property`` of a single expression, which is the form the proof
+front end accepts. Otherwise it is a concurrent assertion with ``disable iff``
+and implication, and the environment rules become assertions as well. The bind
+files ``formal/sba_bind.sv`` and ``formal/sec_bind.sv`` attach the checkers to
+``jg_sba_pool`` and ``jg_sec`` in their unit testbenches. The RTL is read with
+``SYNTHESIS`` defined, so the units' own assertions are left to simulation.
+
+``sh formal/run.sh BUILD`` runs every task of every ``.sby`` file, two at a
+time, and exits non-zero unless every task passes. A failed, errored, timed-out
+or undecided task counts as a failure. Each task has a limit of 420 seconds.
+
+Sub-block pool
+--------------
+
+``jg_sba_pool`` is proved with ``SubBlocks`` set to 4. The return buffer and
+the prefetch queue keep their depth of 4, so both fill. The environment returns
+only pointers it holds, keeps a waiting return stable, and neither takes nor
+returns in a cycle with ``pool_reset_i``. Reset and ``pool_reset_i`` may come at
+any time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - property
+     - statement
+     - result
+   * - ``a_offer_in_range``
+     - an offered pointer is below ``SubBlocks``
+     - proved
+   * - ``a_offer_not_held``
+     - an offered pointer is never one the environment holds
+     - proved
+   * - ``a_count_exact``
+     - ``free_count_o`` equals ``SubBlocks`` less the pointers held, in every
+       cycle
+     - proved
+   * - ``a_offer_soon``
+     - while ``free_count_o`` is non-zero, a pointer is offered within 6 cycles
+     - proved
+
+The engine is ``abc pdr``, so the results hold for every depth. Together the
+four properties rule out a lost or duplicated pointer: a duplicate would be
+offered while held, and a lost pointer would leave a non-zero count with
+nothing to offer. The cover task reaches a drained pool, a returned pointer
+offered again, and ``pool_reset_i`` with every pointer held.
+
+With ``SubBlocks`` of 8, ``abc pdr`` did not converge in 5 minutes, and
+bounded checking took 10 minutes to reach 17 cycles.
+
+Sector manager
+--------------
+
+``jg_sec`` is checked with a data region of 6 sectors (``DATA_FIRST`` 5,
+``DATA_LAST`` 10), ``SecRetDepth`` of 8 and ``SecPoolDepth`` of 2. The return
+buffer is deeper than the region, so it never fills. The proof therefore covers
+the on-chip parts only: the untouched range, the return buffer, the offer
+register, the counters and the claims. The list engine, spills, refills and
+list errors are not covered, and ``a_no_list_traffic`` asserts that no DRAM
+request is made. ``WM_CRIT`` is any stable value from 0 to 7, and ``claim_hold_i`` is free. The only
+maintenance operation is UnitDrop, and while it runs the environment takes,
+returns, claims and releases nothing, as FORMAT holds every client.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - property
+     - statement
+     - result
+   * - ``a_offer_in_region``
+     - after a format, an offered sector lies in the data region
+     - no failure to 16 cycles
+   * - ``a_offer_not_held``
+     - an offered sector is never one the environment holds
+     - no failure to 16 cycles
+   * - ``a_count_exact``
+     - ``free_count_o`` equals the free sectors of the cycle before
+     - no failure to 16 cycles
+   * - ``a_claimed_exact``
+     - ``claimed_o`` equals 4 times the claims granted less those released, as
+       of the cycle before
+     - no failure to 16 cycles
+   * - ``a_claim_fits``
+     - a claim is granted only while ``free - claimed - 4 >= WM_CRIT``
+     - no failure to 16 cycles
+   * - ``a_offer_soon``
+     - while sectors are free, a sector is offered within 2 cycles
+     - no failure to 16 cycles
+   * - ``a_no_list_traffic``
+     - no list-sector request at this size
+     - no failure to 16 cycles
+
+The engine is ``smtbmc`` with yices and ``--keep-going``, so every property
+is checked even after one fails. ``abc pdr`` did not
+converge in 6 minutes at this size, nor in 8 minutes with a region of 4
+sectors. The
+count and claim properties are stated one cycle late because both counters are
+updated from a registered increment. In simulation the count is not checked
+after a list read or write error until the next format, because the lost
+sectors then leave the free count on purpose.
+
+``a_claim_fits`` failed on the first version of the sector manager in two
+ways. A claim in the first cycle after reset was granted because the
+registered available count and critical level were both zero, and a claim
+in the two cycles after an allocation was judged on an available count that
+did not show the allocation yet, so it could land up to two sectors below the
+critical watermark. The critical level now leaves reset at 4, and claims are
+locked for two cycles after a grant, an allocation or a loss of listed
+sectors, as they already were after a grant. The property holds to 16 cycles
+since.
+
+Host tracker
+------------
+
+``jg_host_trk`` is checked with ``RdOutstanding`` and ``WrOutstanding`` of 4.
+Requests are well-formed single-line bursts with ``enable_i`` high and
+``hold_i`` low. Lines 0 to 3 are used, reads take IDs 0 and 1, and the AW ID
+carries the AW order so that B can be checked. At most one read of a line is
+outstanding, which lets the checker name the read behind a buffer request or an
+R beat by its line. The buffer returns the line address as read data, answers
+every request within 4 cycles and never answers with an error. R, B, ``rd_req``
+and ``wr_req`` are stalled for one cycle at most. W follows its AW at once.
+Uninitialized storage starts at zero, so that the wide data paths, which carry
+only constants here, fold away.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - property
+     - statement
+     - result
+   * - ``a_rd_known``
+     - a buffer read belongs to an accepted read not yet issued
+     - no failure to 10 cycles
+   * - ``a_raw_clear``
+     - a read is not issued while an older write to its line has no write
+       response
+     - no failure to 10 cycles
+   * - ``a_war_clear``
+     - a write is not issued while an older read of its line has no read
+       response
+     - no failure to 10 cycles
+   * - ``a_wr_in_order``
+     - writes reach the buffer in AW order
+     - no failure to 10 cycles
+   * - ``a_r_known``
+     - every R beat belongs to an outstanding read and carries its ID
+     - no failure to 10 cycles
+   * - ``a_r_in_id_order``
+     - R beats of one ID leave in AR order
+     - no failure to 10 cycles
+   * - ``a_b_in_order``
+     - B leaves in AW order, once for each AW
+     - no failure to 10 cycles
+   * - ``a_rd_in_time``
+     - every read has its last R beat within 32 cycles of AR
+     - no failure to 10 cycles
+   * - ``a_wr_in_time``
+     - every write has its B within 32 cycles of AW
+     - no failure to 10 cycles
+   * - ``a_rd_rsp_ready``
+     - ``rd_rsp_ready_o`` is always high
+     - no failure to 10 cycles
+
+The engine is ``abc bmc3``. Each further cycle of depth past 10 took several
+times longer than the one before, and ``abc pdr`` did not converge in the run
+tried. A depth of 10 covers one read and one write round trip of a line, so
+the two bounds of 32 cycles are not reached and the progress properties are
+not yet meaningful at this depth. The cover task reaches a read issued after a
+write to the same line, and an R beat and a B in the same cycle.
+
+The checker's conventions (one outstanding read per line, AW ID equal to AW
+order, the line as read data) do not hold in the top-level testbench, so it is
+not bound there.
+
+Simulation
+----------
+
+The concurrent forms run in the simulator with assertions on. A failing
+assertion fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - checker
+     - testbench
+   * - ``jg_sba_pool_props``
+     - the sub-block array testbench, with ``formal/sba_bind.sv``
+   * - ``jg_sec_props``
+     - the sector manager testbench, with ``formal/sec_bind.sv``
+   * - ``jg_host_trk_props``
+     - ``formal/tb_host_trk.sv``, which drives the host tracker harness with
+       random traffic under the harness rules for 20,000 cycles
