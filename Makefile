@@ -12,7 +12,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 
 # test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
 CASES := $(abspath dv/tests/cases)
-SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem tag gen gbuf
+SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem tag gen gbuf sba_props sec_props trk_props
 
 top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/models/models.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
@@ -57,6 +57,17 @@ cmp_e1_PLUS := $(cmp_e2_PLUS)
 $(foreach u,stt sba sec mem,$(eval $(u)_FILES := -F $(abspath dv/$(u)/tb_$(u).f)))
 $(foreach u,stt sba sec mem,$(eval $(u)_TOP := tb))
 $(foreach u,stt sba sec mem,$(eval $(u)_DUT := jg_$(u)))
+# the proved properties, also run as concurrent assertions in simulation
+sba_props_FILES := -F $(abspath dv/sba/tb_sba.f) $(abspath formal/sba_props.sv) $(abspath formal/sba_bind.sv)
+sba_props_TOP := tb
+sba_props_DUT := jg_sba
+sec_props_FILES := -F $(abspath dv/sec/tb_sec.f) $(abspath formal/sec_props.sv) $(abspath formal/sec_bind.sv)
+sec_props_TOP := tb
+sec_props_DUT := jg_sec
+trk_props_FILES := -F $(abspath formal/tb_host_trk.f)
+trk_props_TOP := tb
+trk_props_DUT := jg_host_trk
+
 gbuf_FILES := -F $(abspath dv/gbuf/tb_gbuf.f)
 gbuf_TOP := tb
 gbuf_DUT := jg_gbuf

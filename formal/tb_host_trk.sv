@@ -108,8 +108,10 @@ module tb;
     end
   end
 
+  // the reset is given an edge, because a random start state may already hold it low
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (Cycles) @(negedge clk);
