@@ -29,10 +29,32 @@ order and the classes are independent of each other:
      - writes from the sub-block array
 
 Every burst is INCR with 64-byte beats (size 6) and 1 to 4 beats, all inside one
-256-byte sector. Only ``beats`` beats of a transfer are moved. The unit is split
-into the channel logic (``jg_mem``), the gather engine (``jg_mem_gather``), the
-scatter engine (``jg_mem_scatter``) and the in-flight burst trackers
-(``jg_mem_track``).
+256-byte sector. Only ``beats`` beats of a transfer are moved.
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``jg_mem``
+     - candidate bursts of each class, write error reports and status
+   * - ``jg_mem_client``
+     - request queue, write-data buffer, read-data buffer and reservations of
+       one client (table lines or list sectors), instantiated twice
+   * - ``jg_mem_rd``
+     - AR arbitration and skid buffer, R routing, outstanding read count
+   * - ``jg_mem_wr``
+     - AW arbitration and skid buffer, W ordering, B routing, outstanding write
+       count
+   * - ``jg_mem_hazard``
+     - the six burst trackers and the sector compare between directions
+   * - ``jg_mem_track``
+     - one tracker of bursts in flight
+   * - ``jg_mem_gather``, ``jg_mem_scatter``
+     - gather and scatter engines
+
+The class IDs and the burst type are in ``jg_mem_pkg``.
 
 Issue
 -----

@@ -10,8 +10,28 @@ each 64-byte line holds the four 16-byte entries of four consecutive granules.
 Entry g lives at DRAM address ``{STT_BASE, 31'b0} + 16*g``, and its line at that
 address with the low six bits cleared. The set is line number bits
 ``SetW-1:0``, and the rest of the line number is the tag. The cache is
-write-back with a dirty bit per entry, and it is split into the pipeline and
-arrays (``jg_stt``) and the miss table (``jg_stt_mshr``).
+write-back with a dirty bit per entry.
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``jg_stt``
+     - entry arrays, DRAM request, fill, write-data and response queues, status
+   * - ``jg_stt_lookup``
+     - stage 0 pick, stages 1 and 2, the tag array with its write forwarding,
+       victim choice and the stage 2 decisions
+   * - ``jg_stt_out``
+     - stages 3 and 4, queue credits, the write line queue and the lines to mark
+       dirty again
+   * - ``jg_stt_maint``
+     - maintenance sequencing
+   * - ``jg_stt_mshr``
+     - miss table and parked requests
+
+The park entry and the stage 3 output types are in ``jg_stt_pkg``.
 
 .. list-table:: Storage
    :header-rows: 1
@@ -27,6 +47,9 @@ arrays (``jg_stt``) and the miss table (``jg_stt_mshr``).
        set and way, so an entry write needs no read of the line
    * - miss table
      - ``Cfg.SttMissMax + 2`` line misses (MSHRs) and 16 parked requests in flops
+   * - write lines
+     - the line of each of up to 16 line writes waiting for their B response,
+       in flops
 
 Pipeline
 --------
@@ -39,10 +62,10 @@ later is free for all operations in stages 0 to 2: an MSHR and a park entry for
 a request, a response slot for a read, and room in the DRAM request queue and
 write-data queue for anything that may write a line.
 
-Stage 0 takes, in this order: a fill ready to install, a parked request to
-replay, a maintenance step, and a new request. An install is followed by an
-empty slot, because the installed line is written into the entry arrays in
-stage 3.
+Stage 0 takes, in this order: a line to mark dirty again after a write error,
+a fill ready to install, a parked request to replay, a maintenance step, and a
+new request. An install is followed by an empty slot, because the installed
+line is written into the entry arrays in stage 3.
 
 The tag row read in stage 0 does not see the rows written by the two operations
 ahead of it. Stage 2 therefore takes the row from the two most recent tag writes
@@ -73,11 +96,29 @@ order and a read sees every earlier write.
 Line read errors
 ----------------
 
-A fill with an error response is not installed. Every read parked on it is
-answered with ``err`` set, and ``err_o`` reports ErrSttRead with the line
-address. Writes parked on a failed fill are lost, because the other three
-entries of the line are unknown. The MSHR is freed after its replays, so the
-next access to the line reads it from DRAM again.
+A fill with an error response is not installed. The first time, the line is
+read again under the same MSHR, and the parked requests wait for the second
+fill. If that fill fails too, every read parked on it is answered with ``err``
+set, and ``err_o`` reports ErrSttRead with the line address. This one event
+also stands for the writes parked on the line, which are lost, because a line
+is installed only whole and the other three entries are unknown. The MSHR is
+freed after its replays, so the next access to the line reads it from DRAM
+again.
+
+Line write errors
+-----------------
+
+The line of every line write is queued until its B response. B responses of
+the table class return in order, so the head of that queue names the line of
+each response. The DRAM master reports the error as ErrDramWrite. On an error
+the line is queued again, and a stage 0 operation sets all four dirty bits of
+the line if it is still cached, so the next UnitFlush or eviction writes it
+again. Stage 0 starts an operation that may write a line only while at most
+13 line writes are waiting, so the queue of 16 cannot overflow.
+
+A write error on a victim leaves nothing to retry, because its way already
+holds the new line. Its data is lost, with the ErrDramWrite event as the only
+record.
 
 Maintenance
 -----------
@@ -93,7 +134,9 @@ Maintenance
        that was already in the pipeline, has been freed, so writes accepted
        before the step are in the cache, then visits every set once and
        writes each dirty line to DRAM, and finally waits for every line write to
-       get its B response
+       get its B response. If a line write failed during the step, every set
+       is visited once more. After that second pass the step ends even if a
+       write failed again, and the failed lines stay dirty
    * - UnitDrop
      - holds new requests, waits until no miss is outstanding, and clears every
        tag row without writing anything
@@ -109,10 +152,12 @@ those held by UnitDrop continue during every step.
 Limits
 ------
 
-* A write whose fill fails is dropped, as described above.
-* A DRAM write error on a table line is reported by the DRAM master. The line is
-  clean by then, so the write is not retried.
-* UnitFlush takes about three cycles per set plus one pass per dirty line.
+* A write whose fill fails twice is dropped, as described above.
+* A victim whose write fails is lost.
+* A line that is evicted clean between its failed write and the B response is
+  not written again.
+* UnitFlush takes about three cycles per set plus one pass per dirty line, and
+  twice that after a write error.
 
 Verification
 ------------
@@ -140,5 +185,17 @@ table and an in-order DRAM model with random latency and random backpressure.
    * - stt_read_error
      - three reads on a failing line get ``err``, one ErrSttRead event with the
        line address, then a retry succeeds
+   * - stt_fill_retry
+     - a line read fails once, and the write and two reads parked on it take
+       effect with no error event
+   * - stt_write_lost
+     - a line read fails twice, the parked read gets ``err``, one ErrSttRead
+       event with the line address, and the parked write is lost
+   * - stt_write_retry
+     - a line write fails once during UnitFlush, and the step writes the line
+       exactly twice and leaves it in DRAM
+   * - stt_write_give_up
+     - a line whose every write fails is written exactly twice by UnitFlush,
+       which then ends, and the next UnitFlush writes it
    * - stt_reset_traffic
      - reset in the middle of traffic, then a read

@@ -32,16 +32,25 @@ tag/jg_tag_maint.sv
 tag/jg_tag_release.sv
 tag/jg_tag.sv
 gen/jg_gen.sv
+stt/jg_stt_pkg.sv
 stt/jg_stt_mshr.sv
+stt/jg_stt_lookup.sv
+stt/jg_stt_out.sv
+stt/jg_stt_maint.sv
 stt/jg_stt.sv
 sba/jg_sba_pool.sv
 sba/jg_sba.sv
 sec/jg_sec_queue.sv
 sec/jg_sec_list.sv
 sec/jg_sec.sv
+mem/jg_mem_pkg.sv
 mem/jg_mem_track.sv
+mem/jg_mem_hazard.sv
+mem/jg_mem_client.sv
 mem/jg_mem_gather.sv
 mem/jg_mem_scatter.sv
+mem/jg_mem_rd.sv
+mem/jg_mem_wr.sv
 mem/jg_mem.sv
 dcmp/jg_dcmp_parse.sv
 dcmp/jg_dcmp_seq_fifo.sv

@@ -92,8 +92,11 @@ module tb;
   end
 
   // DRAM model: requests are served in order, as the DRAM master does for one client
-  jg_data_t dram    [addr_t];
-  bit       bad_line[addr_t];
+  jg_data_t dram       [addr_t];
+  bit       bad_line   [addr_t];
+  int       bad_reads  [addr_t];
+  int       bad_writes [addr_t];
+  int       line_writes[addr_t];
   typedef struct {
     logic  we;
     addr_t addr;
@@ -102,6 +105,7 @@ module tb;
   jg_mrdata_t  rd_q    [$];
   int unsigned rd_due_q[$];
   int unsigned b_due_q [$];
+  bit          b_err_q [$];
 
   function automatic jg_data_t dram_line(addr_t addr);
     return dram.exists(addr) ? dram[addr] : '0;
@@ -113,10 +117,11 @@ module tb;
 
 `ifdef TB_TRACE
   always @(negedge clk) begin
-    if (dut.s2_valid_q && (dut.s2_op_q.granule[GranuleW-1:2] == `TB_TRACE)) begin
+    if (dut.u_lookup.s2_valid_q && (dut.u_lookup.s2_op_q.granule[GranuleW-1:2] == `TB_TRACE)) begin
       $display("%0d s2 g %0d kind %0d replay %0d hit %0b way %0d mshr %0b/%0d alloc %0b park %0b",
-               cycle, dut.s2_op_q.granule, dut.s2_op_q.kind, dut.s2_op_q.replay, dut.hit,
-               dut.hit_way, dut.mshr_match, dut.mshr_match_idx, dut.mshr_alloc, dut.park);
+               cycle, dut.u_lookup.s2_op_q.granule, dut.u_lookup.s2_op_q.kind,
+               dut.u_lookup.s2_op_q.replay, dut.u_lookup.hit, dut.u_lookup.hit_way, dut.mshr_match,
+               dut.mshr_match_idx, dut.mshr_alloc, dut.park);
     end
     if ((cycle > 20) && (cycle < 45))
       $display("%0d neg: valid %0b ready %0b g %0d", cycle, req_valid, req_ready, req.granule);
@@ -132,6 +137,7 @@ module tb;
       rd_q.delete();
       rd_due_q.delete();
       b_due_q.delete();
+      b_err_q.delete();
     end else begin
       if (mreq_valid && mreq_ready) begin
         if (mreq.beats_m1 != 2'd0) begin
@@ -148,6 +154,10 @@ module tb;
           beat.data = dram_line(dreq_q[0].addr);
           beat.last = 1'b1;
           beat.err  = bad_line.exists(dreq_q[0].addr);
+          if (bad_reads.exists(dreq_q[0].addr) && (bad_reads[dreq_q[0].addr] > 0)) begin
+            beat.err = 1'b1;
+            bad_reads[dreq_q[0].addr]--;
+          end
           if (beat.err) begin
             beat.data = {16{32'hdead_beef}};
           end
@@ -155,7 +165,15 @@ module tb;
           rd_due_q.push_back(cycle + 10 + $urandom_range(0, 40));
           void'(dreq_q.pop_front());
         end else if (mw_valid && mw_ready) begin
-          dram[dreq_q[0].addr] = mw.data;
+          if (line_writes.exists(dreq_q[0].addr)) line_writes[dreq_q[0].addr]++;
+          else line_writes[dreq_q[0].addr] = 1;
+          if (bad_writes.exists(dreq_q[0].addr) && (bad_writes[dreq_q[0].addr] > 0)) begin
+            bad_writes[dreq_q[0].addr]--;
+            b_err_q.push_back(1'b1);
+          end else begin
+            dram[dreq_q[0].addr] = mw.data;
+            b_err_q.push_back(1'b0);
+          end
           b_due_q.push_back(cycle + 5 + $urandom_range(0, 30));
           void'(dreq_q.pop_front());
         end
@@ -168,6 +186,7 @@ module tb;
       end
       if (mb_valid) begin
         void'(b_due_q.pop_front());
+        void'(b_err_q.pop_front());
       end
     end
   end
@@ -178,7 +197,7 @@ module tb;
     mr_valid = (rd_q.size() != 0) && (rd_due_q[0] <= cycle);
     mr       = (rd_q.size() != 0) ? rd_q[0] : '0;
     mb_valid = (b_due_q.size() != 0) && (b_due_q[0] <= cycle);
-    mb_err   = 1'b0;
+    mb_err   = mb_valid && b_err_q[0];
     mw_ready = (dreq_q.size() != 0) && dreq_q[0].we && ready_toss;
   end
 
@@ -319,8 +338,9 @@ module tb;
   endtask
 
   initial begin
-    int unsigned start_errors;
-    jg_granule_t g;
+    int unsigned   start_errors;
+    jg_granule_t   g;
+    jg_stt_entry_t lost_entry;
 
     errors        = 0;
     misses        = 0;
@@ -469,6 +489,106 @@ module tb;
     send(SttRead, jg_granule_t'(41), '0, 1'b0);
     wait_reads();
     report("stt_read_error", start_errors);
+
+    // one failed line read is retried, so the writes and reads waiting on it take effect
+    start_errors = errors;
+    err_events = 0;
+    bad_reads[granule_line_addr(jg_granule_t'(48))] = 1;
+    maintenance(UnitDrop, '0);
+    send(SttWrite, jg_granule_t'(48), random_entry(), 1'b0);
+    send(SttRead, jg_granule_t'(49), '0, 1'b0);
+    send(SttRead, jg_granule_t'(48), '0, 1'b0);
+    wait_reads();
+    if (err_events != 0) begin
+      $error("FAIL stt_fill_retry %0d error events", err_events);
+      errors++;
+    end
+    if (bad_reads[granule_line_addr(jg_granule_t'(48))] != 0) begin
+      $error("FAIL stt_fill_retry the line was not read");
+      errors++;
+    end
+    maintenance(UnitFlush, '0);
+    if (dram_line(granule_line_addr(jg_granule_t'(48))) [127:0] != ref_table[48]) begin
+      $error("FAIL stt_fill_retry the write did not reach DRAM");
+      errors++;
+    end
+    bad_reads.delete();
+    report("stt_fill_retry", start_errors);
+
+    // a line read that fails twice loses the writes waiting on it, with one error event
+    start_errors = errors;
+    err_events = 0;
+    bad_reads[granule_line_addr(jg_granule_t'(52))] = 2;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(52);
+    lost_entry = ref_table[g];
+    send(SttWrite, g, random_entry(), 1'b0);
+    send(SttRead, jg_granule_t'(53), '0, 1'b1);
+    wait_reads();
+    ref_table[g] = lost_entry;
+    if ((err_events != 1) || (last_err.code != ErrSttRead) ||
+        (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
+            g
+        )))) begin
+      $error("FAIL stt_write_lost %0d error events, code %0d addr %h", err_events, last_err.code,
+             last_err.addr);
+      errors++;
+    end
+    send(SttRead, g, '0, 1'b0);
+    send(SttRead, jg_granule_t'(53), '0, 1'b0);
+    wait_reads();
+    bad_reads.delete();
+    report("stt_write_lost", start_errors);
+
+    // a line write that fails leaves the line dirty, and UnitFlush writes it again
+    start_errors = errors;
+    for (int e = 56; e < 64; e++) begin
+      send(SttWrite, jg_granule_t'(e), random_entry(), 1'b0);
+    end
+    bad_writes[granule_line_addr(jg_granule_t'(56))] = 1;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    for (int l = 14; l < 16; l++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (dram_line(
+                granule_line_addr(jg_granule_t'(4 * l))
+            ) [128*e+:128] != ref_table[4*l+e]) begin
+          $error("FAIL stt_write_retry granule %0d not in DRAM after UnitFlush", 4 * l + e);
+          errors++;
+        end
+      end
+    end
+    if (line_writes[granule_line_addr(jg_granule_t'(56))] != 2) begin
+      $error("FAIL stt_write_retry %0d writes of the failing line", line_writes[granule_line_addr(
+             jg_granule_t'(56))]);
+      errors++;
+    end
+    bad_writes.delete();
+    report("stt_write_retry", start_errors);
+
+    // a line that fails every write ends UnitFlush after two attempts and stays dirty
+    start_errors = errors;
+    g = jg_granule_t'(66);
+    send(SttWrite, g, random_entry(), 1'b0);
+    bad_writes[granule_line_addr(g)] = 1000;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (line_writes[granule_line_addr(g)] != 2) begin
+      $error("FAIL stt_write_give_up %0d writes of the failing line",
+             line_writes[granule_line_addr(g)]);
+      errors++;
+    end
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (dram_line(granule_line_addr(g)) [128*(g%4)+:128] != ref_table[g]) begin
+      $error("FAIL stt_write_give_up granule %0d not in DRAM after the next UnitFlush", g);
+      errors++;
+    end
+    if (busy) begin
+      $error("FAIL stt_write_give_up busy after UnitFlush");
+      errors++;
+    end
+    report("stt_write_give_up", start_errors);
 
     // a reset in the middle of traffic leaves the unit idle and working
     start_errors = errors;

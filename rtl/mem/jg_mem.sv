@@ -1,5 +1,6 @@
 module jg_mem
   import jg_pkg::*;
+  import jg_mem_pkg::*;
 #(
     parameter jg_cfg_t Cfg = JgCfgFull,
     parameter type mreq_t = jg_mreq_t,
@@ -93,14 +94,6 @@ module jg_mem
     output jg_err_t                      err_o
 );
 
-  // one AXI ID per class, so each class is answered in order
-  typedef enum logic [1:0] {
-    ClsStt     = 2'd0,
-    ClsLst     = 2'd1,
-    ClsGather  = 2'd2,
-    ClsScatter = 2'd3
-  } class_e;
-
   localparam int unsigned NumRdCls = 3;
   localparam int unsigned NumWrCls = 3;
   localparam int unsigned ReqDepth = 4;
@@ -110,217 +103,103 @@ module jg_mem
   localparam int unsigned SttWrTrack = 8;
   localparam int unsigned LstWrTrack = 2;
   localparam int unsigned ScatterTrack = 8;
-  localparam int unsigned SttRbufDepth = 8;
-  localparam int unsigned LstRbufDepth = 4;
-  localparam int unsigned SttWbufDepth = 2;
-  localparam int unsigned LstWbufDepth = 4;
   localparam int unsigned GatherJobs = 4;
   localparam int unsigned ScatterJobs = 2;
   localparam int unsigned GatherJobW = $clog2(GatherJobs);
   localparam int unsigned ScatterJobW = $clog2(ScatterJobs);
-  localparam int unsigned RdCountW = $clog2(Cfg.DramRdMax + 1);
-  localparam int unsigned WrCountW = $clog2(Cfg.DramWrMax + 1);
-  localparam int unsigned WorderDepth = 16;
 
-  localparam logic [2:0] AxiSize64 = 3'd6;
-  localparam logic [1:0] AxiIncr = 2'b01;
+  // request queues and data buffers of the table and list clients
+  logic                    stt_q_valid;
+  mreq_t                   stt_q_head;
+  logic                    stt_wbuf_valid;
+  jg_data_t                stt_wbuf_data;
+  logic                    stt_wbuf_pop;
+  logic                    stt_rbuf_push;
+  logic                    lst_q_valid;
+  mreq_t                   lst_q_head;
+  logic                    lst_wbuf_valid;
+  jg_data_t                lst_wbuf_data;
+  logic                    lst_wbuf_pop;
+  logic                    lst_rbuf_push;
+  logic                    r_err;
+  logic     [NumRdCls-1:0] rd_cand;
+  logic     [NumWrCls-1:0] wr_cand;
+  logic     [NumRdCls-1:0] rd_track_push;
+  logic     [NumWrCls-1:0] wr_track_push;
+  logic                    rd_track_full  [NumRdCls];
+  logic                    wr_track_full  [NumWrCls];
 
-  typedef struct packed {
-    logic [DramIdW-1:0]   id;
-    logic [DramAddrW-1:0] addr;
-    logic [1:0]           beats_m1;
-  } addr_beat_t;
-
-  typedef logic [1:0] line_offset_t;
-
-  typedef struct packed {
-    logic [GatherJobW-1:0] job;
-    logic [3:0]            first;
-  } gather_info_t;
-
-  typedef struct packed {
-    class_e     cls;
-    logic [1:0] beats_m1;
-  } worder_t;
-
-  typedef struct packed {
-    logic last;
-    logic err;
-  } rflags_t;
-
-  rflags_t                                stt_rflags;
-  rflags_t                                lst_rflags;
-  logic                                   unused_stt_rflags_ready;
-  logic                                   unused_stt_rflags_valid;
-  logic                                   unused_lst_rflags_ready;
-  logic                                   unused_lst_rflags_valid;
-  logic       [          $clog2(8+1)-1:0] unused_stt_rflags_count;
-  logic       [          $clog2(4+1)-1:0] unused_lst_rflags_count;
-
-  // outputs this unit does not need
-  logic       [   $clog2(ReqDepth+1)-1:0] unused_stt_q_count;
-  logic       [   $clog2(ReqDepth+1)-1:0] unused_lst_q_count;
-  logic       [          $clog2(8+1)-1:0] unused_stt_rbuf_count;
-  logic       [          $clog2(4+1)-1:0] unused_lst_rbuf_count;
-  logic       [$clog2(WorderDepth+1)-1:0] unused_worder_count;
-  jg_sector_t                             unused_rd_head_sector   [NumRdCls];
-  logic                                   unused_rd_head_info     [       2];
-  logic                                   unused_bits;
-
-  // client request queues, reads and writes kept in order
-  logic                                   stt_q_valid;
-  logic                                   stt_q_pop;
-  mreq_t                                  stt_q_head;
-  logic                                   lst_q_valid;
-  logic                                   lst_q_pop;
-  mreq_t                                  lst_q_head;
-
-  jg_fifo #(
-      .T(mreq_t),
-      .Depth(ReqDepth)
-  ) u_stt_req (
+  jg_mem_client #(
+      .ReqDepth(ReqDepth),
+      .RbufDepth(8),
+      .WbufDepth(2),
+      .mreq_t(mreq_t),
+      .mwdata_t(mwdata_t),
+      .mrdata_t(mrdata_t)
+  ) u_stt (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(stt_mreq_valid_i),
-      .push_ready_o(stt_mreq_ready_o),
-      .push_data_i(stt_mreq_i),
-      .pop_valid_o(stt_q_valid),
-      .pop_ready_i(stt_q_pop),
-      .pop_data_o(stt_q_head),
-      .count_o(unused_stt_q_count)
+      .mreq_valid_i(stt_mreq_valid_i),
+      .mreq_ready_o(stt_mreq_ready_o),
+      .mreq_i(stt_mreq_i),
+      .mw_valid_i(stt_mw_valid_i),
+      .mw_ready_o(stt_mw_ready_o),
+      .mw_i(stt_mw_i),
+      .mr_valid_o(stt_mr_valid_o),
+      .mr_ready_i(stt_mr_ready_i),
+      .mr_o(stt_mr_o),
+      .head_valid_o(stt_q_valid),
+      .head_o(stt_q_head),
+      .rd_full_i(rd_track_full[0]),
+      .wr_full_i(wr_track_full[0]),
+      .rd_cand_o(rd_cand[0]),
+      .wr_cand_o(wr_cand[0]),
+      .rd_issue_i(rd_track_push[0]),
+      .wr_issue_i(wr_track_push[0]),
+      .wbuf_valid_o(stt_wbuf_valid),
+      .wbuf_data_o(stt_wbuf_data),
+      .wbuf_pop_i(stt_wbuf_pop),
+      .r_push_i(stt_rbuf_push),
+      .r_data_i(m_rdata_i),
+      .r_last_i(m_rlast_i),
+      .r_err_i(r_err)
   );
 
-  jg_fifo #(
-      .T(mreq_t),
-      .Depth(ReqDepth)
-  ) u_lst_req (
+  jg_mem_client #(
+      .ReqDepth(ReqDepth),
+      .RbufDepth(4),
+      .WbufDepth(4),
+      .mreq_t(mreq_t),
+      .mwdata_t(mwdata_t),
+      .mrdata_t(mrdata_t)
+  ) u_lst (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(lst_mreq_valid_i),
-      .push_ready_o(lst_mreq_ready_o),
-      .push_data_i(lst_mreq_i),
-      .pop_valid_o(lst_q_valid),
-      .pop_ready_i(lst_q_pop),
-      .pop_data_o(lst_q_head),
-      .count_o(unused_lst_q_count)
+      .mreq_valid_i(lst_mreq_valid_i),
+      .mreq_ready_o(lst_mreq_ready_o),
+      .mreq_i(lst_mreq_i),
+      .mw_valid_i(lst_mw_valid_i),
+      .mw_ready_o(lst_mw_ready_o),
+      .mw_i(lst_mw_i),
+      .mr_valid_o(lst_mr_valid_o),
+      .mr_ready_i(lst_mr_ready_i),
+      .mr_o(lst_mr_o),
+      .head_valid_o(lst_q_valid),
+      .head_o(lst_q_head),
+      .rd_full_i(rd_track_full[1]),
+      .wr_full_i(wr_track_full[1]),
+      .rd_cand_o(rd_cand[1]),
+      .wr_cand_o(wr_cand[1]),
+      .rd_issue_i(rd_track_push[1]),
+      .wr_issue_i(wr_track_push[1]),
+      .wbuf_valid_o(lst_wbuf_valid),
+      .wbuf_data_o(lst_wbuf_data),
+      .wbuf_pop_i(lst_wbuf_pop),
+      .r_push_i(lst_rbuf_push),
+      .r_data_i(m_rdata_i),
+      .r_last_i(m_rlast_i),
+      .r_err_i(r_err)
   );
-
-  // client write data, held until its whole burst is here
-  logic                                 stt_wbuf_valid;
-  logic                                 stt_wbuf_pop;
-  mwdata_t                              stt_wbuf_head;
-  logic    [$clog2(SttWbufDepth+1)-1:0] stt_wbuf_count;
-  logic    [$clog2(SttWbufDepth+1)-1:0] stt_wres_q;
-  logic                                 lst_wbuf_valid;
-  logic                                 lst_wbuf_pop;
-  mwdata_t                              lst_wbuf_head;
-  logic    [$clog2(LstWbufDepth+1)-1:0] lst_wbuf_count;
-  logic    [$clog2(LstWbufDepth+1)-1:0] lst_wres_q;
-
-  jg_fifo #(
-      .T(mwdata_t),
-      .Depth(SttWbufDepth)
-  ) u_stt_wbuf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(stt_mw_valid_i),
-      .push_ready_o(stt_mw_ready_o),
-      .push_data_i(stt_mw_i),
-      .pop_valid_o(stt_wbuf_valid),
-      .pop_ready_i(stt_wbuf_pop),
-      .pop_data_o(stt_wbuf_head),
-      .count_o(stt_wbuf_count)
-  );
-
-  jg_fifo #(
-      .T(mwdata_t),
-      .Depth(LstWbufDepth)
-  ) u_lst_wbuf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(lst_mw_valid_i),
-      .push_ready_o(lst_mw_ready_o),
-      .push_data_i(lst_mw_i),
-      .pop_valid_o(lst_wbuf_valid),
-      .pop_ready_i(lst_wbuf_pop),
-      .pop_data_o(lst_wbuf_head),
-      .count_o(lst_wbuf_count)
-  );
-
-  // client read data, space reserved at issue so R is never stalled
-  logic                                 stt_rbuf_push;
-  logic                                 lst_rbuf_push;
-  rflags_t                              rbeat;
-  logic    [$clog2(SttRbufDepth+1)-1:0] stt_rres_q;
-  logic    [$clog2(LstRbufDepth+1)-1:0] lst_rres_q;
-  logic                                 stt_rbuf_ready;
-  logic                                 lst_rbuf_ready;
-
-  jg_fifo #(
-      .T(jg_data_t),
-      .Depth(SttRbufDepth)
-  ) u_stt_rbuf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(stt_rbuf_push),
-      .push_ready_o(stt_rbuf_ready),
-      .push_data_i(m_rdata_i),
-      .pop_valid_o(stt_mr_valid_o),
-      .pop_ready_i(stt_mr_ready_i),
-      .pop_data_o(stt_mr_o.data),
-      .count_o(unused_stt_rbuf_count)
-  );
-
-  jg_fifo #(
-      .T(rflags_t),
-      .Depth(SttRbufDepth)
-  ) u_stt_rflags (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(stt_rbuf_push),
-      .push_ready_o(unused_stt_rflags_ready),
-      .push_data_i(rbeat),
-      .pop_valid_o(unused_stt_rflags_valid),
-      .pop_ready_i(stt_mr_ready_i),
-      .pop_data_o(stt_rflags),
-      .count_o(unused_stt_rflags_count)
-  );
-
-  assign stt_mr_o.last = stt_rflags.last;
-  assign stt_mr_o.err  = stt_rflags.err;
-
-  jg_fifo #(
-      .T(jg_data_t),
-      .Depth(LstRbufDepth)
-  ) u_lst_rbuf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(lst_rbuf_push),
-      .push_ready_o(lst_rbuf_ready),
-      .push_data_i(m_rdata_i),
-      .pop_valid_o(lst_mr_valid_o),
-      .pop_ready_i(lst_mr_ready_i),
-      .pop_data_o(lst_mr_o.data),
-      .count_o(unused_lst_rbuf_count)
-  );
-
-  jg_fifo #(
-      .T(rflags_t),
-      .Depth(LstRbufDepth)
-  ) u_lst_rflags (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(lst_rbuf_push),
-      .push_ready_o(unused_lst_rflags_ready),
-      .push_data_i(rbeat),
-      .pop_valid_o(unused_lst_rflags_valid),
-      .pop_ready_i(lst_mr_ready_i),
-      .pop_data_o(lst_rflags),
-      .count_o(unused_lst_rflags_count)
-  );
-
-  assign lst_mr_o.last = lst_rflags.last;
-  assign lst_mr_o.err  = lst_rflags.err;
 
   // gather and scatter engines
   logic                         gather_burst_valid;
@@ -369,7 +248,7 @@ module jg_mem
       .burst_first_o(gather_burst_first),
       .beat_valid_i(gather_beat_valid),
       .beat_data_i(m_rdata_i),
-      .beat_err_i(rbeat.err),
+      .beat_err_i(r_err),
       .beat_job_i(gather_beat_job),
       .beat_idx_i(gather_beat_idx),
       .buf_ready_o(gather_r_ready),
@@ -412,57 +291,21 @@ module jg_mem
       .busy_o(scatter_busy)
   );
 
-  // read candidates
-  logic       [            NumRdCls-1:0] rd_cand;
-  logic       [            NumRdCls-1:0] rd_hazard;
-  logic       [            NumRdCls-1:0] rd_req;
-  logic       [            NumRdCls-1:0] rd_gnt;
-  logic       [                     1:0] rd_gnt_idx;
-  jg_sector_t                            rd_sector    [NumRdCls];
-  addr_beat_t                            rd_burst     [NumRdCls];
-  logic                                  rd_issue;
-  logic                                  ar_in_ready;
-  logic                                  rd_track_full[NumRdCls];
-  logic       [            RdCountW-1:0] rd_out_q;
-  logic                                  rd_done;
+  // candidates of each channel
+  logic       [NumRdCls-1:0] rd_hazard;
+  logic       [NumRdCls-1:0] rd_req;
+  logic       [         1:0] rd_gnt_idx;
+  jg_sector_t                rd_sector      [NumRdCls];
+  addr_beat_t                rd_burst       [NumRdCls];
+  logic                      rd_issue;
+  jg_sector_t                rd_pick_sector;
+  logic       [NumWrCls-1:0] wr_hazard;
+  logic       [NumWrCls-1:0] wr_req;
+  jg_sector_t                wr_sector      [NumWrCls];
+  addr_beat_t                wr_burst       [NumWrCls];
 
-  // write candidates
-  logic       [            NumWrCls-1:0] wr_cand;
-  logic       [            NumWrCls-1:0] wr_hazard;
-  logic       [            NumWrCls-1:0] wr_req;
-  logic       [            NumWrCls-1:0] wr_gnt;
-  logic       [                     1:0] wr_gnt_idx;
-  jg_sector_t                            wr_sector    [NumWrCls];
-  addr_beat_t                            wr_burst     [NumWrCls];
-  logic                                  wr_issue;
-  logic                                  aw_in_ready;
-  logic                                  wr_track_full[NumWrCls];
-  logic       [            WrCountW-1:0] wr_out_q;
-  logic                                  wr_done;
-  logic                                  wr_cross;
-
-  // stt and lst heads
-  logic       [$clog2(SttRbufDepth+1):0] stt_rneed;
-  logic       [$clog2(LstRbufDepth+1):0] lst_rneed;
-
-  assign stt_rneed = ($clog2(
-      SttRbufDepth + 1
-  ) + 1)'(stt_rres_q) + ($clog2(
-      SttRbufDepth + 1
-  ) + 1)'(stt_q_head.beats_m1) + 1'b1;
-  assign lst_rneed = ($clog2(
-      LstRbufDepth + 1
-  ) + 1)'(lst_rres_q) + ($clog2(
-      LstRbufDepth + 1
-  ) + 1)'(lst_q_head.beats_m1) + 1'b1;
-
-  assign rd_cand[0] = stt_q_valid && !stt_q_head.we && !rd_track_full[0] && (stt_rneed <= ($clog2(
-      SttRbufDepth + 1
-  ) + 1)'(SttRbufDepth));
-  assign rd_cand[1] = lst_q_valid && !lst_q_head.we && !rd_track_full[1] && (lst_rneed <= ($clog2(
-      LstRbufDepth + 1
-  ) + 1)'(LstRbufDepth));
   assign rd_cand[2] = gather_burst_valid && !rd_track_full[2];
+  assign wr_cand[2] = scatter_burst_valid && !wr_track_full[2];
 
   assign rd_sector[0] = stt_q_head.addr[DramAddrW-1:8];
   assign rd_sector[1] = lst_q_head.addr[DramAddrW-1:8];
@@ -484,12 +327,6 @@ module jg_mem
           beats_m1: gather_burst_beats_m1
       };
 
-  assign wr_cand[0] = stt_q_valid && stt_q_head.we && !wr_track_full[0] &&
-                      ({1'b0, stt_wbuf_count} >= {1'b0, stt_wres_q} + stt_q_head.beats_m1 + 1'b1);
-  assign wr_cand[1] = lst_q_valid && lst_q_head.we && !wr_track_full[1] &&
-                      ({1'b0, lst_wbuf_count} >= {1'b0, lst_wres_q} + 3'(lst_q_head.beats_m1) + 1'b1);
-  assign wr_cand[2] = scatter_burst_valid && !wr_track_full[2];
-
   assign wr_sector[0] = stt_q_head.addr[DramAddrW-1:8];
   assign wr_sector[1] = lst_q_head.addr[DramAddrW-1:8];
   assign wr_sector[2] = scatter_burst_sector;
@@ -510,308 +347,59 @@ module jg_mem
           beats_m1: scatter_burst_beats_m1
       };
 
-  // in-flight trackers, compared against every candidate of the other direction
-  logic         [   NumWrCls-1:0] rd_match_wr         [NumWrCls];
-  logic         [   NumRdCls-1:0] wr_match_rd         [NumRdCls];
-  logic         [   NumRdCls-1:0] rd_track_push;
-  logic         [   NumRdCls-1:0] rd_track_pop;
-  logic         [   NumWrCls-1:0] wr_track_push;
-  logic         [   NumWrCls-1:0] wr_track_pop;
-  gather_info_t                   gather_head_info;
-  line_offset_t                   stt_wr_head_info;
-  line_offset_t                   lst_wr_head_info;
-  logic         [ScatterJobW-1:0] scatter_head_job;
-  jg_sector_t                     stt_wr_head_sector;
-  jg_sector_t                     lst_wr_head_sector;
-  jg_sector_t                     scatter_head_sector;
+  // in-flight trackers
+  logic       [   NumRdCls-1:0] rd_track_pop;
+  logic       [   NumWrCls-1:0] wr_track_pop;
+  logic       [ GatherJobW-1:0] gather_head_job;
+  logic       [            3:0] gather_head_first;
+  jg_sector_t                   stt_wr_head_sector;
+  logic       [            1:0] stt_wr_head_info;
+  jg_sector_t                   lst_wr_head_sector;
+  logic       [            1:0] lst_wr_head_info;
+  jg_sector_t                   scatter_head_sector;
+  logic       [ScatterJobW-1:0] scatter_head_job;
 
-  jg_mem_track #(
-      .Depth(SttRdTrack),
-      .NumMatch(NumWrCls),
-      .info_t(logic)
-  ) u_stt_rd_track (
+  jg_mem_hazard #(
+      .SttRdTrack  (SttRdTrack),
+      .LstRdTrack  (LstRdTrack),
+      .GatherTrack (GatherTrack),
+      .SttWrTrack  (SttWrTrack),
+      .LstWrTrack  (LstWrTrack),
+      .ScatterTrack(ScatterTrack),
+      .GatherJobW  (GatherJobW),
+      .ScatterJobW (ScatterJobW)
+  ) u_hazard (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_i(rd_track_push[0]),
-      .push_sector_i(rd_sector[0]),
-      .push_info_i(1'b0),
-      .pop_i(rd_track_pop[0]),
-      .full_o(rd_track_full[0]),
-      .head_sector_o(unused_rd_head_sector[0]),
-      .head_info_o(unused_rd_head_info[0]),
-      .match_sector_i(wr_sector),
-      .match_o(wr_match_rd[0])
+      .rd_sector_i(rd_sector),
+      .rd_push_i(rd_track_push),
+      .rd_pop_i(rd_track_pop),
+      .wr_sector_i(wr_sector),
+      .wr_push_i(wr_track_push),
+      .wr_pop_i(wr_track_pop),
+      .gather_job_i(gather_burst_job),
+      .gather_first_i(gather_burst_first),
+      .stt_offset_i(stt_q_head.addr[7:6]),
+      .lst_offset_i(lst_q_head.addr[7:6]),
+      .scatter_job_i(scatter_burst_job),
+      .rd_full_o(rd_track_full),
+      .wr_full_o(wr_track_full),
+      .rd_hazard_o(rd_hazard),
+      .wr_hazard_o(wr_hazard),
+      .gather_head_job_o(gather_head_job),
+      .gather_head_first_o(gather_head_first),
+      .stt_wr_head_sector_o(stt_wr_head_sector),
+      .stt_wr_head_offset_o(stt_wr_head_info),
+      .lst_wr_head_sector_o(lst_wr_head_sector),
+      .lst_wr_head_offset_o(lst_wr_head_info),
+      .scatter_head_sector_o(scatter_head_sector),
+      .scatter_head_job_o(scatter_head_job)
   );
 
-  jg_mem_track #(
-      .Depth(LstRdTrack),
-      .NumMatch(NumWrCls),
-      .info_t(logic)
-  ) u_lst_rd_track (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(rd_track_push[1]),
-      .push_sector_i(rd_sector[1]),
-      .push_info_i(1'b0),
-      .pop_i(rd_track_pop[1]),
-      .full_o(rd_track_full[1]),
-      .head_sector_o(unused_rd_head_sector[1]),
-      .head_info_o(unused_rd_head_info[1]),
-      .match_sector_i(wr_sector),
-      .match_o(wr_match_rd[1])
-  );
-
-  jg_mem_track #(
-      .Depth(GatherTrack),
-      .NumMatch(NumWrCls),
-      .info_t(gather_info_t)
-  ) u_gather_track (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(rd_track_push[2]),
-      .push_sector_i(rd_sector[2]),
-      .push_info_i('{job: gather_burst_job, first: gather_burst_first}),
-      .pop_i(rd_track_pop[2]),
-      .full_o(rd_track_full[2]),
-      .head_sector_o(unused_rd_head_sector[2]),
-      .head_info_o(gather_head_info),
-      .match_sector_i(wr_sector),
-      .match_o(wr_match_rd[2])
-  );
-
-  jg_mem_track #(
-      .Depth(SttWrTrack),
-      .NumMatch(NumRdCls),
-      .info_t(line_offset_t)
-  ) u_stt_wr_track (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(wr_track_push[0]),
-      .push_sector_i(wr_sector[0]),
-      .push_info_i(stt_q_head.addr[7:6]),
-      .pop_i(wr_track_pop[0]),
-      .full_o(wr_track_full[0]),
-      .head_sector_o(stt_wr_head_sector),
-      .head_info_o(stt_wr_head_info),
-      .match_sector_i(rd_sector),
-      .match_o(rd_match_wr[0])
-  );
-
-  jg_mem_track #(
-      .Depth(LstWrTrack),
-      .NumMatch(NumRdCls),
-      .info_t(line_offset_t)
-  ) u_lst_wr_track (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(wr_track_push[1]),
-      .push_sector_i(wr_sector[1]),
-      .push_info_i(lst_q_head.addr[7:6]),
-      .pop_i(wr_track_pop[1]),
-      .full_o(wr_track_full[1]),
-      .head_sector_o(lst_wr_head_sector),
-      .head_info_o(lst_wr_head_info),
-      .match_sector_i(rd_sector),
-      .match_o(rd_match_wr[1])
-  );
-
-  jg_mem_track #(
-      .Depth(ScatterTrack),
-      .NumMatch(NumRdCls),
-      .info_t(logic [ScatterJobW-1:0])
-  ) u_scatter_track (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_i(wr_track_push[2]),
-      .push_sector_i(wr_sector[2]),
-      .push_info_i(scatter_burst_job),
-      .pop_i(wr_track_pop[2]),
-      .full_o(wr_track_full[2]),
-      .head_sector_o(scatter_head_sector),
-      .head_info_o(scatter_head_job),
-      .match_sector_i(rd_sector),
-      .match_o(rd_match_wr[2])
-  );
-
-  always_comb begin
-    for (int c = 0; c < NumRdCls; c++) begin
-      rd_hazard[c] = 1'b0;
-      for (int w = 0; w < NumWrCls; w++) begin
-        rd_hazard[c] |= rd_match_wr[w][c];
-      end
-    end
-    for (int c = 0; c < NumWrCls; c++) begin
-      wr_hazard[c] = 1'b0;
-      for (int r = 0; r < NumRdCls; r++) begin
-        wr_hazard[c] |= wr_match_rd[r][c];
-      end
-    end
-  end
-
-  // read issue
-  assign rd_req   = rd_cand & ~rd_hazard;
-  assign rd_issue = (|rd_req) && ar_in_ready && (rd_out_q < RdCountW'(Cfg.DramRdMax));
-
-  jg_rr_arb #(
-      .N(NumRdCls)
-  ) u_rd_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(rd_req),
-      .advance_i(rd_issue),
-      .gnt_o(rd_gnt),
-      .gnt_idx_o(rd_gnt_idx)
-  );
-
-  assign rd_track_push = rd_issue ? rd_gnt : '0;
-  assign gather_burst_issue = rd_track_push[2];
-
-  // write issue, where a write loses to a read of the same sector picked in the same cycle
+  assign rd_req = rd_cand & ~rd_hazard;
   assign wr_req = wr_cand & ~wr_hazard;
-  // picked bursts, as muxes over the three classes of each channel
-  jg_sector_t rd_pick_sector;
-  jg_sector_t wr_pick_sector;
-  addr_beat_t rd_pick_burst;
-  addr_beat_t wr_pick_burst;
-
-  always_comb begin
-    rd_pick_sector = rd_sector[0];
-    rd_pick_burst  = rd_burst[0];
-    wr_pick_sector = wr_sector[0];
-    wr_pick_burst  = wr_burst[0];
-    for (int c = 1; c < NumRdCls; c++) begin
-      if (rd_gnt_idx == 2'(c)) begin
-        rd_pick_sector = rd_sector[c];
-        rd_pick_burst  = rd_burst[c];
-      end
-    end
-    for (int c = 1; c < NumWrCls; c++) begin
-      if (wr_gnt_idx == 2'(c)) begin
-        wr_pick_sector = wr_sector[c];
-        wr_pick_burst  = wr_burst[c];
-      end
-    end
-  end
-
-  assign wr_cross = rd_issue && (wr_pick_sector == rd_pick_sector);
-  assign wr_issue = (|wr_req) && aw_in_ready && !wr_cross && (wr_out_q < WrCountW'(Cfg.DramWrMax));
-
-  jg_rr_arb #(
-      .N(NumWrCls)
-  ) u_wr_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(wr_req),
-      .advance_i(wr_issue),
-      .gnt_o(wr_gnt),
-      .gnt_idx_o(wr_gnt_idx)
-  );
-
-  assign wr_track_push       = wr_issue ? wr_gnt : '0;
+  assign gather_burst_issue = rd_track_push[2];
   assign scatter_burst_issue = wr_track_push[2];
-
-  assign stt_q_pop           = rd_track_push[0] || wr_track_push[0];
-  assign lst_q_pop           = rd_track_push[1] || wr_track_push[1];
-
-  // address channels, registered
-  addr_beat_t ar_out;
-  addr_beat_t aw_out;
-
-  jg_skid #(
-      .T(addr_beat_t)
-  ) u_ar (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(rd_issue),
-      .in_ready_o(ar_in_ready),
-      .in_data_i(rd_pick_burst),
-      .out_valid_o(m_arvalid_o),
-      .out_ready_i(m_arready_i),
-      .out_data_o(ar_out)
-  );
-
-  jg_skid #(
-      .T(addr_beat_t)
-  ) u_aw (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(wr_issue),
-      .in_ready_o(aw_in_ready),
-      .in_data_i(wr_pick_burst),
-      .out_valid_o(m_awvalid_o),
-      .out_ready_i(m_awready_i),
-      .out_data_o(aw_out)
-  );
-
-  assign m_arid_o    = ar_out.id;
-  assign m_araddr_o  = ar_out.addr;
-  assign m_arlen_o   = 8'(ar_out.beats_m1);
-  assign m_arsize_o  = AxiSize64;
-  assign m_arburst_o = AxiIncr;
-  assign m_awid_o    = aw_out.id;
-  assign m_awaddr_o  = aw_out.addr;
-  assign m_awlen_o   = 8'(aw_out.beats_m1);
-  assign m_awsize_o  = AxiSize64;
-  assign m_awburst_o = AxiIncr;
-
-  // W follows AW handshakes in order
-  logic    worder_valid;
-  logic    worder_pop;
-  worder_t worder_head;
-  logic    worder_ready;
-  logic [1:0] wbeat_q;
-  logic    w_fire;
-  logic    w_src_valid;
-
-  jg_fifo #(
-      .T(worder_t),
-      .Depth(WorderDepth)
-  ) u_worder (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(m_awvalid_o && m_awready_i),
-      .push_ready_o(worder_ready),
-      .push_data_i('{cls: class_e'(aw_out.id[1:0]), beats_m1: aw_out.beats_m1}),
-      .pop_valid_o(worder_valid),
-      .pop_ready_i(worder_pop),
-      .pop_data_o(worder_head),
-      .count_o(unused_worder_count)
-  );
-
-  always_comb begin
-    case (worder_head.cls)
-      ClsStt: begin
-        w_src_valid = stt_wbuf_valid;
-        m_wdata_o   = stt_wbuf_head.data;
-      end
-      ClsLst: begin
-        w_src_valid = lst_wbuf_valid;
-        m_wdata_o   = lst_wbuf_head.data;
-      end
-      default: begin
-        w_src_valid = scatter_wbeat_valid;
-        m_wdata_o   = scatter_wbeat_data;
-      end
-    endcase
-  end
-
-  assign m_wvalid_o        = worder_valid && w_src_valid;
-  assign m_wstrb_o         = '1;
-  assign m_wlast_o         = (wbeat_q == worder_head.beats_m1);
-  assign w_fire            = m_wvalid_o && m_wready_i;
-  assign worder_pop        = w_fire && m_wlast_o;
-
-  assign stt_wbuf_pop      = w_fire && (worder_head.cls == ClsStt);
-  assign lst_wbuf_pop      = w_fire && (worder_head.cls == ClsLst);
-  assign scatter_wbeat_pop = w_fire && (worder_head.cls == ClsScatter);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wbeat_q <= '0;
-    end else if (w_fire) begin
-      wbeat_q <= m_wlast_o ? '0 : wbeat_q + 1'b1;
-    end
-  end
 
   // R and B are ready from the first cycle after reset
   logic active_q;
@@ -824,78 +412,107 @@ module jg_mem
     end
   end
 
-  // R: the table and list classes have room reserved at issue, gathers drain to the
-  // sub-block array and hold R only while their buffer is full
-  class_e       r_cls;
-  logic   [1:0] rbeat_q;
+  // AXI read and write channels
   logic         r_fire;
+  logic   [1:0] gather_beat;
+  logic         rd_busy;
+  logic         w_fire;
+  logic         b_fire;
+  class_e       b_cls;
+  logic         wr_busy;
 
-  assign m_rready_o        = active_q && gather_r_ready;
-  assign r_fire            = m_rvalid_i && m_rready_o;
-  assign r_cls             = class_e'(m_rid_i[1:0]);
-  assign rbeat.err         = (m_rresp_i != 2'b00);
-  assign rbeat.last        = m_rlast_i;
-  assign stt_rbuf_push     = r_fire && (r_cls == ClsStt);
-  assign lst_rbuf_push     = r_fire && (r_cls == ClsLst);
-  assign gather_beat_valid = r_fire && (r_cls == ClsGather);
-  assign gather_beat_job   = gather_head_info.job;
-  assign gather_beat_idx   = gather_head_info.first + 4'(rbeat_q);
+  jg_mem_rd #(
+      .Cfg(Cfg),
+      .NumCls(NumRdCls)
+  ) u_rd (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .active_i(active_q),
+      .req_i(rd_req),
+      .sector_i(rd_sector),
+      .burst_i(rd_burst),
+      .issue_o(rd_issue),
+      .push_o(rd_track_push),
+      .gnt_idx_o(rd_gnt_idx),
+      .pick_sector_o(rd_pick_sector),
+      .m_arvalid_o(m_arvalid_o),
+      .m_arready_i(m_arready_i),
+      .m_arid_o(m_arid_o),
+      .m_araddr_o(m_araddr_o),
+      .m_arlen_o(m_arlen_o),
+      .m_arsize_o(m_arsize_o),
+      .m_arburst_o(m_arburst_o),
+      .m_rvalid_i(m_rvalid_i),
+      .m_rready_o(m_rready_o),
+      .m_rid_i(m_rid_i),
+      .m_rresp_i(m_rresp_i),
+      .m_rlast_i(m_rlast_i),
+      .gather_ready_i(gather_r_ready),
+      .r_fire_o(r_fire),
+      .r_err_o(r_err),
+      .stt_push_o(stt_rbuf_push),
+      .lst_push_o(lst_rbuf_push),
+      .gather_push_o(gather_beat_valid),
+      .gather_beat_o(gather_beat),
+      .pop_o(rd_track_pop),
+      .busy_o(rd_busy)
+  );
 
-  assign rd_track_pop[0]   = stt_rbuf_push && m_rlast_i;
-  assign rd_track_pop[1]   = lst_rbuf_push && m_rlast_i;
-  assign rd_track_pop[2]   = gather_beat_valid && m_rlast_i;
-  assign rd_done           = r_fire && m_rlast_i;
+  assign gather_beat_job = gather_head_job;
+  assign gather_beat_idx = gather_head_first + 4'(gather_beat);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rbeat_q <= '0;
-    end else if (gather_beat_valid) begin
-      rbeat_q <= m_rlast_i ? '0 : rbeat_q + 1'b1;
-    end
-  end
+  jg_mem_wr #(
+      .Cfg(Cfg),
+      .NumCls(NumWrCls)
+  ) u_wr (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .active_i(active_q),
+      .req_i(wr_req),
+      .sector_i(wr_sector),
+      .burst_i(wr_burst),
+      .rd_issue_i(rd_issue),
+      .rd_sector_i(rd_pick_sector),
+      .push_o(wr_track_push),
+      .m_awvalid_o(m_awvalid_o),
+      .m_awready_i(m_awready_i),
+      .m_awid_o(m_awid_o),
+      .m_awaddr_o(m_awaddr_o),
+      .m_awlen_o(m_awlen_o),
+      .m_awsize_o(m_awsize_o),
+      .m_awburst_o(m_awburst_o),
+      .m_wvalid_o(m_wvalid_o),
+      .m_wready_i(m_wready_i),
+      .m_wdata_o(m_wdata_o),
+      .m_wstrb_o(m_wstrb_o),
+      .m_wlast_o(m_wlast_o),
+      .m_bvalid_i(m_bvalid_i),
+      .m_bready_o(m_bready_o),
+      .m_bid_i(m_bid_i),
+      .m_bresp_i(m_bresp_i),
+      .stt_valid_i(stt_wbuf_valid),
+      .stt_data_i(stt_wbuf_data),
+      .stt_pop_o(stt_wbuf_pop),
+      .lst_valid_i(lst_wbuf_valid),
+      .lst_data_i(lst_wbuf_data),
+      .lst_pop_o(lst_wbuf_pop),
+      .scatter_valid_i(scatter_wbeat_valid),
+      .scatter_data_i(scatter_wbeat_data),
+      .scatter_pop_o(scatter_wbeat_pop),
+      .w_fire_o(w_fire),
+      .b_fire_o(b_fire),
+      .b_err_o(b_err),
+      .b_cls_o(b_cls),
+      .pop_o(wr_track_pop),
+      .busy_o(wr_busy)
+  );
 
-  // B
-  class_e b_cls;
-
-  logic   b_fire;
-
-  assign m_bready_o          = active_q;
-  assign b_fire              = m_bvalid_i && active_q;
-  assign b_cls               = class_e'(m_bid_i[1:0]);
-  assign b_err               = (m_bresp_i != 2'b00);
-  assign wr_track_pop[0]     = b_fire && (b_cls == ClsStt);
-  assign wr_track_pop[1]     = b_fire && (b_cls == ClsLst);
-  assign wr_track_pop[2]     = b_fire && (b_cls == ClsScatter);
-  assign wr_done             = b_fire;
   assign stt_mb_valid_o      = wr_track_pop[0];
   assign stt_mb_err_o        = b_err;
   assign lst_mb_valid_o      = wr_track_pop[1];
   assign lst_mb_err_o        = b_err;
   assign scatter_bresp_valid = wr_track_pop[2];
   assign scatter_bresp_job   = scatter_head_job;
-
-  // reservation and outstanding counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_out_q   <= '0;
-      wr_out_q   <= '0;
-      stt_rres_q <= '0;
-      lst_rres_q <= '0;
-      stt_wres_q <= '0;
-      lst_wres_q <= '0;
-    end else begin
-      rd_out_q <= rd_out_q + RdCountW'(rd_issue) - RdCountW'(rd_done);
-      wr_out_q <= wr_out_q + WrCountW'(wr_issue) - WrCountW'(wr_done);
-      stt_rres_q <= stt_rres_q + (rd_track_push[0] ? 4'(stt_q_head.beats_m1) + 1'b1 : '0) -
-                    4'(stt_mr_valid_o && stt_mr_ready_i);
-      lst_rres_q <= lst_rres_q + (rd_track_push[1] ? 3'(lst_q_head.beats_m1) + 1'b1 : '0) -
-                    3'(lst_mr_valid_o && lst_mr_ready_i);
-      stt_wres_q <= stt_wres_q + (wr_track_push[0] ? stt_q_head.beats_m1 + 1'b1 : '0) -
-                    2'(stt_wbuf_pop);
-      lst_wres_q <= lst_wres_q + (wr_track_push[1] ? 3'(lst_q_head.beats_m1) + 1'b1 : '0) -
-                    3'(lst_wbuf_pop);
-    end
-  end
 
   // write errors are reported here, read errors by the client that asked
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -913,8 +530,9 @@ module jg_mem
     end
   end
 
-  assign unused_bits = ^{m_bid_i[DramIdW-1:2], m_rid_i[DramIdW-1:2], stt_wbuf_head.last,
-                         lst_wbuf_head.last};
+
+  logic unused_bits;
+  assign unused_bits = ^{stt_q_head.we, lst_q_head.we};
 
   always_comb begin
     stat_o              = '0;
@@ -923,56 +541,12 @@ module jg_mem
   end
 
   assign busy_o = stt_q_valid || lst_q_valid || stt_wbuf_valid || lst_wbuf_valid ||
-                  stt_mr_valid_o || lst_mr_valid_o || (rd_out_q != '0) || (wr_out_q != '0) ||
+                  stt_mr_valid_o || lst_mr_valid_o || rd_busy || wr_busy ||
                   m_arvalid_o || m_awvalid_o || gather_busy || scatter_busy;
 
 `ifndef SYNTHESIS
-  a_ar_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_arvalid_o && !m_arready_i |=> m_arvalid_o && $stable(
-      ar_out
-  ));
-  a_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_awvalid_o && !m_awready_i |=> m_awvalid_o && $stable(
-      aw_out
-  ));
-  a_w_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_wvalid_o && !m_wready_i |=> m_wvalid_o && $stable(
-      m_wdata_o
-  ) && $stable(
-      m_wlast_o
-  ));
-  a_rd_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_out_q <= RdCountW'(Cfg.DramRdMax));
-  a_wr_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_out_q <= WrCountW'(Cfg.DramWrMax));
-  a_r_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_fire |-> (r_cls != ClsScatter) && (rd_out_q != '0));
-  a_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_fire |-> (b_cls != ClsGather) && (wr_out_q != '0));
-  a_stt_r_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stt_rbuf_push |-> stt_rbuf_ready);
-  a_lst_r_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lst_rbuf_push |-> lst_rbuf_ready);
-  a_worder_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_awvalid_o && m_awready_i |-> worder_ready);
-  a_w_data_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) worder_valid |-> w_src_valid);
-  a_burst_in_sector :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_arvalid_o |-> 32'(ar_out.addr[7:6]) + 32'(ar_out.beats_m1) < 4);
-  a_wburst_in_sector :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_awvalid_o |-> 32'(aw_out.addr[7:6]) + 32'(aw_out.beats_m1) < 4);
   a_no_rd_wr_overlap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_issue |-> !(|(rd_match_wr[0][rd_gnt_idx] | rd_match_wr[1][rd_gnt_idx] |
-                     rd_match_wr[2][rd_gnt_idx])));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !rd_hazard[rd_gnt_idx]);
 `endif
 
 endmodule

@@ -1,2 +1,6 @@
+jg_stt_pkg.sv
 jg_stt_mshr.sv
+jg_stt_lookup.sv
+jg_stt_out.sv
+jg_stt_maint.sv
 jg_stt.sv

@@ -1,0 +1,579 @@
+module jg_stt_lookup
+  import jg_pkg::*;
+  import jg_stt_pkg::*;
+#(
+    parameter jg_cfg_t Cfg = JgCfgFull,
+    parameter type req_t = jg_stt_req_t,
+    parameter type mreq_t = jg_mreq_t,
+    parameter type mrdata_t = jg_mrdata_t,
+    localparam int unsigned SetW = $clog2(Cfg.SttSets),
+    localparam int unsigned WayW = $clog2(Cfg.SttWays),
+    localparam int unsigned LineW = GranuleW - 2,
+    localparam int unsigned NumMshr = Cfg.SttMissMax + 2,
+    localparam int unsigned MshrW = $clog2(NumMshr),
+    localparam int unsigned ParkW = $clog2(16),
+    localparam int unsigned EntriesPerLine = 4
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic          [               4:0] stt_base_i,
+    input  logic                               req_valid_i,
+    output logic                               req_ready_o,
+    input  req_t                               req_i,
+    // room in the queues for the ops of stages 0 to 2
+    input  logic                               mq_room_i,
+    input  logic                               mw_room_i,
+    input  logic                               rsp_room_i,
+    // line fills
+    input  logic                               fill_valid_i,
+    input  mrdata_t                            fill_head_i,
+    input  logic                               order_valid_i,
+    input  logic          [         MshrW-1:0] order_head_i,
+    output logic                               fill_pop_o,
+    // miss table
+    input  logic                               mshr_match_i,
+    input  logic          [         MshrW-1:0] mshr_match_idx_i,
+    output logic                               mshr_alloc_o,
+    input  logic          [         MshrW-1:0] mshr_alloc_idx_i,
+    input  logic          [           MshrW:0] mshr_free_i,
+    output logic                               park_o,
+    output logic          [         MshrW-1:0] park_idx_o,
+    output park_t                              park_data_o,
+    input  logic          [           ParkW:0] park_free_i,
+    input  logic                               replay_valid_i,
+    input  logic          [         MshrW-1:0] replay_idx_i,
+    input  park_t                              replay_data_i,
+    input  logic                               replay_failed_i,
+    input  logic          [         LineW-1:0] replay_line_i,
+    output logic                               replay_pop_o,
+    output logic                               replay_done_o,
+    output logic          [         MshrW-1:0] s2_mshr_o,
+    output logic                               fill_done_o,
+    output logic                               fill_failed_o,
+    output logic                               fill_retry_o,
+    output logic          [          WayW-1:0] fill_way_o,
+    input  logic          [         LineW-1:0] install_line_i,
+    input  logic          [   Cfg.SttWays-1:0] pin_ways_i,
+    output logic          [         LineW-1:0] s2_line_o,
+    // maintenance
+    input  logic                               flush_scan_i,
+    input  logic                               drop_scan_i,
+    input  logic                               zero_issue_i,
+    input  logic                               hold_requests_i,
+    input  logic                               scan_busy_i,
+    input  logic          [          SetW-1:0] scan_set_i,
+    input  jg_granule_t                        zero_granule_i,
+    // lines to mark dirty again after a failed write
+    input  logic                               dirty_valid_i,
+    input  logic          [         LineW-1:0] dirty_line_i,
+    output logic                               dirty_pop_o,
+    output logic                               pick_scan_o,
+    output logic                               pick_zero_o,
+    output logic                               s2_flush_o,
+    output logic                               s2_scan_done_o,
+    // pipeline state
+    output logic                               s0_valid_o,
+    output logic                               s1_valid_o,
+    output logic                               s2_valid_o,
+    output logic                               install_wr_o,
+    // entry arrays
+    output logic          [EntriesPerLine-1:0] data_req_o,
+    output logic                               data_we_o,
+    output logic          [     SetW+WayW-1:0] data_addr_o,
+    output jg_stt_entry_t                      data_wdata_o    [EntriesPerLine],
+    // DRAM line requests
+    output logic                               mq_push_o,
+    output mreq_t                              mq_data_o,
+    // stage 3
+    output logic                               s3_next_valid_o,
+    output out_t                               s3_next_o,
+    output logic          [               1:0] s2_idx_o,
+    // credits and events
+    output logic                               rd_issue_o,
+    output logic                               rsp_release_o,
+    output logic                               miss_o,
+    output logic                               install_err_o
+);
+
+  localparam int unsigned Sets = Cfg.SttSets;
+  localparam int unsigned Ways = Cfg.SttWays;
+  localparam int unsigned TagW = LineW - SetW;
+  localparam int unsigned EntryW = 128;
+  // ops in stages 0 to 2 that may still take a resource each
+  localparam int unsigned InFlight = 3;
+
+  typedef logic [LineW-1:0] line_t;
+  typedef logic [SetW-1:0] set_t;
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [MshrW-1:0] mshr_t;
+
+  typedef struct packed {
+    logic                      valid;
+    tag_t                      tag;
+    logic [EntriesPerLine-1:0] dirty;
+  } way_t;
+
+  typedef way_t [Ways-1:0] row_t;
+
+  typedef enum logic [2:0] {
+    OpRead,
+    OpWrite,
+    OpInstall,
+    OpFlush,
+    OpDrop,
+    OpZero,
+    OpDirty
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e             kind;
+    logic                 replay;
+    logic                 failed;
+    mshr_t                mshr;
+    logic [SttReqIdW-1:0] id;
+    jg_granule_t          granule;
+    jg_stt_entry_t        entry;
+  } op_t;
+
+  function automatic logic [DramAddrW-1:0] line_addr(logic [4:0] base, line_t line);
+    return {base, line, 6'h00};
+  endfunction
+
+  // pipeline registers
+  op_t  s0_op;
+  logic s1_valid_q;
+  op_t  s1_op_q;
+  logic s2_valid_q;
+  op_t  s2_op_q;
+
+  // tag array, read in stage 0 and written in stage 2
+  row_t tag_rdata;
+  logic tag_we;
+  set_t tag_waddr;
+  row_t tag_wdata;
+  logic fwd1_valid_q;
+  set_t fwd1_set_q;
+  row_t fwd1_row_q;
+  logic fwd2_valid_q;
+  set_t fwd2_set_q;
+  row_t fwd2_row_q;
+
+  jg_ram_1r1w #(
+      .Depth(Sets),
+      .Width($bits(row_t))
+  ) u_tags (
+      .clk_i(clk_i),
+      .re_i(s0_valid_o && (s0_op.kind != OpDrop)),
+      .raddr_i(s0_op.granule[SetW+1:2]),
+      .rdata_o(tag_rdata),
+      .we_i(tag_we),
+      .waddr_i(tag_waddr),
+      .wdata_i(tag_wdata)
+  );
+
+  line_t s2_line;
+  set_t  s2_set;
+  tag_t  s2_tag;
+
+  assign s2_line = s2_op_q.granule[GranuleW-1:2];
+  assign s2_set  = s2_line[SetW-1:0];
+  assign s2_tag  = s2_line[LineW-1:SetW];
+
+  // stage 0: pick one op, and leave the slot after an install empty for its data write
+  logic bubble_q;
+  logic install_busy_q;
+  logic pick_dirty;
+  logic pick_install;
+  logic pick_replay;
+  logic pick_req;
+  logic req_is_read;
+
+  assign req_is_read = (req_i.op == SttRead);
+
+  always_comb begin
+    pick_dirty   = 1'b0;
+    pick_install = 1'b0;
+    pick_replay  = 1'b0;
+    pick_scan_o  = 1'b0;
+    pick_zero_o  = 1'b0;
+    pick_req     = 1'b0;
+    if (!bubble_q) begin
+      if (dirty_valid_i) begin
+        pick_dirty = 1'b1;
+      end else if (fill_valid_i && order_valid_i && !install_busy_q && mq_room_i && mw_room_i) begin
+        pick_install = 1'b1;
+      end else if (replay_valid_i && (replay_data_i.write || rsp_room_i)) begin
+        pick_replay = 1'b1;
+      end else if (flush_scan_i && !scan_busy_i && mq_room_i && mw_room_i) begin
+        pick_scan_o = 1'b1;
+      end else if (drop_scan_i) begin
+        pick_scan_o = 1'b1;
+      end else if (zero_issue_i && mq_room_i && mw_room_i) begin
+        pick_zero_o = 1'b1;
+      end else if (!hold_requests_i && mq_room_i &&
+                   (mshr_free_i >= (MshrW + 1)'(InFlight)) &&
+                   (park_free_i >= (ParkW + 1)'(InFlight)) &&
+                   (rsp_room_i || !req_is_read)) begin
+        pick_req = 1'b1;
+      end
+    end
+  end
+
+  assign req_ready_o = pick_req;
+  assign replay_pop_o = pick_replay;
+  assign dirty_pop_o = pick_dirty;
+  assign s0_valid_o    = pick_dirty || pick_install || pick_replay || pick_scan_o || pick_zero_o || (pick_req && req_valid_i);
+
+  always_comb begin
+    s0_op         = '0;
+    s0_op.kind    = req_is_read ? OpRead : OpWrite;
+    s0_op.id      = req_i.id;
+    s0_op.granule = req_i.granule;
+    s0_op.entry   = req_i.entry;
+    if (pick_dirty) begin
+      s0_op.kind    = OpDirty;
+      s0_op.granule = {dirty_line_i, 2'b00};
+    end else if (pick_install) begin
+      s0_op.kind    = OpInstall;
+      s0_op.mshr    = order_head_i;
+      s0_op.granule = {install_line_i, 2'b00};
+    end else if (pick_replay) begin
+      s0_op.kind    = replay_data_i.write ? OpWrite : OpRead;
+      s0_op.replay  = 1'b1;
+      s0_op.failed  = replay_failed_i;
+      s0_op.mshr    = replay_idx_i;
+      s0_op.id      = replay_data_i.id;
+      s0_op.granule = {replay_line_i, replay_data_i.idx};
+      s0_op.entry   = replay_data_i.entry;
+    end else if (pick_scan_o) begin
+      s0_op.kind    = drop_scan_i ? OpDrop : OpFlush;
+      s0_op.granule = jg_granule_t'({scan_set_i, 2'b00});
+    end else if (pick_zero_o) begin
+      s0_op.kind    = OpZero;
+      s0_op.granule = zero_granule_i;
+    end
+  end
+
+  // stages 1 and 2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid_o;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_op_q <= s0_op;
+    s2_op_q <= s1_op_q;
+  end
+
+  // stage 2: tag compare with the two writes the RAM read could not see
+  row_t            s2_row;
+  logic [Ways-1:0] hit_vec;
+  logic            hit;
+  logic [WayW-1:0] hit_way;
+  logic [     1:0] s2_idx;
+  logic [Ways-1:0] dirty_vec;
+  logic [WayW-1:0] dirty_way;
+  logic            dirty_more;
+  logic [Ways-1:0] install_cand;
+  logic [WayW-1:0] install_way;
+  logic            install_found;
+  logic [WayW-1:0] victim_ptr_q;
+
+  assign s2_idx = s2_op_q.granule[1:0];
+
+  always_comb begin
+    s2_row = tag_rdata;
+    if (fwd2_valid_q && (fwd2_set_q == s2_set)) begin
+      s2_row = fwd2_row_q;
+    end
+    if (fwd1_valid_q && (fwd1_set_q == s2_set)) begin
+      s2_row = fwd1_row_q;
+    end
+  end
+
+  always_comb begin
+    hit_vec   = '0;
+    hit_way   = '0;
+    dirty_vec = '0;
+    dirty_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      hit_vec[w]   = s2_row[w].valid && (s2_row[w].tag == s2_tag);
+      dirty_vec[w] = s2_row[w].valid && (s2_row[w].dirty != '0);
+      if (hit_vec[w]) begin
+        hit_way = WayW'(w);
+      end
+      if (dirty_vec[w]) begin
+        dirty_way = WayW'(w);
+      end
+    end
+    hit        = |hit_vec;
+    dirty_more = (dirty_vec & ~(Ways'(1) << dirty_way)) != '0;
+  end
+
+  // victim: a free way first, else round robin, never a way with requests still to replay
+  always_comb begin
+    logic [Ways-1:0] free_cand;
+    install_cand  = ~pin_ways_i;
+    install_found = (install_cand != '0);
+    install_way   = '0;
+    free_cand     = '0;
+    for (int w = 0; w < Ways; w++) begin
+      free_cand[w] = install_cand[w] && !s2_row[w].valid;
+    end
+    if (free_cand != '0) begin
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (free_cand[w]) begin
+          install_way = WayW'(w);
+        end
+      end
+    end else begin
+      for (int k = Ways - 1; k >= 0; k--) begin
+        if (install_cand[victim_ptr_q+WayW'(k)]) begin
+          install_way = victim_ptr_q + WayW'(k);
+        end
+      end
+    end
+  end
+
+  // stage 2 actions
+  logic                 install_write;
+  logic [SetW+WayW-1:0] install_addr_q;
+  logic                 install_wr_q;
+  logic [ 2**MshrW-1:0] retried_q;
+
+  always_comb begin
+    tag_we = 1'b0;
+    tag_waddr = s2_set;
+    tag_wdata = s2_row;
+    data_req_o = '0;
+    data_we_o = 1'b0;
+    data_addr_o = {s2_set, hit_way};
+    mq_push_o = 1'b0;
+    mq_data_o = '0;
+    mshr_alloc_o = 1'b0;
+    park_o = 1'b0;
+    park_idx_o = mshr_match_idx_i;
+    park_data_o = '{
+        write: (s2_op_q.kind == OpWrite),
+        id: s2_op_q.id,
+        idx: s2_idx,
+        entry: s2_op_q.entry
+    };
+    replay_done_o = 1'b0;
+    fill_done_o = 1'b0;
+    fill_failed_o = 1'b0;
+    fill_way_o = install_way;
+    install_write = 1'b0;
+    install_err_o = 1'b0;
+    fill_retry_o = 1'b0;
+    rsp_release_o = 1'b0;
+    miss_o = 1'b0;
+    s2_scan_done_o = 1'b0;
+    s3_next_valid_o = 1'b0;
+    s3_next_o = '{kind: OutNone, id: s2_op_q.id, granule: s2_op_q.granule, err: 1'b0};
+    for (int e = 0; e < EntriesPerLine; e++) begin
+      data_wdata_o[e] = s2_op_q.entry;
+    end
+
+    if (s2_valid_q) begin
+      case (s2_op_q.kind)
+        OpRead, OpWrite: begin
+          if (s2_op_q.replay) begin
+            replay_done_o = 1'b1;
+          end
+          if (s2_op_q.replay && s2_op_q.failed) begin
+            // the line read failed twice: reads answer with an error, writes are lost
+            if (s2_op_q.kind == OpRead) begin
+              s3_next_valid_o = 1'b1;
+              s3_next_o.kind  = OutRsp;
+              s3_next_o.err   = 1'b1;
+            end
+          end else if (!s2_op_q.replay && mshr_match_i) begin
+            park_o        = 1'b1;
+            rsp_release_o = (s2_op_q.kind == OpRead);
+          end else if (hit) begin
+            data_req_o[s2_idx] = 1'b1;
+            if (s2_op_q.kind == OpRead) begin
+              s3_next_valid_o = 1'b1;
+              s3_next_o.kind  = OutRsp;
+            end else begin
+              data_we_o = 1'b1;
+              if (!s2_row[hit_way].dirty[s2_idx]) begin
+                tag_we                           = 1'b1;
+                tag_wdata[hit_way].dirty[s2_idx] = 1'b1;
+              end
+            end
+          end else begin
+            miss_o         = 1'b1;
+            mshr_alloc_o   = 1'b1;
+            park_o         = 1'b1;
+            park_idx_o     = mshr_alloc_idx_i;
+            rsp_release_o  = (s2_op_q.kind == OpRead);
+            mq_push_o      = 1'b1;
+            mq_data_o.we   = 1'b0;
+            mq_data_o.addr = line_addr(stt_base_i, s2_line);
+          end
+        end
+
+        OpInstall: begin
+          if (fill_head_i.err && !retried_q[s2_op_q.mshr]) begin
+            fill_retry_o   = 1'b1;
+            mq_push_o      = 1'b1;
+            mq_data_o.we   = 1'b0;
+            mq_data_o.addr = line_addr(stt_base_i, s2_line);
+          end else if (fill_head_i.err) begin
+            fill_done_o   = 1'b1;
+            fill_failed_o = 1'b1;
+            install_err_o = 1'b1;
+          end else if (install_found) begin
+            fill_done_o            = 1'b1;
+            install_write          = 1'b1;
+            tag_we                 = 1'b1;
+            tag_wdata[install_way] = '{valid: 1'b1, tag: s2_tag, dirty: '0};
+            if (s2_row[install_way].valid && (s2_row[install_way].dirty != '0)) begin
+              data_req_o      = '1;
+              data_addr_o     = {s2_set, install_way};
+              mq_push_o       = 1'b1;
+              mq_data_o.we    = 1'b1;
+              mq_data_o.addr  = line_addr(stt_base_i, {s2_row[install_way].tag, s2_set});
+              s3_next_valid_o = 1'b1;
+              s3_next_o.kind  = OutLine;
+            end
+          end
+        end
+
+        OpFlush: begin
+          s2_scan_done_o = !dirty_more;
+          if (dirty_vec != '0) begin
+            data_req_o = '1;
+            data_addr_o = {s2_set, dirty_way};
+            tag_we = 1'b1;
+            tag_wdata[dirty_way].dirty = '0;
+            mq_push_o = 1'b1;
+            mq_data_o.we = 1'b1;
+            mq_data_o.addr = line_addr(stt_base_i, {s2_row[dirty_way].tag, s2_set});
+            s3_next_valid_o = 1'b1;
+            s3_next_o.kind = OutLine;
+          end
+        end
+
+        OpDrop: begin
+          tag_we    = 1'b1;
+          tag_wdata = '0;
+        end
+
+        OpZero: begin
+          if (hit) begin
+            tag_we             = 1'b1;
+            tag_wdata[hit_way] = '0;
+          end
+          mq_push_o       = 1'b1;
+          mq_data_o.we    = 1'b1;
+          mq_data_o.addr  = line_addr(stt_base_i, s2_line);
+          s3_next_valid_o = 1'b1;
+          s3_next_o.kind  = OutZero;
+        end
+
+        // a line write failed, so the line is marked dirty again if it is still here
+        OpDirty: begin
+          if (hit) begin
+            tag_we                   = 1'b1;
+            tag_wdata[hit_way].dirty = '1;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+
+    // stage 3: the installed line is written one cycle after the victim read
+    if (install_wr_q) begin
+      data_req_o  = '1;
+      data_we_o   = 1'b1;
+      data_addr_o = install_addr_q;
+      for (int e = 0; e < EntriesPerLine; e++) begin
+        data_wdata_o[e] = jg_stt_entry_t'(fill_head_i.data[EntryW*e+:EntryW]);
+      end
+    end
+  end
+
+  assign fill_pop_o = install_wr_q || (s2_valid_q && (s2_op_q.kind == OpInstall) && fill_head_i.err);
+
+  // a failed line read is retried once before its requests see the error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retried_q <= '0;
+    end else begin
+      if (mshr_alloc_o) begin
+        retried_q[mshr_alloc_idx_i] <= 1'b0;
+      end
+      if (fill_retry_o) begin
+        retried_q[s2_op_q.mshr] <= 1'b1;
+      end
+    end
+  end
+
+  // install slot and tag write forwarding
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_wr_q   <= 1'b0;
+      install_busy_q <= 1'b0;
+      bubble_q       <= 1'b0;
+      victim_ptr_q   <= '0;
+      fwd1_valid_q   <= 1'b0;
+      fwd2_valid_q   <= 1'b0;
+    end else begin
+      install_wr_q <= install_write;
+      bubble_q     <= pick_install;
+      if (pick_install) begin
+        install_busy_q <= 1'b1;
+      end else if (install_wr_q || (s2_valid_q && (s2_op_q.kind == OpInstall) && !install_write)) begin
+        install_busy_q <= 1'b0;
+      end
+      if (install_write) begin
+        victim_ptr_q <= victim_ptr_q + 1'b1;
+      end
+      fwd1_valid_q <= tag_we;
+      fwd2_valid_q <= fwd1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    install_addr_q <= {s2_set, install_way};
+    fwd1_set_q     <= tag_waddr;
+    fwd1_row_q     <= tag_wdata;
+    fwd2_set_q     <= fwd1_set_q;
+    fwd2_row_q     <= fwd1_row_q;
+  end
+
+  assign rd_issue_o = (pick_req && req_valid_i && req_is_read) || (pick_replay && !replay_data_i.write);
+  assign s1_valid_o = s1_valid_q;
+  assign s2_valid_o = s2_valid_q;
+  assign s2_line_o = s2_line;
+  assign s2_idx_o = s2_idx;
+  assign s2_mshr_o = s2_op_q.mshr;
+  assign s2_flush_o = s2_valid_q && (s2_op_q.kind == OpFlush);
+  assign install_wr_o = install_wr_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{fill_head_i.last};
+
+`ifndef SYNTHESIS
+  a_replay_hits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && s2_op_q.replay && !s2_op_q.failed |-> hit);
+  a_one_way_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(hit_vec));
+  a_install_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) install_wr_q |-> !s2_valid_q);
+  a_zero_no_miss_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && (s2_op_q.kind == OpZero) |-> !mshr_match_i);
+`endif
+
+endmodule

@@ -1,0 +1,199 @@
+module jg_stt_maint
+  import jg_pkg::*;
+#(
+    parameter jg_cfg_t Cfg = JgCfgFull,
+    parameter type mnt_t = jg_mnt_req_t,
+    localparam int unsigned SetW = $clog2(Cfg.SttSets),
+    localparam int unsigned NumMshr = Cfg.SttMissMax + 2,
+    localparam int unsigned MshrW = $clog2(NumMshr)
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      mnt_valid_i,
+    output logic                      mnt_ready_o,
+    input  mnt_t                      mnt_i,
+    output logic                      mnt_done_o,
+    // miss table
+    input  logic        [NumMshr-1:0] mshr_active_i,
+    input  logic                      mshr_alloc_i,
+    input  logic        [  MshrW-1:0] mshr_alloc_idx_i,
+    // pipeline
+    input  logic                      pick_scan_i,
+    input  logic                      pick_zero_i,
+    input  logic                      s0_valid_i,
+    input  logic                      s1_valid_i,
+    input  logic                      s2_valid_i,
+    input  logic                      s2_flush_i,
+    input  logic                      s2_scan_done_i,
+    input  logic        [   SetW-1:0] s2_set_i,
+    input  logic                      s3_valid_i,
+    input  logic                      s4_valid_i,
+    input  logic                      fill_valid_i,
+    input  logic                      writes_idle_i,
+    input  logic                      write_err_i,
+    input  logic                      dirty_idle_i,
+    // steps for stage 0
+    output logic                      flush_scan_o,
+    output logic                      drop_scan_o,
+    output logic                      zero_issue_o,
+    output logic                      hold_requests_o,
+    output logic                      scan_busy_o,
+    output logic        [   SetW-1:0] scan_set_o,
+    output jg_granule_t               zero_granule_o
+);
+
+  localparam int unsigned Sets = Cfg.SttSets;
+
+  typedef logic [SetW-1:0] set_t;
+
+  typedef enum logic [2:0] {
+    MntIdle,
+    MntFlushWait,
+    MntFlushScan,
+    MntDropWait,
+    MntDropScan,
+    MntZeroIssue,
+    MntDrain,
+    MntDone
+  } mnt_state_e;
+
+  mnt_state_e                mnt_state_q;
+  set_t                      scan_set_q;
+  logic                      scan_busy_q;
+  logic                      scan_last;
+  logic                      scan_advance;
+  logic        [NumMshr-1:0] flush_wait_q;
+  logic        [        1:0] flush_settle_q;
+  logic        [NumMshr-1:0] alloc_mask;
+  jg_granule_t               zero_granule_q;
+  logic                      flush_q;
+  logic                      flush_err_q;
+  logic                      flush_again_q;
+
+  assign scan_last    = (scan_set_q == set_t'(Sets - 1));
+  assign alloc_mask   = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
+  assign scan_advance = s2_flush_i && s2_scan_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mnt_state_q    <= MntIdle;
+      scan_set_q     <= '0;
+      scan_busy_q    <= 1'b0;
+      flush_wait_q   <= '0;
+      flush_settle_q <= '0;
+      zero_granule_q <= '0;
+      flush_q        <= 1'b0;
+      flush_err_q    <= 1'b0;
+      flush_again_q  <= 1'b0;
+    end else begin
+      if (write_err_i) begin
+        flush_err_q <= 1'b1;
+      end
+
+      if (pick_scan_i && (mnt_state_q == MntFlushScan)) begin
+        scan_busy_q <= 1'b1;
+      end else if (s2_flush_i) begin
+        scan_busy_q <= 1'b0;
+      end
+
+      case (mnt_state_q)
+        MntIdle: begin
+          if (mnt_valid_i) begin
+            case (mnt_i.op)
+              UnitFlush: begin
+                flush_q        <= 1'b1;
+                flush_err_q    <= 1'b0;
+                flush_again_q  <= 1'b0;
+                flush_wait_q   <= mshr_active_i | alloc_mask;
+                flush_settle_q <= 2'd3;
+                mnt_state_q    <= MntFlushWait;
+              end
+              UnitDrop: mnt_state_q <= MntDropWait;
+              UnitZero: begin
+                zero_granule_q <= mnt_i.granule;
+                mnt_state_q    <= MntZeroIssue;
+              end
+              default:  mnt_state_q <= MntDone;
+            endcase
+          end
+        end
+        // requests already in stages 0 to 2 may still miss, so their MSHRs join the wait set
+        // until those stages have drained
+        MntFlushWait: begin
+          if (flush_settle_q != '0) begin
+            flush_settle_q <= flush_settle_q - 1'b1;
+            flush_wait_q   <= (flush_wait_q & mshr_active_i) | alloc_mask;
+          end else begin
+            flush_wait_q <= flush_wait_q & mshr_active_i;
+            if ((flush_wait_q & mshr_active_i) == '0) begin
+              scan_set_q  <= '0;
+              mnt_state_q <= MntFlushScan;
+            end
+          end
+        end
+        MntFlushScan: begin
+          if (scan_advance) begin
+            if (s2_set_i == set_t'(Sets - 1)) begin
+              mnt_state_q <= MntDrain;
+            end else begin
+              scan_set_q <= scan_set_q + 1'b1;
+            end
+          end
+        end
+        MntDropWait: begin
+          if ((mshr_active_i == '0) && !s1_valid_i && !s2_valid_i && !fill_valid_i) begin
+            scan_set_q  <= '0;
+            mnt_state_q <= MntDropScan;
+          end
+        end
+        MntDropScan: begin
+          if (pick_scan_i) begin
+            scan_set_q <= scan_set_q + 1'b1;
+            if (scan_last) begin
+              mnt_state_q <= MntDrain;
+            end
+          end
+        end
+        MntZeroIssue: begin
+          if (pick_zero_i) begin
+            mnt_state_q <= MntDrain;
+          end
+        end
+        MntDrain: begin
+          if (!s0_valid_i && !s1_valid_i && !s2_valid_i && !s3_valid_i && !s4_valid_i &&
+              writes_idle_i && dirty_idle_i) begin
+            if (flush_q && flush_err_q && !flush_again_q) begin
+              flush_err_q   <= 1'b0;
+              flush_again_q <= 1'b1;
+              scan_set_q    <= '0;
+              mnt_state_q   <= MntFlushScan;
+            end else begin
+              mnt_state_q <= MntDone;
+            end
+          end
+        end
+        MntDone: begin
+          flush_q     <= 1'b0;
+          mnt_state_q <= MntIdle;
+        end
+        default: mnt_state_q <= MntIdle;
+      endcase
+    end
+  end
+
+  assign mnt_ready_o     = (mnt_state_q == MntIdle);
+  assign mnt_done_o      = (mnt_state_q == MntDone);
+  assign flush_scan_o    = (mnt_state_q == MntFlushScan);
+  assign drop_scan_o     = (mnt_state_q == MntDropScan);
+  assign zero_issue_o    = (mnt_state_q == MntZeroIssue);
+  assign hold_requests_o = (mnt_state_q == MntDropWait) || (mnt_state_q == MntDropScan);
+  assign scan_busy_o     = scan_busy_q;
+  assign scan_set_o      = scan_set_q;
+  assign zero_granule_o  = zero_granule_q;
+
+`ifndef SYNTHESIS
+  a_scan_one_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pick_scan_i && pick_zero_i));
+`endif
+
+endmodule
