@@ -25,28 +25,28 @@ SYN_OURS = --ours
 
 # synthesis at the slow ASAP7 corner
 ASAP7_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYN_CELL_LIBS = $(wildcard $(addprefix $(ASAP7_LIBS)/, \
+SYN_CELL_LIBS = $(addprefix $(ASAP7_LIBS)/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib))
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
 SYN_MACRO_LIBS = $(addprefix $(ASAP7_LIBS)/, \
   $(addsuffix .lib,fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_2048x39 fakeram7_128x64 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46))
 SYN_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+SYN_UNITS = u_ctl u_host_trk u_gbuf u_tag u_stt u_sba u_sec u_mem u_gen u_cmp u_dcmp
 
 # one synthesis run: $(call syn_run,TOP,OUT-DIR,SOURCES)
-syn_run = SYN_LIBS="$(SYN_LIBS)" SYN_THREADS=$(JOBS) $(SYN) tools/synth.tcl $(1) syn/jg_top.sdc $(2) $(3) \
+syn_run = SYN_LIBS="$(SYN_LIBS)" SYN_UNITS="$(SYN_UNITS)" SYN_THREADS=$(JOBS) $(SYN) tools/synth.tcl $(1) syn/jg_top.sdc $(2) $(3) \
   > $(2).log 2>&1 || { tail -20 $(2).log; false; }
 
-# layout under the OpenROAD flow scripts, with the layout tool in place of openroad
+# layout of one unit under the OpenROAD flow scripts, with the layout tool in place of openroad
 PNR_EXE ?= $(shell command -v laypnr)
-PNR_DIR = $(abspath $(BUILD)/pnr)
-PNR_NETLIST = $(PNR_DIR)/syn/jg_top_layout.v
-PNR_RESULTS = $(PNR_DIR)/results/asap7/jg_top_layout/base
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout/config.mk) \
-  WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS)
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout/config.mk) \
+  DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) WORK_HOME=$(abspath $(BUILD)/pnr/$(1)) OPENROAD_EXE=$(PNR_EXE) \
+  SYNTH_NETLIST_FILES=$(abspath $(BUILD)/pnr/$(1)/syn/$(1).v) NUM_CORES=$(JOBS)
+pnr_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 
-# equivalence of the routed netlist with its RTL: $(call eq_run,TOP,WORK-DIR,NETLIST,STAGES,SOURCES)
+# equivalence of a routed netlist with its RTL: $(call eq_run,TOP,WORK-DIR,NETLIST,STAGES,SOURCES)
 eq_run = SYN_LIBS="$(SYN_LIBS)" sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
