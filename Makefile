@@ -104,6 +104,25 @@ formal:
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
 
+SYN_SRCS = $(addprefix rtl/,$(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | grep .))
+SYN_TOP ?= jg_top
+PNR_UNITS ?= jg_ctl jg_sec jg_host_trk jg_mem jg_gbuf
+
+# full-size build, or the layout build with SYN_TOP=jg_top_layout
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call syn_run,$(SYN_TOP),$(BUILD)/synth/$(SYN_TOP),$(SYN_SRCS) rtl/top/jg_top_layout.sv)
+
+# layout unit by unit, sign-off checks, equivalence of the routed netlist
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	@mkdir -p $(BUILD)/pnr/$*
+	$(call syn_run,$*,$(BUILD)/pnr/$*/syn,$(SYN_SRCS))
+	$(call pnr_flow,$*) finish
+	$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/layout/signoff.tcl) RUN_LOG_NAME_STEM=signoff run
+	$(call eq_run,$*,$(BUILD)/pnr/$*/eq,$(call pnr_netlist,$*),$(BUILD)/pnr/$*/syn/stages,$(SYN_SRCS))
+
 model:
 	MODEL_OUT=$(BUILD)/model sh model/run.sh
 
