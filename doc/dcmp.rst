@@ -38,7 +38,7 @@ Ports
 Jobs and clocks
 ---------------
 
-A job goes to the lowest-numbered idle engine. The engine is busy from that cycle until its done is taken. Each engine runs on its own gated clock (``jg_clk_gate``), enabled while it is busy, in the cycle a job is handed to it, and while ``cg_force_i`` is high. ``clk_en_o`` shows these enables.
+A job goes to the lowest-numbered idle engine. The engine is busy from that cycle until its done is taken. Each engine runs on its own gated clock (``jg_clk_gate``), enabled while it is busy, in the cycle a job is handed to it, and while ``cg_force_i`` is high. The clock is also enabled while ``rst_ni`` is low and in the first cycle after reset, so that a check sampled on the engine clock that spans a reset is closed by an edge in reset. ``clk_en_o`` shows these enables.
 
 At the start of a job the engine checks the length. An LZ4 job needs a length of 1 to 1,024 bytes and a RAW job exactly 1,024. Any other length, or the format ZERO or TRIVIAL, ends the job with ``err`` and no reads.
 

@@ -144,7 +144,7 @@ Status outputs
 Verification
 ------------
 
-The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX and handshake stability.
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX and handshake stability. The testbench also fails if ``wr_held_o`` is high in a cycle in which ``claim_ready_i`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -166,6 +166,8 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
      - a write to an entry whose ZERO job is waiting for the encoders is not lost
    * - ``gbuf_zero_passes_held_write``
      - UnitZero finishes while a write to the same granule waits for its claim, and the write lands after it
+   * - ``gbuf_select_meets_write``
+     - a ZERO and a TRIVIAL entry are selected for write-back in the cycle a direct write to them enters the commit stage, at least once each over a sweep of six flush offsets, and the selection is dropped so that the write reaches the backing store
    * - ``gbuf_dirty_max``
      - 32 writes to distinct granules leave a clean victim, and a read miss asks for its fill within a few cycles with write-backs stopped
    * - ``gbuf_demand``

@@ -19,6 +19,15 @@ read is then recorded as the older of the two. ``s_arready`` and ``s_awready``
 are high while a free entry is certain for the request in the address stage,
 ``hold_i`` is low and reset has been released for at least one cycle.
 
+A read entry is freed when its last beat enters the R pipeline and a write entry
+when its B is loaded, before the host has taken either answer. Two counters
+therefore hold the reads and writes that have been accepted and not yet
+answered, counted up at the AR or AW handshake and down at the handshake of the
+last R beat or of the B. ``s_arready`` is also low while the read count equals
+``Cfg.RdOutstanding``, and ``s_awready`` while the write count equals
+``Cfg.WrOutstanding``, so the host never has more requests outstanding than
+these limits.
+
 Reads
 -----
 
@@ -135,7 +144,9 @@ backpressure against a model of the granule buffer that answers reads and
 writes out of order after a random latency. The model fails a read of a line
 that has a write in flight, and a write of a line that has a read in flight. The
 scoreboard computes each read from every write whose AW handshake came before
-the AR handshake, and checks per-ID R order and AW order of B.
+the AR handshake, and checks per-ID R order and AW order of B. In every cycle it
+also checks that no more than 64 reads and 32 writes are accepted and not yet
+answered.
 
 .. list-table::
    :header-rows: 1
@@ -156,6 +167,9 @@ the AR handshake, and checks per-ID R order and AW order of B.
      - a write and a read of one line with W beats arriving late
    * - ``hold``
      - no request accepted while ``hold_i`` is high
+   * - ``limits``
+     - with R and B stalled, exactly ``Cfg.RdOutstanding`` reads and
+       ``Cfg.WrOutstanding`` writes are accepted, and the rest after the stall
    * - ``reset``
      - reset under traffic, with an AR and an AW waiting in the first cycle after
        reset

@@ -1325,6 +1325,66 @@ module tb;
     end_test();
   endtask
 
+  // the drain of INVALIDATE and FORMAT ends on a held write, which must not be taking its claim
+  always @(posedge clk) begin
+    if (rst_n && wr_held && claim_ready)
+      fail("write shown as held in the cycle its claim is taken");
+  end
+
+  // selection and direct write to the same entry in one cycle
+  int select_meets;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_wb.select_q && dut.cm_valid && dut.cm_entry == dut.u_wb.select_entry_q) begin
+      select_meets++;
+    end
+  end
+
+  // The flush is started at a sweep of offsets behind the handshake of a direct write, so that
+  // one offset selects the entry for write-back in the cycle the write enters the commit stage.
+  // The job of a uniform entry carries only the line flags, which miss that write.
+  task automatic t_select_meets_write();
+    jg_granule_t g;
+    jg_data_t line;
+    int meets[2];
+    begin_test("gbuf_select_meets_write", 400000);
+    wb_ready_pct = 100;
+    ins_delay_max = 0;
+    meets = '{0, 0};
+    for (int offset = 0; offset < 6; offset++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        g = 27'h5800 + jg_granule_t'(2 * offset + kind);
+        fill_range(g, g);
+        line = random_line(kind);
+        for (int l = 0; l < Lines; l++) full_write(g, jg_line_idx_t'(l), line);
+        wait_ops();
+        wait_idle();
+
+        // the flush is requested between edges, because a step sent from the clock edge
+        // reaches the selection one cycle after the write
+        void'(push_op(1, g, 4'd5, '1, random_line(2)));
+        do @(negedge clk); while (!(wr_req_valid && wr_req.granule == g));
+        repeat (offset) @(negedge clk);
+        select_meets = 0;
+        mnt_valid = 1'b1;
+        mnt.op = UnitFlush;
+        mnt.granule = '0;
+        do @(posedge clk); while (!mnt_ready);
+        mnt_valid <= 1'b0;
+        while (!mnt_done) @(posedge clk);
+        meets[kind] += select_meets;
+        wait_ops();
+        mnt_step(UnitFlush);
+        wait_idle();
+        check_store(g, g);
+        check_claims();
+      end
+    end
+    if (meets[0] == 0) fail("no zero entry selected in the cycle of its direct write");
+    if (meets[1] == 0) fail("no trivial entry selected in the cycle of its direct write");
+    end_test();
+  endtask
+
   // sectors for four claims only: a held write must write back dirty entries to get its claim
   task automatic t_demand();
     jg_granule_t base;
@@ -1379,6 +1439,7 @@ module tb;
     t_write_during_write_back();
     t_write_while_job_waits();
     t_zero_passes_held_write();
+    t_select_meets_write();
     t_dirty_max();
     t_demand();
     t_read_flood();

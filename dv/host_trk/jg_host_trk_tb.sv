@@ -503,6 +503,14 @@ module jg_host_trk_tb;
           void'(bexp.pop_front());
         end
       end
+
+      // counted after every handshake of the cycle
+      if (reads_open > int'(JgCfgFull.RdOutstanding)) begin
+        fail($sformatf("%0d reads accepted and not answered", reads_open));
+      end
+      if (bexp.size() > int'(JgCfgFull.WrOutstanding)) begin
+        fail($sformatf("%0d writes accepted and not answered", bexp.size()));
+      end
     end
   end
 
@@ -785,6 +793,43 @@ module jg_host_trk_tb;
     end
   endtask
 
+  // with R and B stalled the host must reach exactly the outstanding limits
+  task automatic test_limits();
+    int reads;
+    int writes;
+    err_pct     = 0;
+    illegal_pct = 0;
+    r_stall_pct = 100;
+    b_stall_pct = 100;
+    num_lines   = 4096;
+    reads       = int'(JgCfgFull.RdOutstanding) + 16;
+    writes      = int'(JgCfgFull.WrOutstanding) + 8;
+    for (int i = 0; i < reads; i++) gen_read(pick_addr(), 1'b0);
+    for (int i = 0; i < writes; i++) gen_write(pick_addr(), 1'b0);
+    repeat (2000) @(posedge clk);
+    if (reads_open != int'(JgCfgFull.RdOutstanding)) begin
+      fail($sformatf("%0d reads open with R stalled, limit %0d", reads_open, JgCfgFull.RdOutstanding
+           ));
+    end
+    if (bexp.size() != int'(JgCfgFull.WrOutstanding)) begin
+      fail($sformatf(
+           "%0d writes open with B stalled, limit %0d", bexp.size(), JgCfgFull.WrOutstanding));
+    end
+    #1;
+    r_stall_pct = 20;
+    b_stall_pct = 20;
+    wait_drained(50000);
+    if ((ar_accepted != reads) || (aw_accepted != writes)) begin
+      fail($sformatf(
+           "%0d reads and %0d writes accepted of %0d and %0d",
+           ar_accepted,
+           aw_accepted,
+           reads,
+           writes
+           ));
+    end
+  endtask
+
   task automatic test_reset();
     err_pct = 0;
     for (int round = 0; round < 6; round++) begin
@@ -913,6 +958,7 @@ module jg_host_trk_tb;
       "same_cycle": test_same_cycle();
       "late_w": test_late_w();
       "hold": test_hold();
+      "limits": test_limits();
       "reset": test_reset();
       "latency": test_latency();
       "stream": test_stream(16);

@@ -77,7 +77,10 @@ module jg_dcmp #(
 
   // engines and their clock gates
   for (genvar e = 0; e < NumEng; e++) begin : g_eng
-    assign eng_en[e] = busy[e] || start[e] || cg_force_i;
+    // The engine clock also runs through reset and its first cycle after. A check on the engine
+    // clock that spans a reset is then closed by an edge with reset low, even in simulators that
+    // apply disable iff only at clock edges.
+    assign eng_en[e] = busy[e] || start[e] || cg_force_i || !out_of_reset_q;
 
     jg_clk_gate u_clk_gate (
         .clk_i(clk_i),

@@ -742,7 +742,7 @@ module jg_gbuf
   assign claim_valid_o = claim_req_q;
   assign claim_fire    = claim_req_q && claim_ready_i;
   assign claim_release = claim_own_q && !held_valid_q;
-  assign wr_held_o     = claim_req_q && held_valid_q;
+  assign wr_held_o     = claim_req_q && held_valid_q && !claim_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -85,19 +85,46 @@ module jg_host_trk
   end
 
   // address stages
-  logic  rd_room;
-  logic  wr_room;
-  logic  ar_fire;
-  logic  aw_fire;
-  logic  ar_valid_q;
-  logic  aw_valid_q;
-  addr_t ar_q;
-  addr_t aw_q;
+  localparam int unsigned RdOpenW = $clog2(Cfg.RdOutstanding + 1);
+  localparam int unsigned WrOpenW = $clog2(Cfg.WrOutstanding + 1);
 
-  assign s_arready_o = run_q && !hold_i && rd_room;
-  assign s_awready_o = run_q && !hold_i && wr_room;
-  assign ar_fire     = s_arvalid_i && s_arready_o;
-  assign aw_fire     = s_awvalid_i && s_awready_o;
+  logic                rd_room;
+  logic                wr_room;
+  logic                rd_open_room;
+  logic                wr_open_room;
+  logic                r_answer;
+  logic                b_answer;
+  logic  [RdOpenW-1:0] rd_open_q;
+  logic  [WrOpenW-1:0] wr_open_q;
+  logic                ar_fire;
+  logic                aw_fire;
+  logic                ar_valid_q;
+  logic                aw_valid_q;
+  addr_t               ar_q;
+  addr_t               aw_q;
+
+  assign s_arready_o  = run_q && !hold_i && rd_room && rd_open_room;
+  assign s_awready_o  = run_q && !hold_i && wr_room && wr_open_room;
+  assign ar_fire      = s_arvalid_i && s_arready_o;
+  assign aw_fire      = s_awvalid_i && s_awready_o;
+
+  // requests accepted and not yet answered
+  // An entry is freed when its answer enters the R or B output stage, not at the handshake, so
+  // the entry counts alone would let a few more requests in than the host may have outstanding.
+  assign r_answer     = s_rvalid_o && s_rready_i && s_rlast_o;
+  assign b_answer     = s_bvalid_o && s_bready_i;
+  assign rd_open_room = rd_open_q < RdOpenW'(Cfg.RdOutstanding);
+  assign wr_open_room = wr_open_q < WrOpenW'(Cfg.WrOutstanding);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_open_q <= '0;
+      wr_open_q <= '0;
+    end else begin
+      rd_open_q <= rd_open_q + RdOpenW'(ar_fire) - RdOpenW'(r_answer);
+      wr_open_q <= wr_open_q + WrOpenW'(aw_fire) - WrOpenW'(b_answer);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,6 +259,22 @@ module jg_host_trk
     s_arvalid_i && !s_arready_o |=> s_arvalid_i);
   a_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !s_arready_o && !s_awready_o);
+  a_rd_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(rd_open_q) + 32'(ar_fire) - 32'(r_answer) <= Cfg.RdOutstanding);
+  a_wr_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(wr_open_q) + 32'(aw_fire) - 32'(b_answer) <= Cfg.WrOutstanding);
+  a_r_answer_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_answer |-> rd_open_q != '0);
+  a_b_answer_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_answer |-> wr_open_q != '0);
+  a_rd_entries_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(u_rd.used_q) + 32'(ar_valid_q) <= 32'(rd_open_q));
+  a_wr_entries_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(u_wr.used_q) + 32'(aw_valid_q) <= 32'(wr_open_q));
 `endif
 
 endmodule
