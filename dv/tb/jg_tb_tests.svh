@@ -1,7 +1,11 @@
   // common steps
+  bit passed;
+
+  // a simulator may run on past $finish to the end of the time step, so the verdict is kept
   function automatic void pass(string figures = "");
     if (figures.len() == 0) $display("PASS %s", test_name);
     else $display("PASS %s %s", test_name, figures);
+    passed = 1'b1;
     $finish;
   endfunction
 
@@ -943,8 +947,8 @@
       join
       drain(1000000);
     end
-    stat(RegStatTagHits, hits0);
     run_cmd(OpInvalidate);
+    stat(RegStatTagHits, hits0);
     rd_granule(3);
     drain();
     stat(RegStatTagHits, hits1);
@@ -1469,5 +1473,5 @@
 `endif
       default: fail({"unknown test ", name});
     endcase
-    fail("test returned without a verdict");
+    if (!passed) fail("test returned without a verdict");
   endtask
