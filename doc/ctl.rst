@@ -87,12 +87,16 @@ come in the handshake cycle. Only one step is active at a time.
 
 ``trk_hold_o`` is high from the cycle after the ``CMD`` write to the end of an
 INVALIDATE or FORMAT. The drain step waits for ``trk_rd_idle_i`` and for
-``trk_wr_idle_i`` or ``gbuf_wr_held_i``. ZERO walks the range with a granule
-counter and a remaining count, and FORMAT with a line counter and a line count
-of (``RANGE_BASE`` mod 4 + ``RANGE_COUNT`` + 3) / 4. Granule numbers wrap at
-2^27. ZERO and FORMAT with ``RANGE_COUNT`` of 0 run no step and end at once
-with ``MNT_DONE``. ``STATUS.MNT_BUSY`` and ``CMD`` read back the command until
-its last cycle.
+``trk_wr_idle_i`` or ``gbuf_wr_held_i``. ``claim_hold_o`` is set when the drain
+ends and cleared with ``trk_hold_o``, and it keeps ``jg_sec`` from granting any
+claim in between. The buffer raises ``gbuf_wr_held_i`` only in cycles in which
+its claim request is refused, so a write held at the end of the drain can take
+no claim until the command ends and is not discarded by UnitDrop. ZERO walks the
+range with a granule counter and a remaining count, and FORMAT with a line
+counter and a line count of (``RANGE_BASE`` mod 4 + ``RANGE_COUNT`` + 3) / 4.
+Granule numbers wrap at 2^27. ZERO and FORMAT with ``RANGE_COUNT`` of 0 run no
+step and end at once with ``MNT_DONE``. ``STATUS.MNT_BUSY`` and ``CMD`` read
+back the command until its last cycle.
 
 Synthesis of the unit alone at the slow corner meets 2.5 ns by the layout
 estimate, with about 3,500 cells, 670 of them registers.

@@ -439,136 +439,136 @@ directed top-level test that should reproduce the case in simulation.
      - hang (3,192 states)
      - passes in ``granule_order``
      - P-7
-     - ``test_dr01_one_id_reads_all_entries_dirty``
+     - ``dr01``
    * - DR-02
      - A full-line write creates an entry with no fill, then a read of another line or a write-back needs the rest
      - hang (1,063 states)
      - passes in ``granule_host``
      - P-8
-     - ``test_dr02_partial_granule_write_then_read``
+     - ``dr02``
    * - DR-03
      - Buffer residency pins the only tag of a full set
      - hang (81,338 states)
      - passes in ``granule_host``
      - P-13
-     - ``test_dr03_set_full_of_resident_granules``
+     - ``dr03``
    * - DR-04
      - A read or a write-back insert meets a tag under eviction, which is dropped at its B response
      - fill returned stale data (263,053 states)
      - passes in ``granule_error``
      - P-14, P-15
-     - ``test_dr04_read_hit_during_eviction``
+     - ``dr04``
    * - DR-06
      - A write held on sectors starts no write-back and a ZERO queues behind it
      - hang (3,012 states)
      - passes in ``granule_zero``
      - P-6, P-19
-     - ``test_dr06_held_write_demand_and_zero``
+     - ``uc4_watermarks``, ``rev2_2``
    * - DR-08
      - A fill fails under an entry with host-written lines
      - hang (64,277 states)
      - passes in ``granule_error``
      - P-11, P-12
-     - ``test_dr08_fill_error_under_written_entry``
+     - ``dr08``
    * - DR-09
      - INVALIDATE runs beside host traffic and drops a write taken after its flush
      - fill returned stale data (2,319 states)
      - passes in ``granule_flush``
      - P-20
-     - ``test_dr09_invalidate_under_traffic``
+     - ``invalidate_traffic``
    * - DR-10
      - A write during write-back skips its claim
      - claims balanced fails (2,902 states)
      - passes in ``granule_host``
      - P-3, P-9
-     - ``test_dr10_write_during_writeback_claim``
+     - ``dr10``
    * - DR-15
      - ZERO of a granule whose tag is being written to DRAM
      - fill returned stale data (20,872 states)
      - passes in ``granule_zero``
      - P-18
-     - ``test_dr15_zero_during_eviction``
+     - ``dr15``
    * - entry clean in write-back
      - An entry counted clean during its write-back is dropped, and a read refills it from the old copy
      - fill returned stale data (9,205 states)
      - passes in ``granule_zero``
      - P-9
-     - ``test_writeback_entry_not_dropped``
+     - ``rev2_1``
    * - ZERO behind a held write
      - ZERO of a granule waits behind a write to the same granule held on sectors
      - hang (15,241 states)
      - passes in ``granule_zero``
      - P-19
-     - ``test_zero_passes_held_write_same_granule``
+     - ``rev2_2``
    * - INVALIDATE with a held write
      - INVALIDATE drains a write held on sectors
      - hang (16,518 states)
      - passes in ``granule_flush``
      - P-20
-     - ``test_invalidate_leaves_held_write``
+     - ``rev2_2``
    * - read behind a held write
      - INVALIDATE drains a read that waits for a held write of its line
      - hang (35,685 states)
      - passes in ``granule_flush``
      - P-20
-     - ``test_invalidate_read_behind_held_write``
+     - ``cex_read_behind_held_write``
    * - DRAM write error
      - A failed eviction write keeps the sectors it allocated
      - sector owned once fails (328 states)
      - passes in ``granule_flush``
      - P-17, P-21
-     - ``test_dram_write_error_returns_sectors``
+     - ``rev2_4``
    * - poison in the tag
      - A poisoned granule is written back into a tag without the poison bit
      - read of a poisoned granule returned data (383,697 states)
      - passes in ``granule_error``
      - P-16
-     - ``test_poison_kept_in_cache``
+     - ``rev2_6``
    * - fill error after a full rewrite
      - A fill fails after the host wrote every line, while the write-back of those lines is in flight
      - read of a poisoned granule returned data in ``granule_error`` (1,176,711 states)
      - passes in ``granule_error``
      - P-11
-     - ``test_fill_error_after_full_rewrite``
+     - ``cex_fill_error_after_rewrite``
    * - poison and a write-allocated entry
      - A full-line write allocates an entry for a granule that is poisoned in the cache and a read hits the written line
      - the stricter rule failed, a read of a poisoned granule returned data in ``granule_error`` (907,995 states)
      - passes in ``granule_error``
      - P-12
-     - ``test_poison_then_full_line_write_read``
+     - ``cex_poison_then_full_write``
    * - fill error under a partial write
      - A partial write took its claim, its fill fails and the entry has no host-written line
      - claims balanced fails (1,130 states)
      - passes in ``granule_error``
      - P-4
-     - ``test_fill_error_partial_write_claim``
+     - ``err_gather``
    * - write-back before a merge
      - A write-back starts while a partial write with its claim waits for its fill
      - host writes stay dirty fails (204 states)
      - passes in ``granule_host``
      - P-5
-     - ``test_partial_write_merge_before_writeback``
+     - ``cex_partial_merge_before_writeback``
    * - tag set hazard
      - Two lookups of one set miss back to back and both allocate
      - a granule was given a second tag (64 states)
      - passes in ``pipeline_tag``
      - P-22
-     - ``test_tag_same_set_back_to_back_miss``
+     - ``cex_tag_same_set_misses``
    * - write lookup hazard
      - Two writes to one granule miss back to back
      - one entry per granule fails (306 states)
      - passes in ``pipeline_write``
      - P-23
-     - ``test_gbuf_same_granule_back_to_back_writes``
+     - ``cex_same_granule_writes``
    * - write-back beside a write
      - A write-back starts between a write's claim decision and its line write
      - written lines are dirty fails (279 states)
      - passes in ``pipeline_write``
      - P-24
-     - ``test_gbuf_writeback_start_during_write``
+     - ``cex_writeback_beside_write``
    * - merge hazard
      - Two partial writes to one line back to back
      - merge read a stale line (3,952 states)
      - passes in ``pipeline_write``
      - P-24
-     - ``test_gbuf_partial_writes_same_line``
+     - ``cex_partial_same_line``
