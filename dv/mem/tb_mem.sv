@@ -331,6 +331,7 @@ module tb;
         end
       end
       if (bvalid && bready) begin
+        if (bresp != 2'b00) b_errs_sent++;
         begin
           int unsigned sct;
           sct = bq[b_pick].first[DramAddrW-7:2];
@@ -420,6 +421,7 @@ module tb;
   int unsigned wr_beats;
   int unsigned err_events;
   jg_err_t     last_err;
+  int unsigned b_errs_sent;
 
   always @(posedge clk) begin
     stt_mr_ready <= ($urandom_range(0, 3) != 0);
@@ -751,6 +753,7 @@ module tb;
   initial begin
     int unsigned start_errors;
     int unsigned beats_expected_rd;
+    int unsigned clean_err_events;
 
     errors         = 0;
     cycle          = 0;
@@ -758,6 +761,7 @@ module tb;
     rd_beats       = 0;
     wr_beats       = 0;
     err_events     = 0;
+    b_errs_sent    = 0;
     stt_b_expect   = 0;
     stt_b_seen     = 0;
     lst_b_expect   = 0;
@@ -816,7 +820,9 @@ module tb;
     for (int s = 0; s < RegionSectors; s += 3)
     bad_beat[{jg_sector_t'(ScatterBase+s), 2'(s%4)}] = 1'b1;
     bad_beat[beat_addr_t'(SttBase*4+5)] = 1'b1;
+    clean_err_events = err_events;
     err_events = 0;
+    b_errs_sent = 0;
     fork
       for (int i = 0; i < 60; i++) start_gather(GatherBase, $urandom_range(1, 16), 1'b1);
       for (int i = 0; i < 60; i++) start_scatter(ScatterBase, $urandom_range(1, 16), 1'b1);
@@ -828,6 +834,18 @@ module tb;
     end
     bad_beat.delete();
     report("mem_errors", start_errors);
+
+    // exactly one error event per failed write response, and none before any failed
+    start_errors = errors;
+    if (clean_err_events != 0) begin
+      fail($sformatf("tb_mem %0d errors reported with no failed response", clean_err_events));
+    end
+    if (err_events != b_errs_sent) begin
+      fail($sformatf(
+           "tb_mem %0d write errors for %0d failed write responses", err_events, b_errs_sent));
+    end
+    if (b_errs_sent == 0) fail("tb_mem no failed write response was sent");
+    report("mem_error_count", start_errors);
 
     // a reset in the middle of traffic, then one more of each class
     start_errors = errors;

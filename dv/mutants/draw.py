@@ -87,7 +87,7 @@ def main():
         for kind in ("control", "data"):
             pool = [k for k in keys if by_key[k][0] == kind]
             picked += shuf(pool, args.count // 2, source)
-    start = len(existing) - 1 if existing else 0
+    start = max((int(line.split("\t")[0][1:]) for line in existing[1:]), default=0)
     lines = existing or ["id\tfile\tline\tkind\toperator\told\tnew\ttest"]
     for offset, key in enumerate(picked, 1):
         kind, path, number, name, old, new = by_key[key]
