@@ -78,7 +78,7 @@ gen_FILES := -F $(abspath dv/gen/tb_jg_gen.f)
 gen_TOP := tb
 gen_DUT := jg_gen
 
-.PHONY: all lint elab test sim model formal mutants synth pnr clean
+.PHONY: all lint elab test sim model formal mutants coverage synth pnr clean
 
 all: lint elab test
 
@@ -122,6 +122,15 @@ pnr-%:
 	$(call pnr_flow,$*) finish
 	$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/layout/signoff.tcl) RUN_LOG_NAME_STEM=signoff run
 	$(call eq_run,$*,$(BUILD)/pnr/$*/eq,$(call pnr_netlist,$*),$(BUILD)/pnr/$*/syn/stages,$(SYN_SRCS))
+
+# the host tracker's property suite uses a local variable across a variable delay, which Verilator
+# does not compile; its unit is measured by the suite host_trk
+COV_SUITES ?= $(filter-out trk_props,$(SUITES))
+
+coverage:
+	python3 dv/coverage.py --list dv/tests.list --build $(BUILD)/coverage --jobs $(JOBS) \
+	  --exclude dv/coverage_exclude.txt --points dv/coverage_points.sv \
+	  $(foreach s,$(COV_SUITES),--suite '$(s)|$($(s)_TOP)|$($(s)_PARAMS)|$($(s)_PLUS)|$($(s)_DPI)|$($(s)_FILES)')
 
 model:
 	MODEL_OUT=$(BUILD)/model sh model/run.sh
