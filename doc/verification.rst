@@ -207,6 +207,38 @@ Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data
      - poison from a failed fill under a host-written line survives the write-back, buffer eviction and INVALIDATE
      - poison in each residency
      - second review 6
+   * - ``cex_read_behind_held_write``
+     - with ``WM_CRIT`` at ``AVAILABLE - 3`` a write to an absent granule is held, and a read of the same line is accepted behind it. INVALIDATE must end with both still outstanding, and once ``WM_CRIT`` is lowered the read returns the held write's data
+     - read queued behind a held write
+     - rule P-20
+   * - ``cex_fill_error_after_rewrite``
+     - 15 lines of a stored granule are written, FLUSH starts its fill, and the last line is written while the failing gather is in flight. The granule reads back without poison from the buffer, from DRAM after the image check, and after INVALIDATE
+     - fill error with every line written
+     - rule P-11
+   * - ``cex_poison_then_full_write``
+     - a granule poisoned and written back to its tag gets a full-line write in a new entry. That line reads its data, other lines read SLVERR, a line written after the failure reads SLVERR once written back, and rewriting all 16 lines clears the poison
+     - poison under a write-allocated entry
+     - rule P-12
+   * - ``cex_partial_merge_before_writeback``
+     - ``DIRTY_MAX`` plus 16 stored granules each get partial writes that wait for their fills with slow DRAM reads. Every byte is checked by reads and by the image check
+     - write-back pressure beside waiting merges
+     - rule P-5
+   * - ``cex_tag_same_set_misses``
+     - four granules of one tag set are read back to back from DRAM, rewritten with two new members of the set, and flushed. Image check, then each member must hit the compressed cache with the right data
+     - back-to-back misses and inserts in one set
+     - rule P-22
+   * - ``cex_same_granule_writes``
+     - pairs of AWs to two lines of one granule with no entry, absent and stored in DRAM, full and partial. At least one pair must be accepted in consecutive cycles, ``DIRTY_ENTRIES`` must not exceed the number of granules, and every line is read back
+     - back-to-back write misses of one granule
+     - rule P-23
+   * - ``cex_writeback_beside_write``
+     - FLUSH runs while 48 writes go to eight dirty granules at offsets of 0 to 21 cycles. The final image check finds every write
+     - write-back start beside a write
+     - rule P-24
+   * - ``cex_partial_same_line``
+     - two or three partial writes with overlapping strobes to one line, on resident lines, on lines that need a fill and on zero granules. At least one pair must be accepted in consecutive cycles, and the lines are checked byte by byte before and after the write-back
+     - merge of back-to-back partial writes
+     - rule P-24
 
 Results
 -------
@@ -230,7 +262,164 @@ The self-check tests pass in both simulators, and deliberate faults in the stand
    * - corpus stored bytes against the library
      - 136,643 against 133,630, ratio 1.023 (limit 1.10)
 
-The failures are listed below, each with the rule of the specification that it breaks.
+The failing tests are listed as known issues in the README, each with its reason. ``cex_read_behind_held_write`` fails because INVALIDATE and FORMAT wait for every outstanding read, while the interface specification (Maintenance beside host traffic) exempts reads of a line that a write held on sectors precedes.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted. Registers start at zero in these runs, because the top-level testbench raises reset only after the first clock edge. Random initial state is covered by the simulator in ``make test``.
+
+A line counts as covered when every Verilator block that contains it has run. A branch is one arm of an ``if`` or of a ``?:`` operator. The arms of a ``case`` are Verilator line blocks and so count as lines. The target is 90% of the lines and 90% of the branches in total, and the target fails with ``FAIL coverage <figure> below 90%``, where the figure is the lower of the two. A build error, a crash, a missing coverage file, an exclusion that matches nothing, or a failing test that is not listed as a known issue also fails the target. The merged data, the uncovered points (``uncovered.txt``) and annotated sources are left in ``build/coverage``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclude.txt`` holds one exclusion a line, as a file pattern, a source pattern and a reason, separated by ``|``. The source pattern is a regular expression matched against the line of the coverage point, or one of two region forms: ```ifndef SYNTHESIS`` (the region up to its ```endif``) and ``function NAME`` (the function body).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - excluded
+     - points
+     - reason
+   * - ```ifndef SYNTHESIS`` regions of every RTL file
+     - 23
+     - assertions and their helper logic, not part of the synthesized design
+   * - ``ceil_div`` and ``pick_kind`` in the RAM wrappers
+     - 10
+     - constant functions, evaluated only at elaboration to pick the macro kind
+   * - state ``default`` arms in ``jg_cmp_pack``, ``jg_dcmp_engine``, ``jg_sec``, ``jg_sec_list`` and ``jg_stt_maint``, operation ``default`` in ``jg_stt_lookup``
+     - 6
+     - every state or operation kind has an arm of its own, so the default is reached only from an encoding that the enumeration does not name
+
+Other ``default`` arms are not excluded. The default of ``mnt_i.op`` in ``jg_stt_maint`` handles ``UnitSpill``, a legal value, and stays counted.
+
+Figures
+~~~~~~~
+
+Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The whole target took 12 minutes on 8 cores. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - unit
+     - lines
+     - branches
+   * - cmp
+     - 252 of 252 (100.0%)
+     - 222 of 224 (99.1%)
+   * - common
+     - 32 of 32 (100.0%)
+     - 50 of 50 (100.0%)
+   * - ctl
+     - 207 of 207 (100.0%)
+     - 58 of 58 (100.0%)
+   * - dcmp
+     - 298 of 298 (100.0%)
+     - 136 of 136 (100.0%)
+   * - gbuf
+     - 248 of 251 (98.8%)
+     - 206 of 206 (100.0%)
+   * - gen
+     - 85 of 85 (100.0%)
+     - 68 of 68 (100.0%)
+   * - host_trk
+     - 99 of 99 (100.0%)
+     - 102 of 102 (100.0%)
+   * - mem
+     - 64 of 64 (100.0%)
+     - 74 of 74 (100.0%)
+   * - sba
+     - 53 of 53 (100.0%)
+     - 28 of 28 (100.0%)
+   * - sec
+     - 199 of 203 (98.0%)
+     - 90 of 98 (91.8%)
+   * - stt
+     - 245 of 246 (99.6%)
+     - 135 of 140 (96.4%)
+   * - tag
+     - 573 of 591 (97.0%)
+     - 396 of 406 (97.5%)
+   * - total
+     - 2,355 of 2,381 (98.9%)
+     - 1,565 of 1,590 (98.4%)
+
+``jg_top`` contains only instances and continuous assignments, which carry no line or branch points. The known failures of ``dcmp_rate``, ``dcmp_review_worst`` and ``dcmp_short_sequences`` end before their coverage data is written, so they add nothing to the figures.
+
+The uncovered points that are worth a test are:
+
+- error paths in the sector manager's list (``jg_sec_list``): a write error on the spill path, the recovery after it, and stalls of the spill and refill steps,
+- the table cache's maintenance scan waiting for a busy pipeline (``jg_stt_maint``), a ``UnitSpill`` operation reaching it, and an install whose line was already present (``jg_stt_lookup``),
+- a table read error during eviction and maintenance of the tag store (``stt_err_i`` in ``jg_tag_evict`` and ``jg_tag_maint``), a malformed entry found by a fill, and the error port held busy (``err_ready_i`` low),
+- a stalled raw write and a stalled finish in the compressor's packer (``jg_cmp_pack``),
+- the granule buffer's hit counter at its limit (``jg_gbuf``).
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan that can be seen at the ports of ``jg_top`` are SVA ``cover property`` statements in ``dv/coverage_points.sv``, which is bound into ``jg_top`` for the top-level suites of ``make coverage`` only. The others are checked by their tests alone and are not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - cover property
+     - test plan cover point
+     - result
+   * - ``cp_read_okay``, ``cp_write_okay``
+     - first read and write
+     - hit
+   * - ``cp_same_line_ar_aw``
+     - same-cycle AR and AW
+     - hit
+   * - ``cp_reads_open_64``
+     - 64 reads in flight
+     - hit
+   * - ``cp_open_96``
+     - 96 outstanding
+     - hit
+   * - ``cp_w_after_aw``
+     - W after AW
+     - hit
+   * - ``cp_partial_strobe``
+     - partial strobes
+     - hit
+   * - ``cp_illegal_long_burst``
+     - long illegal burst
+     - hit
+   * - ``cp_read_slverr``, ``cp_write_slverr``
+     - disabled read and write
+     - hit
+   * - ``cp_dram_read_slverr``, ``cp_dram_read_decerr``
+     - SLVERR and DECERR
+     - hit
+   * - ``cp_dram_write_error``, ``cp_command_error``
+     - write error during growth
+     - hit
+   * - ``cp_reset_in_traffic``, ``cp_reset_in_command``
+     - reset with reads, writes and a command in flight
+     - hit
+   * - ``cp_request_after_reset``
+     - request in the first cycle after reset
+     - hit
+   * - ``cp_flush_traffic``
+     - FLUSH under traffic
+     - hit
+   * - ``cp_invalidate_traffic``
+     - INVALIDATE with reads and writes in flight
+     - hit
+   * - ``cp_zero_traffic``
+     - ZERO of each residency (beside traffic only)
+     - hit
+   * - ``cp_zero_held_write``
+     - ZERO with held writes
+     - hit
+   * - ``cp_watermark_low``, ``cp_watermark_crit``
+     - LOW, CRIT
+     - hit
 
 Known issues and specification questions
 ----------------------------------------
@@ -278,3 +467,132 @@ Specification questions:
      - The lz4 library decodes a block with a match offset of 0, which the LZ4 format forbids. The specification should say whether such a stored block is malformed. The tests avoid it.
    * - reads outstanding
      - The block accepted 65 to 66 reads that had not yet returned their beat (``uc1_random``). The specification gives 64 as the host's limit. Proposed rule: the block never has more than 64 reads and 32 writes accepted and unanswered.
+
+Planted test bugs
+-----------------
+
+The planted test bugs are deliberate one-line faults in the RTL, 30 of them drawn once across the units, half in control logic. They exist to show that the tests catch real faults, and they are applied only to copies of the tree in the build folder, never to the design. The table ``dv/mutants/mutants.tsv`` gives each row's file, line, fault kind and operator, the old and the new text of the line, and the test that must catch it (``suite:test:seed``). A row leaves the table only if it does not build or its line is gone, and a later draw only adds rows.
+
+``make mutants`` runs ``dv/mutants/run.py`` over every row. The runner copies the tree, replaces the old text with the new one and runs the row's test in the simulator. A row has one of three results:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - result
+     - rule
+   * - killed
+     - the test prints a FAIL line, an assertion fails or the cycle watchdog expires
+   * - proved equivalent
+     - the test column reads ``eqy:NAME:-`` and the equivalence proof ``dv/mutants/eqy/NAME.eqy`` passes, with the untouched tree as gold and the mutated copy as gate
+   * - waived
+     - the test column reads ``waived:-:-`` and ``dv/mutants/waivers.tsv`` gives the reason
+
+A build error, a wall-clock time-out, a proof that fails or does not finish, and a waiver without a reason all fail the row. At most two rows may be waived, and the run fails with a third. ``--only M02 M11`` runs the named rows alone.
+
+Each proof runs on the unit that holds the changed line. The proof of ``jg_gbuf`` keeps the RAM macros and the larger submodules as black boxes on both sides, because they are unchanged and are then compared at their pins.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - row
+     - fault
+     - result
+   * - M01
+     - buffer commit stage not made valid on a load
+     - killed by ``gbuf:tb_gbuf``
+   * - M02
+     - tag fill ``hit_o`` outside the lookup answer
+     - killed by ``tag:tag_stats``, which requires one hit per fill of a cached granule, one miss per fill of a dropped one and one pulse per fill in random traffic
+   * - M03
+     - tag release payload valid inverted
+     - killed by ``tag:tag_random``
+   * - M04
+     - generation pool entry kept on a drop
+     - killed by ``gen:gen_random``
+   * - M05
+     - tag release queue popped outside idle
+     - killed by ``tag:tag_random``
+   * - M06
+     - buffer ``busy_o`` encoder terms joined by AND
+     - waived (below)
+   * - M07
+     - sector manager ``busy_o`` inverted
+     - killed by ``sec:tb_sec``
+   * - M08
+     - tag insert operation valid inverted
+     - killed by ``tag:tag_random``
+   * - M10
+     - scatter ``busy_o`` inverted
+     - killed by ``mem:tb_mem``
+   * - M11
+     - tag port arbiter advances on ready alone
+     - killed by ``tag:tag_arb_order``, which checks round-robin order through stalls on a stand-alone arbiter with three requesters
+   * - M12
+     - decoder ``need_end`` of a long literal subtracts
+     - proved equivalent (``jg_dcmp_parse``), because ``need_end`` is never read
+   * - M13
+     - encoder final literal length adds
+     - killed by ``cmp_e2:cmp_raw_bound``, because compressible granules then exceed the bound and are stored raw, which ``cmp_backpressure`` accepts
+   * - M14
+     - scatter ready inverted
+     - killed by ``mem:tb_mem``
+   * - M15
+     - tag busy flop set instead of cleared by its owner
+     - killed by ``tag:tag_random``
+   * - M16
+     - DRAM write error reported on every B
+     - killed by ``mem:tb_mem`` (phase ``mem_error_count``), which requires exactly one error event per failed write response
+   * - M17
+     - table step of ZERO not sent to the table unit
+     - killed by ``ctl:sequence``
+   * - M18
+     - decoder extension table loop one past the end
+     - proved equivalent (``jg_dcmp_parse``), because the extra write is out of range and dropped
+   * - M19
+     - tag table response slot match inverted
+     - killed by ``tag:tag_random``
+   * - M20
+     - tag insert operation marked as victim
+     - waived (below)
+   * - M21
+     - encoder response slot reset to 1
+     - killed by ``cmp_e2:cmp_backpressure``
+   * - M22
+     - buffer fill run flag not cleared when the fill is done
+     - killed by ``gbuf:tb_gbuf``
+   * - M23
+     - host read tracker ``idle_o`` inverted
+     - killed by ``host_trk:random``
+   * - M24
+     - sub-block pool count decremented on return
+     - killed by ``sba:tb_sba``
+   * - M25
+     - buffer write-back selection loop one past the end
+     - open, and the row fails: the extra write is out of range and dropped, but the proof (``jg_gbuf``) did not finish within 20 minutes
+   * - M26
+     - tag victim operation not marked in progress
+     - killed by ``tag:tag_random``
+   * - M27
+     - tag sub-block ready on OR of its terms
+     - killed by ``tag:tag_random``
+   * - M28
+     - tag index FIFO pushes on OR of its terms
+     - killed by ``tag:tag_random``
+   * - M29
+     - encoder insert order check inverted
+     - killed by ``cmp_e2:cmp_backpressure``
+   * - M31
+     - free-list write valid inverted for spill sends
+     - killed by ``sec:tb_sec``
+   * - M32
+     - encoder clock enable terms joined with and
+     - killed by ``cmp_e2:cmp_backpressure``
+
+Row M09 (sector manager claim lock) left the table when its line was rewritten to lock claims until the available count is current, and the first row M30 (table cache third stage) left it when the table cache was split and the line renamed. Rows M31 and M32 were drawn with seed 2 to keep thirty rows, and committed before they were run.
+
+The two waived rows cannot change any output under the unit contracts, but their proof needs an invariant over several registers, which a partitioned equivalence check cannot use. M06 breaks the ``busy_o`` term of the encoder read stage. That stage only holds a read of a write-back job, and the job's entry keeps its in-flight flag until the insert is done, so ``busy_o`` is already high whenever the term differs. M20 sets the victim bit of insert operations. The decide stage reads that bit only for victim and evict operations, and an insert keeps its kind through the pipeline and the replay queue.

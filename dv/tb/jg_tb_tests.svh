@@ -1342,6 +1342,313 @@
     pass();
   endtask
 
+  // INVALIDATE with a read queued behind a write held on sectors
+  task automatic test_cex_read_behind_held_write();
+    bit [31:0] available;
+    bit found;
+    setup(512, 28'd400, 0, 0);
+    watchdog = cycle + 2000000;
+    for (int g = 0; g < 60; g++) wr_granule(27'(g), gen_granule(KindRandom), 8'(g));
+    drain(1000000);
+    run_cmd(OpFlush);
+
+    // hold a write to an absent granule
+    reg_rd(RegAvailable, available);
+    reg_wr(RegWmCrit, available - 3);
+    reg_wr(RegIrqStatus, 32'hf);
+    wr_line(140, 6, gen_line(3));
+    wait_cycles(3000);
+    if (b_out.size() == 0) fail($sformatf("write to absent granule 140 not held with AVAILABLE %0d", available));
+
+    // a read of the same line, and one of a stored granule
+    rd_line(140, 6, 8'h21);
+    rd_line(30, 2, 8'h22);
+    for (int i = 0; i < 2000 && (ar_todo.size() != 0 || ar_cur != null); i++) @(posedge clk);
+    if (ar_todo.size() != 0 || ar_cur != null) fail("read of a line under a held write not accepted");
+
+    run_cmd(OpInvalidate, 100000);
+    if (b_out.size() == 0) fail("held write answered during INVALIDATE with no claim released");
+    found = 0;
+    foreach (rd_out[i]) if (rd_out[i].addr[36:10] == 140) found = 1;
+    if (!found) fail("read behind the held write answered before the write was stored");
+
+    // releasing the claim lets the write and then the read finish
+    reg_wr(RegWmCrit, 0);
+    drain(200000, "held write and read");
+    rd_granule(140);
+    rd_granule(30);
+    flush_and_check("final");
+    pass();
+  endtask
+
+  // a gather fails after the host rewrote every line, under a write-back
+  task automatic test_cex_fill_error_after_rewrite();
+    bit [26:0] grans[$] = '{27'd72, 27'd76, 27'd80};
+    setup(256);
+    store_in_dram(grans, KindText);
+    u_dram.rd_latency = 400;
+    u_dram.jitter = 0;
+    foreach (grans[i]) begin
+      bit [26:0] g;
+      bit [27:0] sector;
+      int unsigned errors;
+      g = grans[i];
+      sector = first_sector(g);
+      u_dram.rd_err[sector] = RespSlverr;
+      for (int l = 0; l < 15; l++) wr_line(g, l, gen_line(3));
+      drain();
+      errors = u_dram.rd_errs_sent;
+
+      // FLUSH starts the fill, and the last line lands while the gather is out
+      fork
+        run_cmd(OpFlush, 400000, 1);
+        begin
+          @(posedge clk iff (m_arvalid && m_arready && m_araddr[35:8] == sector));
+          wr_line(g, 15, gen_line(3));
+          drain(5000, "last line under the gather");
+          if (u_dram.rd_errs_sent != errors) fail($sformatf("gather of %h failed before line 15 was stored", g));
+        end
+      join
+      drain();
+      if (u_dram.rd_errs_sent == errors) fail($sformatf("gather of %h never failed", g));
+      u_dram.rd_err.delete();
+      reg_wr(RegErrStatus, 32'h8000_000f);
+      rd_granule(g);
+      drain(50000, "read after the failed fill");
+    end
+
+    u_dram.rd_latency = 24;
+    u_dram.jitter = 8;
+    flush_and_check("rewritten granules");
+    evict_buffer();
+    run_cmd(OpInvalidate);
+    foreach (grans[i]) rd_granule(grans[i], 8'(i));
+    drain();
+    pass();
+  endtask
+
+  // full-line writes to a granule whose poison sits in a cache tag
+  task automatic test_cex_poison_then_full_write();
+    bit [26:0] grans[$] = '{27'd90};
+    setup(256);
+    store_in_dram(grans, KindText);
+
+    // poison the granule and write it back into its tag
+    u_dram.rd_err[first_sector(90)] = RespSlverr;
+    wr_line(90, 0, gen_line(3));
+    drain();
+    poisoned[90] = 1;
+    rd_line(90, 5);
+    drain(50000, "read of poisoned entry");
+    if (u_dram.rd_errs_sent == 0) fail("gather of granule 90 never failed");
+    u_dram.rd_err.delete();
+    run_cmd(OpFlush);
+    evict_buffer();
+    rd_line(90, 0);
+    drain(50000, "read of written line after write-back");
+    evict_buffer();
+
+    // the write-allocated entry serves its own line
+    wr_line(90, 3, gen_line(3));
+    drain();
+    poisoned.delete(90);
+    rd_line(90, 3);
+    drain(50000, "read of the written line");
+    poisoned[90] = 1;
+    rd_line(90, 7);
+    drain(50000, "read of an unwritten line");
+
+    // a line written after the failure reads SLVERR once written back
+    wr_line(90, 9, gen_line(3));
+    drain();
+    poisoned.delete(90);
+    rd_line(90, 9);
+    drain(50000, "read of a line written after the failure");
+    poisoned[90] = 1;
+    run_cmd(OpFlush);
+    evict_buffer();
+    rd_line(90, 9);
+    drain(50000, "read of a written-back line");
+
+    // rewriting every line clears the poison
+    evict_buffer();
+    wr_granule(90, gen_granule(KindText));
+    drain();
+    poisoned.delete(90);
+    rd_granule(90);
+    flush_and_check("rewritten granule");
+    evict_buffer();
+    run_cmd(OpInvalidate);
+    rd_granule(90);
+    drain();
+    pass();
+  endtask
+
+  // partial writes that wait for fills while DIRTY_MAX forces write-backs
+  task automatic test_cex_partial_merge_before_writeback();
+    bit [26:0] grans[$];
+    int count;
+    count = Cfg.DirtyMax + 16;
+    for (int i = 0; i < count; i++) grans.push_back(27'(400 + i));
+    setup(1024);
+    store_in_dram(grans, KindText);
+    watchdog = cycle + 6000000;
+
+    dram_backpressure(90, 200, 40);
+    foreach (grans[i]) wr_line(grans[i], i % 16, gen_line(3), rnd_strb(), 8'(i));
+    drain(400000, "partial writes under fills");
+    foreach (grans[i]) begin
+      wr_line(grans[i], (i + 5) % 16, gen_line(2), rnd_strb(), 8'(i));
+      if (i % 3 == 0) wr_line(grans[i], (i + 9) % 16, gen_line(1), rnd_strb(), 8'(i + 1));
+    end
+    drain(400000, "second round");
+
+    dram_backpressure(100, 24, 8);
+    foreach (grans[i]) rd_granule(grans[i], 8'(i));
+    drain(400000, "reads");
+    flush_and_check("partial writes");
+    evict_buffer();
+    run_cmd(OpInvalidate);
+    foreach (grans[i]) rd_granule(grans[i], 8'(i));
+    drain(400000, "reads from DRAM");
+    pass($sformatf("%0d granules", count));
+  endtask
+
+  // back-to-back misses and inserts in one tag set
+  task automatic test_cex_tag_same_set_misses();
+    bit [26:0] stored[$];
+    int unsigned hits_before;
+    int unsigned hits_after;
+    setup(6 * 513 + 64);
+    for (int k = 0; k < 4; k++) stored.push_back(set_member(11, k));
+    store_in_dram(stored, KindText);
+
+    // fills of one set, lookups back to back
+    foreach (stored[i]) rd_line(stored[i], 0, 8'(i));
+    drain(100000, "fills of one set");
+    foreach (stored[i]) rd_granule(stored[i], 8'(i));
+    drain();
+
+    // inserts of one set, two of them new members
+    foreach (stored[i]) wr_line(stored[i], i, gen_line(1), '1, 8'(i));
+    for (int k = 4; k < 6; k++) wr_granule(set_member(11, k), gen_granule(KindText), 8'(k));
+    flush_and_check("one set");
+
+    // each member must come back from its own tag
+    evict_buffer();
+    for (int k = 0; k < 6; k++) begin
+      stat(RegStatTagHits, hits_before);
+      rd_granule(set_member(11, k), 8'(k));
+      drain();
+      stat(RegStatTagHits, hits_after);
+      if (hits_after == hits_before) fail($sformatf("granule %h did not hit the compressed cache", set_member(11, k)));
+    end
+    pass();
+  endtask
+
+  // two AWs to one granule that has no entry, in consecutive cycles
+  task automatic test_cex_same_granule_writes();
+    bit [26:0] stored[$];
+    wr_rec first[$];
+    wr_rec second[$];
+    bit [31:0] dirty;
+    int adjacent;
+    for (int i = 0; i < 8; i++) stored.push_back(27'(528 + i));
+    setup(1024);
+    store_in_dram(stored, KindText);
+
+    // absent granules first, then granules stored in DRAM
+    adjacent = 0;
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 8; i++) begin
+        bit [26:0] g;
+        g = 27'(520 + 8 * round + i);
+        first.push_back(wr_line_rec(g, i, gen_line(3), i % 3 == 1 ? rnd_strb() : '1, 8'(i)));
+        second.push_back(wr_line_rec(g, i + 8, gen_line(3), i % 3 == 2 ? rnd_strb() : '1, 8'(i + 16)));
+      end
+      drain();
+      reg_rd(RegDirtyEntries, dirty);
+      if (dirty > 8 * (round + 1)) fail($sformatf("DIRTY_ENTRIES %0d after writes to %0d granules", dirty, 8 * (round + 1)));
+    end
+    foreach (first[i]) if (second[i].aw_cycle == first[i].aw_cycle + 1) adjacent++;
+    if (adjacent == 0) fail("no pair of writes accepted in consecutive cycles");
+
+    for (int g = 520; g < 536; g++) rd_granule(27'(g), 8'(g));
+    drain();
+    flush_and_check("pairs of writes");
+    evict_buffer();
+    for (int g = 520; g < 536; g++) rd_granule(27'(g), 8'(g));
+    drain();
+    pass($sformatf("%0d of 16 pairs back to back", adjacent));
+  endtask
+
+  // write-backs started beside writes in flight to the same entries
+  task automatic test_cex_writeback_beside_write();
+    setup(512);
+    for (int round = 0; round < 8; round++) begin
+      bit [26:0] base;
+      base = 27'(100 + 8 * round);
+      for (int g = 0; g < 8; g++) wr_line(base + 27'(g), 0, gen_line(3), '1, 8'(g));
+      drain();
+      fork
+        run_cmd(OpFlush);
+        begin
+          wait_cycles(3 * round);
+          for (int i = 0; i < 48; i++)
+            wr_line(base + 27'(i % 8), 1 + i / 8, gen_line(3), i % 2 ? rnd_strb() : '1, 8'(i));
+        end
+      join
+      drain();
+    end
+
+    // the last FLUSH must find every line written beside a write-back
+    flush_and_check("final");
+    evict_buffer();
+    run_cmd(OpInvalidate);
+    for (int g = 100; g < 164; g++) rd_granule(27'(g), 8'(g));
+    drain();
+    pass();
+  endtask
+
+  // partial writes to one line back to back, merged in AW order
+  task automatic test_cex_partial_same_line();
+    bit [26:0] stored[$];
+    bit [63:0] masks[4] = '{64'h0000_ffff_ffff_0000, 64'h00ff_ff00_00ff_ff00, 64'h0f0f_0f0f_0f0f_0f0f,
+                            64'hffff_0000_0000_ffff};
+    wr_rec first[$];
+    wr_rec second[$];
+    int adjacent;
+    for (int i = 0; i < 8; i++) stored.push_back(27'(600 + i));
+    setup(1024);
+    store_in_dram(stored, KindText);
+
+    // lines resident for the first half, a fill or a zero granule for the rest
+    for (int i = 0; i < 4; i++) rd_granule(stored[i], 8'(i));
+    drain();
+    adjacent = 0;
+    for (int i = 0; i < 12; i++) begin
+      bit [26:0] g;
+      int l;
+      g = i < 8 ? stored[i] : 27'(610 + i);
+      l = (3 * i) % 16;
+      first.push_back(wr_line_rec(g, l, gen_line(3), masks[i % 4], 8'(i)));
+      second.push_back(wr_line_rec(g, l, gen_line(3), masks[(i + 1) % 4], 8'(i + 16)));
+      if (i % 2) wr_line(g, l, gen_line(3), rnd_strb(), 8'(i + 32));
+    end
+    drain();
+    foreach (first[i]) if (second[i].aw_cycle == first[i].aw_cycle + 1) adjacent++;
+    if (adjacent == 0) fail("no pair of partial writes accepted in consecutive cycles");
+
+    for (int i = 0; i < 12; i++) rd_line(first[i].addr[36:10], first[i].addr[9:6], 8'(i));
+    drain();
+    for (int i = 0; i < 12; i++) rd_granule(first[i].addr[36:10], 8'(i));
+    flush_and_check("merged lines");
+    evict_buffer();
+    for (int i = 0; i < 12; i++) rd_line(first[i].addr[36:10], first[i].addr[9:6], 8'(i));
+    drain();
+    pass($sformatf("%0d of 12 pairs back to back", adjacent));
+  endtask
+
 `ifdef JG_TB_SELFTEST
   // host and DRAM models against the behavioural stand-in
   task automatic test_selftest_traffic();
@@ -1467,6 +1774,14 @@
       "rev2_3": test_rev2_3();
       "rev2_4": test_rev2_4();
       "rev2_6": test_rev2_6();
+      "cex_read_behind_held_write": test_cex_read_behind_held_write();
+      "cex_fill_error_after_rewrite": test_cex_fill_error_after_rewrite();
+      "cex_poison_then_full_write": test_cex_poison_then_full_write();
+      "cex_partial_merge_before_writeback": test_cex_partial_merge_before_writeback();
+      "cex_tag_same_set_misses": test_cex_tag_same_set_misses();
+      "cex_same_granule_writes": test_cex_same_granule_writes();
+      "cex_writeback_beside_write": test_cex_writeback_beside_write();
+      "cex_partial_same_line": test_cex_partial_same_line();
 `ifdef JG_TB_SELFTEST
       "selftest_traffic": test_selftest_traffic();
       "selftest_image": test_selftest_image();
