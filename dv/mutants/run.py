@@ -52,9 +52,14 @@ def prove(row, source, work, timeout, name):
     if not apply(work / "gate", row):
         return row, "line gone", ""
     script = source / "dv" / "mutants" / "eqy" / f"{name}.eqy"
-    if not script.is_file():
+    induction = script.with_suffix(".ys")
+    if induction.is_file():
+        # a register-matched induction, where a partitioned proof does not finish
+        cmd = ["yosys", "-q", "-l", "proof.log", str(induction)]
+    elif script.is_file():
+        cmd = ["eqy", "-f", "-j", "2", "-d", "proof", str(script)]
+    else:
         return row, "proof missing", str(script.name)
-    cmd = ["eqy", "-f", "-j", "2", "-d", "proof", str(script)]
     try:
         proc = subprocess.run(cmd, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               timeout=timeout)
@@ -62,7 +67,7 @@ def prove(row, source, work, timeout, name):
         return row, "proof time-out", ""
     out = proc.stdout.decode(errors="replace")
     (work / "run.log").write_text(out)
-    if proc.returncode == 0 and re.search(r"DONE \(PASS", out):
+    if proc.returncode == 0 and (induction.is_file() or re.search(r"DONE \(PASS", out)):
         return row, "proved equivalent", name
     failed = re.search(r"^.*Failed to prove.*$", out, re.M)
     return row, "not proved", failed.group(0)[-100:] if failed else f"exit status {proc.returncode}"
