@@ -1,0 +1,193 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan, and the protocol models added their own counterexamples. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names are those of ``dv/tests.list`` (``make test``) unless another target is named. The protocol model rows refer to the configurations of ``make model``, which is not part of CI.
+
+Review of the architecture
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - 32 reads of one ID hit every buffer entry while the oldest read of that ID misses and needs a dirty victim. Reads held entries until their R beat, so all 33 hung.
+     - high, hang
+     - A 64-byte response slot per read. A read copies its line and releases the entry, and per-ID order is kept only on R.
+     - ``dr01``, model ``granule_host``
+   * - DR-02
+     - A full-line write creates an entry without a fill. A later read of another line, or a write-back, waited for lines never loaded.
+     - high, hang and corruption
+     - A read hit on an invalid line and the write-back of an entry that is not fully valid start the fill. Write-back waits for all lines.
+     - ``dr02``, ``tb_gbuf`` (partial granule)
+   * - DR-03
+     - Eight granules of one set were pinned by buffer residency, so a ninth could get no tag.
+     - high, hang
+     - Residency does not pin tags. A tag is busy only during a decode, insert or eviction, and chain-limit eviction takes a member that is not busy.
+     - ``dr03``, ``tag_chain``
+   * - DR-04
+     - A dirty victim was being written to DRAM when a read queued a decode on it. The tag was dropped at the B and its sub-blocks reused.
+     - high, corruption
+     - An eviction keeps the tag, clean, if it was referenced meanwhile. An insert waits for the eviction, and decodes mark the tag busy.
+     - ``dr04``, ``tag_random``, model ``granule_host``
+   * - DR-05
+     - With every entry dirty, a read of a cached granule first waited for a write-back, about 258 cycles.
+     - medium, latency
+     - At most 24 dirty entries, and read misses prefer clean victims.
+     - ``dr05`` (91 cycles), ``tb_gbuf`` (dirty limit)
+   * - DR-06
+     - Every dirty copy held a 4-sector claim, writes were held with 200 sectors free, nothing cleaned the dirty copies and ZERO queued behind the held write.
+     - high, hang
+     - A held write is demand: dirty copies are written back and evicted oldest first. ZERO passes held writes. CRIT fires on a refused claim.
+     - ``uc4_watermarks``, ``rev2_2``, model ``granule_zero``
+   * - DR-07
+     - Streaming new granules with ``GEN_PERIOD`` above the tag count left every tag referenced and no sweep due, so no victim existed.
+     - high, hang
+     - A scan that finds no candidate while a tag is needed runs a sweep at once.
+     - ``dr07``, ``tag_gen_period_max``, ``gen_stuck``
+   * - DR-08
+     - A fill failed under an entry with host-written lines. The dirty entry could neither be written back nor dropped.
+     - high, hang
+     - The entry is poisoned, its other lines and a waiting partial write return SLVERR, and the granule is stored with the poison bit.
+     - ``dr08``, ``err_gather``, ``tb_gbuf`` (fill error)
+   * - DR-09
+     - INVALIDATE ran beside host traffic. A write acknowledged between its flush and drop was lost.
+     - high, corruption
+     - INVALIDATE holds new requests and drains outstanding ones before it flushes and drops. Claims are also held from the end of the drain, so a write held on sectors completes after the command.
+     - ``invalidate_traffic``, model ``granule_flush``
+   * - DR-10
+     - A write to an entry under write-back skipped its claim, so the reserve was overdrawn.
+     - high, hang at low sectors
+     - The entry turns clean when its write-back starts, and its claim travels with the data. A later write takes a new claim.
+     - ``dr10``, claim assertions in ``jg_gbuf``, model ``pipeline_write``
+   * - DR-11
+     - Small-integer blocks of short sequences decoded at 12.8 bytes per cycle with two sequences per cycle.
+     - high, target
+     - Four sequences per cycle into a copy stage that builds 16 bytes from a banked history.
+     - ``dcmp_short_sequences``, ``dcmp_review_worst`` (both listed as known issues on the rate measured from the first data)
+   * - DR-12
+     - With 64 reads on one ID, a 20-cycle front end gave 0.73 beats per cycle.
+     - high, target
+     - Front end of 10 cycles or less, last line of a granule within about 100 cycles.
+     - ``bw_stream`` (0.758 beats per cycle on one ID)
+   * - DR-13
+     - A hit on the fourth chain entry exceeded the 110-cycle cache-hit budget.
+     - medium, latency
+     - Four chain hops of 2 cycles and a 10-cycle front end.
+     - ``dr13``, ``lat_cache_hit`` (99 cycles)
+   * - DR-14
+     - Two encoders at 150 cycles per granule gave 5.46 GB/s against 6.4.
+     - medium, bandwidth
+     - Setup and drain overlap the next granule.
+     - ``cmp_rate`` (121.3 to 121.9 cycles per granule)
+   * - DR-15
+     - ZERO of a granule whose dirty tag was being evicted was overwritten by the eviction's table update.
+     - high, stale data
+     - Every operation on a busy tag waits, ZERO included.
+     - ``dr15``, model ``granule_zero``
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - A buffer entry counted clean while its write-back was in flight could be taken by a read miss, and a read then hit the older tag. A zero write-back could also finish before an older LZ4 one and be overwritten.
+     - high, corruption
+     - The entry stays in a write-back state until the insert is done. It can be read and written, but not dropped, zeroed or written back again.
+     - ``rev2_1``, ``tb_gbuf`` (write during write-back), model ``granule_host``
+   * - SR-2
+     - ZERO of a granule with a write held on sectors, and INVALIDATE in the same state, deadlocked.
+     - high, hang
+     - ZERO passes every held write, including one to the same granule. INVALIDATE and FORMAT leave held writes queued.
+     - ``rev2_2``, ``tb_gbuf`` (zero passes held write), model ``granule_zero``
+   * - SR-3
+     - A partly filled free-list sector could not be represented, so a refill after FLUSH handed out false sectors.
+     - high, double ownership
+     - Bit 31 of every list word is a valid bit, and a refill takes only valid words.
+     - ``rev2_3``, ``tb_sec`` (spill image)
+   * - SR-4
+     - A failed DRAM write leaked the newly allocated sectors on every retry, and FLUSH could loop.
+     - high, leak and hang
+     - The new sectors are returned before busy clears, and FLUSH tries each tag a bounded number of times, then ends with an error.
+     - ``rev2_4``, ``tag_scatter_err``, model ``granule_error``
+   * - SR-5
+     - A banked history cannot give 16 bytes per cycle when every match source starts on the same bank, and a four-piece limit costs rate on one-literal sequences.
+     - high, target
+     - Each sequence gets its own read in every byte bank, so there are no bank conflicts, and a word combines up to five sequences.
+     - ``dcmp_review_worst``, ``dcmp_short_sequences`` (16 bytes per cycle line to line, listed as known issues on the rate from the first data)
+   * - SR-6
+     - The tag payload had no poison bit, so a poisoned granule read back as good after its write-back.
+     - high, corruption
+     - A poison bit in the tag payload, set by the insert, checked on every hit and written to the table entry.
+     - ``rev2_6``, ``tag_gather_err``, model ``granule_error``
+
+Found by the protocol models and by simulation
+----------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PM-1
+     - A partial write's fill failed with no host-written line, and the claim it had taken was never released.
+     - high, leak
+     - The entry is dropped, its claim released and the write answered SLVERR (rule P-4).
+     - model ``granule_error``, ``err_gather``, ``cex_fill_error_after_rewrite``
+   * - PM-2
+     - A write-back started while a partial write to the entry waited for its fill, and stored the line before the merge.
+     - high, corruption
+     - A write-back does not start while a partial write waits for the entry's fill (rule P-5).
+     - model ``granule_host``, ``cex_partial_merge_before_writeback``
+   * - PM-3
+     - In the tag pipeline, a younger operation of a set that had read the match array before an older one wrote it used a stale row.
+     - high, duplicate tags
+     - Such operations restart from the home row (rule P-22).
+     - model ``pipeline_tag``, ``cex_tag_same_set_misses``
+   * - PM-4
+     - In the write pipeline, a write-back or victim choice took an entry with a write between its claim and its line write.
+     - high, lost write
+     - Both skip such an entry, and a write waits while an older partial write to its line merges (rule P-24).
+     - model ``pipeline_write``, ``cex_writeback_beside_write``, ``cex_partial_same_line``, ``tb_gbuf`` (selection meets a write)
+   * - IN-1
+     - ZERO ran the buffer step before the tag step, so a read between them filled the old data back into the buffer, where it stayed.
+     - high, stale data
+     - The buffer step runs again after the tag step.
+     - ``zero_range``
+   * - PM-5
+     - INVALIDATE drained a read that waited for a write held on sectors to its line, so the command never ended.
+     - high, hang
+     - Rule P-20 leaves such reads queued with the held write. The drain does not do this yet, which the known-issues list records.
+     - model ``granule_flush``, ``cex_read_behind_held_write`` (listed as a known issue)
+   * - IN-2
+     - The buffer reported a write as held on sectors in the cycle its claim was granted. An INVALIDATE drain ending then let the write turn dirty after the flush had listed the dirty entries, and the drop discarded it after its B.
+     - high, lost write
+     - The held flag excludes the grant cycle, and claims are held from the end of the drain to the end of INVALIDATE and FORMAT.
+     - ``invalidate_traffic``, ``tb_gbuf``
+   * - IN-3
+     - The tracker freed entries before the host took the last R beat or the B, so it accepted 65 reads and 33 writes.
+     - medium, protocol
+     - Counters of requests not yet answered hold AR and AW ready at the limits.
+     - ``limits`` (tracker unit test), ``uc1_random``
+   * - IN-4
+     - The sector manager granted a claim in the first cycle after reset, and a claim judged on an available count that did not yet show an allocation, up to two sectors below the critical watermark.
+     - medium, reserve
+     - The critical level leaves reset at 4, and claims wait two cycles after an allocation.
+     - ``make formal`` (sector manager, ``a_claim_fits``)
