@@ -102,7 +102,7 @@ formal:
 	sh formal/run.sh $(BUILD)/formal
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --timeout 2400
 
 SYN_SRCS = $(addprefix rtl/,$(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | grep .))
 SYN_TOP ?= jg_top
