@@ -484,7 +484,7 @@ The planted test bugs are deliberate one-line faults in the RTL, 30 of them draw
    * - killed
      - the test prints a FAIL line, an assertion fails or the cycle watchdog expires
    * - proved equivalent
-     - the test column reads ``eqy:NAME:-`` and the equivalence proof ``dv/mutants/eqy/NAME.eqy`` passes, with the untouched tree as gold and the mutated copy as gate
+     - the test column reads ``eqy:NAME:-`` and the equivalence proof passes, with the untouched tree as gold and the mutated copy as gate: ``dv/mutants/eqy/NAME.ys`` (a register-matched induction in Yosys) where it exists, else ``dv/mutants/eqy/NAME.eqy``
    * - waived
      - the test column reads ``waived:-:-`` and ``dv/mutants/waivers.tsv`` gives the reason
 
@@ -573,7 +573,7 @@ Results
      - killed by ``sba:tb_sba``
    * - M25
      - buffer write-back selection loop one past the end
-     - open, and the row fails: the extra write is out of range and dropped, but the proof (``jg_gbuf``) did not finish within 20 minutes
+     - proved equivalent (``jg_gbuf``): the extra write is out of range and dropped, and a register-matched induction proves it in about six minutes where the partitioned proof did not finish in twenty
    * - M26
      - tag victim operation not marked in progress
      - killed by ``tag:tag_random``
