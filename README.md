@@ -63,7 +63,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | idle: clock enables low after last response | 64 cycles | met | uc5_idle_power |
 | line coverage of the RTL | 90% | 98.9% | `make coverage` |
 | branch coverage of the RTL | 90% | 98.4% | `make coverage` |
-| planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| planted test bugs killed or proved equivalent | 30, at most 2 waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
