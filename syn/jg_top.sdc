@@ -4,7 +4,10 @@ set io_max 750
 set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+# hold gets its own, smaller margin: with 50 ps nearly every register-to-register
+# path at the fast corner needed a hold buffer, a third of each unit's cells
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set_input_delay -max $io_max -clock clk $data_inputs
