@@ -15,5 +15,9 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# the reset tree is built in layout, so the reset pin is not timed before placement
+# The reset tree is built in layout, so the reset pin is not timed before placement.
+# The layout takes the false path back once the clock tree is in, and sign-off checks
+# recovery and removal against these delays.
+set_input_delay -max $io_max -clock clk [get_ports rst_ni]
+set_input_delay -min $io_min -clock clk [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]

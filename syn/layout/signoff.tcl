@@ -4,6 +4,9 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set failures {}
 
+# recovery and removal count too, whatever the saved constraints hold
+unset_path_exceptions -from [get_ports rst_ni]
+
 # slack at each corner
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
@@ -12,6 +15,25 @@ foreach corner $::env(CORNERS) {
     if {$slack < 0} {
       lappend failures "$corner $check slack $slack"
     }
+  }
+}
+
+# reset pins alone, for the record
+set reset_report $::env(REPORTS_DIR)/signoff_reset.json
+foreach {check min_max} {recovery max removal min} {
+  report_checks -from [get_ports rst_ni] -path_delay $min_max -format json > $reset_report
+  set channel [open $reset_report]
+  set found [regexp {"slack":\s*(-?[0-9.eE+-]+)} [read $channel] -> slack]
+  close $channel
+  if {!$found} {
+    lappend failures "no $check path from rst_ni"
+    continue
+  }
+  # the json report is in seconds
+  set slack [expr {$slack * 1e12}]
+  puts [format "signoff reset %s worst slack %.1f ps" $check $slack]
+  if {$slack < 0} {
+    lappend failures "reset $check slack $slack"
   }
 }
 
