@@ -50,3 +50,9 @@ pnr_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 
 # equivalence of a routed netlist with its RTL: $(call eq_run,TOP,WORK-DIR,NETLIST,STAGES,SOURCES)
 eq_run = SYN_LIBS="$(SYN_LIBS)" sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+
+# a synthesized netlist in the simulator with the kit's cell models, from unknown values:
+# $(call gate_sim_cmd,BUILD-DIR,FILE-ARGS,TOP,SEED,PLUSARGS)
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+gate_sim_cmd = cd $(1) && $(SIM) sim $(2) $(ASAP7_CELL_MODELS) -sv_lib $(abspath $(1))/dpi --top $(3) \
+  --seed $(4) -nospecify +seed=$(4) $(5)
