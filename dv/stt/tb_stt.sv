@@ -105,6 +105,7 @@ module tb;
   jg_mrdata_t  rd_q    [$];
   int unsigned rd_due_q[$];
   int unsigned b_due_q [$];
+  int unsigned b_extra;
   bit          b_err_q [$];
 
   function automatic jg_data_t dram_line(addr_t addr);
@@ -174,7 +175,7 @@ module tb;
             dram[dreq_q[0].addr] = mw.data;
             b_err_q.push_back(1'b0);
           end
-          b_due_q.push_back(cycle + 5 + $urandom_range(0, 30));
+          b_due_q.push_back(cycle + 5 + $urandom_range(0, 30) + b_extra);
           void'(dreq_q.pop_front());
         end
       end else if (mw_valid && mw_ready) begin
@@ -244,6 +245,25 @@ module tb;
       last_err = err;
     end
   end
+
+  // an install that finds a way of its set waiting for a B response
+  int unsigned install_blocked;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lookup.s2_valid_q && (dut.u_lookup.s2_op_q.kind == dut.u_lookup.OpInstall)) begin
+      for (int w = 0; w < Cfg.SttWays; w++) begin
+        if (dut.u_lookup.s2_row[w].valid && dut.u_lookup.s2_row[w].writing) begin
+          install_blocked++;
+          break;
+        end
+      end
+    end
+  end
+
+  function automatic jg_stt_entry_t poisoned(jg_stt_entry_t e);
+    e.poison = 1'b1;
+    return e;
+  endfunction
 
   function automatic jg_stt_entry_t random_entry();
     jg_stt_entry_t e;
@@ -328,6 +348,21 @@ module tb;
     @(negedge clk);
   endtask
 
+  // every table line in DRAM against the model
+  task automatic check_lines(string name);
+    for (int l = 0; l < NumLines; l++) begin
+      jg_data_t line;
+      line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
+      for (int e = 0; e < 4; e++) begin
+        if (line[128*e+:128] !== ref_table[4*l+e]) begin
+          $error("FAIL %s granule %0d holds %h, expected %h", name, 4 * l + e, line[128*e+:128],
+                 ref_table[4*l+e]);
+          errors++;
+        end
+      end
+    end
+  endtask
+
   task automatic report(string name, int unsigned start_count);
     if (errors == start_count) begin
       $display("PASS %s", name);
@@ -343,6 +378,7 @@ module tb;
     jg_stt_entry_t lost_entry;
 
     errors        = 0;
+    b_extra       = 0;
     misses        = 0;
     err_events    = 0;
     reads_done    = 0;
@@ -515,30 +551,157 @@ module tb;
     bad_reads.delete();
     report("stt_fill_retry", start_errors);
 
-    // a line read that fails twice loses the writes waiting on it, with one error event
+    // a line read that fails twice keeps the write waiting on it as a poisoned entry
     start_errors = errors;
     err_events = 0;
-    bad_reads[granule_line_addr(jg_granule_t'(52))] = 2;
-    maintenance(UnitDrop, '0);
     g = jg_granule_t'(52);
-    lost_entry = ref_table[g];
-    send(SttWrite, g, random_entry(), 1'b0);
+    bad_reads[granule_line_addr(g)] = 2;
+    maintenance(UnitDrop, '0);
+    lost_entry = random_entry();
+    send(SttWrite, g, lost_entry, 1'b0);
     send(SttRead, jg_granule_t'(53), '0, 1'b1);
     wait_reads();
-    ref_table[g] = lost_entry;
+    ref_table[g] = poisoned(lost_entry);
     if ((err_events != 1) || (last_err.code != ErrSttRead) ||
         (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
             g
         )))) begin
-      $error("FAIL stt_write_lost %0d error events, code %0d addr %h", err_events, last_err.code,
-             last_err.addr);
+      $error("FAIL stt_fill_give_up %0d error events, code %0d addr %h", err_events,
+             last_err.code, last_err.addr);
       errors++;
     end
     send(SttRead, g, '0, 1'b0);
     send(SttRead, jg_granule_t'(53), '0, 1'b0);
     wait_reads();
+    if (bad_reads[granule_line_addr(g)] != 0) begin
+      $error("FAIL stt_fill_give_up the line was not read again");
+      errors++;
+    end
+    maintenance(UnitFlush, '0);
+    check_lines("stt_fill_give_up");
+    send(SttWrite, g, random_entry(), 1'b0);
+    send(SttRead, g, '0, 1'b0);
+    wait_reads();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_fill_give_up");
+    if (err_events != 1) begin
+      $error("FAIL stt_fill_give_up %0d error events in all", err_events);
+      errors++;
+    end
     bad_reads.delete();
-    report("stt_write_lost", start_errors);
+    report("stt_fill_give_up", start_errors);
+
+    // victims whose first write fails stay in their way and are written again
+    start_errors = errors;
+    err_events = 0;
+    maintenance(UnitDrop, '0);
+    for (int k = 0; k < 4; k++) begin
+      g = jg_granule_t'(13 + 32 * k);
+      send(SttWrite, g, random_entry(), 1'b0);
+      bad_writes[granule_line_addr(g)] = 1;
+    end
+    line_writes.delete();
+    for (int k = 4; k < 7; k++) begin
+      send(SttRead, jg_granule_t'(13 + 32 * k), '0, 1'b0);
+    end
+    wait_reads();
+    maintenance(UnitFlush, '0);
+    for (int k = 0; k < 4; k++) begin
+      g = jg_granule_t'(13 + 32 * k);
+      if (line_writes[granule_line_addr(g)] != 2) begin
+        $error("FAIL stt_victim_retry line of granule %0d written %0d times", g,
+               line_writes[granule_line_addr(g)]);
+        errors++;
+      end
+    end
+    check_lines("stt_victim_retry");
+    if (err_events != 0) begin
+      $error("FAIL stt_victim_retry %0d error events", err_events);
+      errors++;
+    end
+    bad_writes.delete();
+    report("stt_victim_retry", start_errors);
+
+    // a line is not evicted while its failing write waits for the B response
+    start_errors = errors;
+    err_events = 0;
+    install_blocked = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(17);
+    send(SttWrite, g, random_entry(), 1'b0);
+    bad_writes[granule_line_addr(g)] = 1;
+    line_writes.delete();
+    b_extra = 300;
+    fork
+      maintenance(UnitFlush, '0);
+      begin
+        while (!line_writes.exists(granule_line_addr(g))) @(posedge clk);
+        for (int k = 1; k < 6; k++) begin
+          send(SttRead, jg_granule_t'(17 + 32 * k), '0, 1'b0);
+        end
+      end
+    join
+    wait_reads();
+    b_extra = 0;
+    if (install_blocked == 0) begin
+      $error("FAIL stt_write_pending_evict no install met the line in flight");
+      errors++;
+    end
+    if (line_writes[granule_line_addr(g)] != 2) begin
+      $error("FAIL stt_write_pending_evict line written %0d times",
+             line_writes[granule_line_addr(g)]);
+      errors++;
+    end
+    check_lines("stt_write_pending_evict");
+    maintenance(UnitDrop, '0);
+    send(SttRead, g, '0, 1'b0);
+    wait_reads();
+    if (err_events != 0) begin
+      $error("FAIL stt_write_pending_evict %0d error events", err_events);
+      errors++;
+    end
+    bad_writes.delete();
+    report("stt_write_pending_evict", start_errors);
+
+    // three failed writes in a row poison the entries they carried, which then reach DRAM
+    start_errors = errors;
+    err_events = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(9);
+    lost_entry = random_entry();
+    send(SttWrite, g, lost_entry, 1'b0);
+    bad_writes[granule_line_addr(g)] = 1000;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (err_events != 0) begin
+      $error("FAIL stt_write_poison %0d error events after two failed writes", err_events);
+      errors++;
+    end
+    maintenance(UnitFlush, '0);
+    ref_table[g] = poisoned(lost_entry);
+    if ((err_events != 1) || (last_err.code != ErrDramWrite) ||
+        (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
+            g
+        )))) begin
+      $error("FAIL stt_write_poison %0d error events, code %0d addr %h", err_events,
+             last_err.code, last_err.addr);
+      errors++;
+    end
+    if (line_writes[granule_line_addr(g)] != 4) begin
+      $error("FAIL stt_write_poison line written %0d times", line_writes[granule_line_addr(g)]);
+      errors++;
+    end
+    send(SttRead, g, '0, 1'b0);
+    send(SttRead, g + 1, '0, 1'b0);
+    wait_reads();
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_write_poison");
+    maintenance(UnitDrop, '0);
+    send(SttRead, g, '0, 1'b0);
+    send(SttRead, g - 1, '0, 1'b0);
+    wait_reads();
+    report("stt_write_poison", start_errors);
 
     // a line write that fails leaves the line dirty, and UnitFlush writes it again
     start_errors = errors;

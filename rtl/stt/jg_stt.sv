@@ -174,9 +174,11 @@ module jg_stt
   jg_granule_t       zero_granule;
   logic              writes_idle;
   logic              writes_out;
-  logic              dirty_valid;
-  line_t             dirty_line;
-  logic              dirty_pop;
+  logic              bresp_valid;
+  bresp_t            bresp;
+  logic              bresp_pop;
+  logic        [3:0] mq_mask;
+  logic              give_up;
 
   jg_stt_mshr #(
       .NumMshr(NumMshr),
@@ -346,9 +348,9 @@ module jg_stt
       .scan_busy_i(scan_busy),
       .scan_set_i(scan_set),
       .zero_granule_i(zero_granule),
-      .dirty_valid_i(dirty_valid),
-      .dirty_line_i(dirty_line),
-      .dirty_pop_o(dirty_pop),
+      .bresp_valid_i(bresp_valid),
+      .bresp_i(bresp),
+      .bresp_pop_o(bresp_pop),
       .pick_scan_o(pick_scan),
       .pick_zero_o(pick_zero),
       .s2_flush_o(s2_flush),
@@ -363,13 +365,15 @@ module jg_stt
       .data_wdata_o(data_wdata),
       .mq_push_o(mq_push),
       .mq_data_o(mq_data),
+      .mq_mask_o(mq_mask),
       .s3_next_valid_o(s3_next_valid),
       .s3_next_o(s3_next),
       .s2_idx_o(s2_idx),
       .rd_issue_o(rd_issue),
       .rsp_release_o(rsp_release),
       .miss_o(miss),
-      .install_err_o(install_err)
+      .install_err_o(install_err),
+      .give_up_o(give_up)
   );
 
   jg_stt_out #(
@@ -401,15 +405,16 @@ module jg_stt
       .mb_valid_i(mb_valid_i),
       .mb_err_i(mb_err_i),
       .mq_write_line_i(mq_data.addr[LineW+5:6]),
+      .mq_write_mask_i(mq_mask),
       .mq_count_i(mq_count),
       .mq_room_o(mq_room),
       .mw_room_o(mw_room),
       .rsp_room_o(rsp_room),
       .writes_idle_o(writes_idle),
       .writes_out_o(writes_out),
-      .dirty_valid_o(dirty_valid),
-      .dirty_line_o(dirty_line),
-      .dirty_pop_i(dirty_pop)
+      .bresp_valid_o(bresp_valid),
+      .bresp_o(bresp),
+      .bresp_pop_i(bresp_pop)
   );
 
   jg_stt_maint #(
@@ -438,7 +443,7 @@ module jg_stt
       .fill_valid_i(fill_valid),
       .writes_idle_i(writes_idle),
       .write_err_i(mb_valid_i && mb_err_i),
-      .dirty_idle_i(!dirty_valid),
+      .dirty_idle_i(!bresp_valid),
       .flush_scan_o(flush_scan),
       .drop_scan_o(drop_scan),
       .zero_issue_o(zero_issue),
@@ -455,8 +460,8 @@ module jg_stt
       err_o       <= '0;
       stat_o      <= '0;
     end else begin
-      err_valid_o     <= install_err;
-      err_o.code      <= ErrSttRead;
+      err_valid_o     <= install_err || give_up;
+      err_o.code      <= give_up ? ErrDramWrite : ErrSttRead;
       err_o.addr      <= (DramAddrW + 1)'({regs_i.stt_base, s2_line, 6'h00});
       stat_o          <= '0;
       stat_o.stt_miss <= miss;

@@ -63,10 +63,10 @@ module jg_stt_lookup
     input  logic                               scan_busy_i,
     input  logic          [          SetW-1:0] scan_set_i,
     input  jg_granule_t                        zero_granule_i,
-    // lines to mark dirty again after a failed write
-    input  logic                               dirty_valid_i,
-    input  logic          [         LineW-1:0] dirty_line_i,
-    output logic                               dirty_pop_o,
+    // B responses of line writes
+    input  logic                               bresp_valid_i,
+    input  bresp_t                             bresp_i,
+    output logic                               bresp_pop_o,
     output logic                               pick_scan_o,
     output logic                               pick_zero_o,
     output logic                               s2_flush_o,
@@ -84,6 +84,7 @@ module jg_stt_lookup
     // DRAM line requests
     output logic                               mq_push_o,
     output mreq_t                              mq_data_o,
+    output logic          [EntriesPerLine-1:0] mq_mask_o,
     // stage 3
     output logic                               s3_next_valid_o,
     output out_t                               s3_next_o,
@@ -92,7 +93,8 @@ module jg_stt_lookup
     output logic                               rd_issue_o,
     output logic                               rsp_release_o,
     output logic                               miss_o,
-    output logic                               install_err_o
+    output logic                               install_err_o,
+    output logic                               give_up_o
 );
 
   localparam int unsigned Sets = Cfg.SttSets;
@@ -101,16 +103,23 @@ module jg_stt_lookup
   localparam int unsigned EntryW = 128;
   // ops in stages 0 to 2 that may still take a resource each
   localparam int unsigned InFlight = 3;
+  // consecutive failed writes of a line before its entries are poisoned
+  localparam int unsigned WriteTries = 3;
 
   typedef logic [LineW-1:0] line_t;
   typedef logic [SetW-1:0] set_t;
   typedef logic [TagW-1:0] tag_t;
   typedef logic [MshrW-1:0] mshr_t;
 
+  // An entry with its lost bit set differs from DRAM in a way that cannot be repaired. If it is
+  // dirty it holds an update that DRAM never took and reads as poisoned, else it is unknown.
   typedef struct packed {
     logic                      valid;
     tag_t                      tag;
     logic [EntriesPerLine-1:0] dirty;
+    logic [EntriesPerLine-1:0] lost;
+    logic                      writing;
+    logic [1:0]                fails;
   } way_t;
 
   typedef way_t [Ways-1:0] row_t;
@@ -122,7 +131,7 @@ module jg_stt_lookup
     OpFlush,
     OpDrop,
     OpZero,
-    OpDirty
+    OpBresp
   } op_kind_e;
 
   typedef struct packed {
@@ -182,7 +191,7 @@ module jg_stt_lookup
   // stage 0: pick one op, and leave the slot after an install empty for its data write
   logic bubble_q;
   logic install_busy_q;
-  logic pick_dirty;
+  logic pick_bresp;
   logic pick_install;
   logic pick_replay;
   logic pick_req;
@@ -191,15 +200,15 @@ module jg_stt_lookup
   assign req_is_read = (req_i.op == SttRead);
 
   always_comb begin
-    pick_dirty   = 1'b0;
+    pick_bresp   = 1'b0;
     pick_install = 1'b0;
     pick_replay  = 1'b0;
     pick_scan_o  = 1'b0;
     pick_zero_o  = 1'b0;
     pick_req     = 1'b0;
     if (!bubble_q) begin
-      if (dirty_valid_i) begin
-        pick_dirty = 1'b1;
+      if (bresp_valid_i) begin
+        pick_bresp = 1'b1;
       end else if (fill_valid_i && order_valid_i && !install_busy_q && mq_room_i && mw_room_i) begin
         pick_install = 1'b1;
       end else if (replay_valid_i && (replay_data_i.write || rsp_room_i)) begin
@@ -221,8 +230,8 @@ module jg_stt_lookup
 
   assign req_ready_o = pick_req;
   assign replay_pop_o = pick_replay;
-  assign dirty_pop_o = pick_dirty;
-  assign s0_valid_o    = pick_dirty || pick_install || pick_replay || pick_scan_o || pick_zero_o || (pick_req && req_valid_i);
+  assign bresp_pop_o = pick_bresp;
+  assign s0_valid_o    = pick_bresp || pick_install || pick_replay || pick_scan_o || pick_zero_o || (pick_req && req_valid_i);
 
   always_comb begin
     s0_op         = '0;
@@ -230,9 +239,11 @@ module jg_stt_lookup
     s0_op.id      = req_i.id;
     s0_op.granule = req_i.granule;
     s0_op.entry   = req_i.entry;
-    if (pick_dirty) begin
-      s0_op.kind    = OpDirty;
-      s0_op.granule = {dirty_line_i, 2'b00};
+    if (pick_bresp) begin
+      s0_op.kind    = OpBresp;
+      s0_op.failed  = bresp_i.err;
+      s0_op.granule = {bresp_i.line, 2'b00};
+      s0_op.entry   = jg_stt_entry_t'(bresp_i.mask);
     end else if (pick_install) begin
       s0_op.kind    = OpInstall;
       s0_op.mshr    = order_head_i;
@@ -271,18 +282,28 @@ module jg_stt_lookup
   end
 
   // stage 2: tag compare with the two writes the RAM read could not see
-  row_t            s2_row;
-  logic [Ways-1:0] hit_vec;
-  logic            hit;
-  logic [WayW-1:0] hit_way;
-  logic [     1:0] s2_idx;
-  logic [Ways-1:0] dirty_vec;
-  logic [WayW-1:0] dirty_way;
-  logic            dirty_more;
-  logic [Ways-1:0] install_cand;
-  logic [WayW-1:0] install_way;
-  logic            install_found;
-  logic [WayW-1:0] victim_ptr_q;
+  row_t                      s2_row;
+  logic [          Ways-1:0] hit_vec;
+  logic                      hit;
+  logic [          WayW-1:0] hit_way;
+  logic [EntriesPerLine-1:0] hit_dirty;
+  logic [EntriesPerLine-1:0] hit_lost;
+  logic                      hit_writing;
+  logic [               1:0] hit_fails;
+  logic [          Ways-1:0] writable;
+  logic [               1:0] s2_idx;
+  logic [EntriesPerLine-1:0] hit_unknown;
+  logic                      entry_unknown;
+  logic [          Ways-1:0] dirty_vec;
+  logic [          Ways-1:0] wait_vec;
+  logic [          WayW-1:0] dirty_way;
+  logic                      dirty_more;
+  logic [          Ways-1:0] install_cand;
+  logic [          WayW-1:0] install_way;
+  logic                      install_found;
+  logic [          WayW-1:0] clean_way;
+  logic                      clean_found;
+  logic [          WayW-1:0] victim_ptr_q;
 
   assign s2_idx = s2_op_q.granule[1:0];
 
@@ -300,10 +321,17 @@ module jg_stt_lookup
     hit_vec   = '0;
     hit_way   = '0;
     dirty_vec = '0;
+    wait_vec  = '0;
     dirty_way = '0;
+    // a line with unknown entries and updates is written only once a fill has completed it
+    for (int w = 0; w < Ways; w++) begin
+      writable[w] = s2_row[w].valid && (s2_row[w].dirty != '0) && !s2_row[w].writing &&
+                    ((s2_row[w].lost & ~s2_row[w].dirty) == '0);
+    end
     for (int w = Ways - 1; w >= 0; w--) begin
       hit_vec[w]   = s2_row[w].valid && (s2_row[w].tag == s2_tag);
-      dirty_vec[w] = s2_row[w].valid && (s2_row[w].dirty != '0);
+      dirty_vec[w] = writable[w];
+      wait_vec[w]  = s2_row[w].valid && (s2_row[w].dirty != '0) && s2_row[w].writing;
       if (hit_vec[w]) begin
         hit_way = WayW'(w);
       end
@@ -311,20 +339,32 @@ module jg_stt_lookup
         dirty_way = WayW'(w);
       end
     end
-    hit        = |hit_vec;
-    dirty_more = (dirty_vec & ~(Ways'(1) << dirty_way)) != '0;
+    hit           = |hit_vec;
+    hit_dirty     = s2_row[hit_way].dirty;
+    hit_lost      = s2_row[hit_way].lost;
+    hit_writing   = s2_row[hit_way].writing;
+    hit_fails     = s2_row[hit_way].fails;
+    hit_unknown   = hit_lost & ~hit_dirty;
+    entry_unknown = hit_unknown[s2_idx];
+    dirty_more    = ((dirty_vec & ~(Ways'(1) << dirty_way)) != '0) || (wait_vec != '0);
   end
 
-  // victim: a free way first, else round robin, never a way with requests still to replay
+  // Victim: a free way first, else a clean way in round-robin order. A dirty way is written
+  // back in place and the install retried, so its data stays here until the B response. Ways
+  // with requests still to replay or a write in flight are never taken.
   always_comb begin
     logic [Ways-1:0] free_cand;
-    install_cand  = ~pin_ways_i;
-    install_found = (install_cand != '0);
-    install_way   = '0;
-    free_cand     = '0;
+    logic [Ways-1:0] clean_cand;
+    install_cand = '0;
+    free_cand    = '0;
+    clean_cand   = '0;
     for (int w = 0; w < Ways; w++) begin
-      free_cand[w] = install_cand[w] && !s2_row[w].valid;
+      install_cand[w] = !pin_ways_i[w] && !s2_row[w].writing;
+      free_cand[w]    = install_cand[w] && !s2_row[w].valid;
+      clean_cand[w]   = install_cand[w] && s2_row[w].valid && (s2_row[w].dirty == '0);
     end
+    install_way = '0;
+    clean_way   = '0;
     if (free_cand != '0) begin
       for (int w = Ways - 1; w >= 0; w--) begin
         if (free_cand[w]) begin
@@ -333,18 +373,34 @@ module jg_stt_lookup
       end
     end else begin
       for (int k = Ways - 1; k >= 0; k--) begin
-        if (install_cand[victim_ptr_q+WayW'(k)]) begin
+        if (clean_cand[victim_ptr_q+WayW'(k)]) begin
           install_way = victim_ptr_q + WayW'(k);
         end
       end
     end
+    install_found = (free_cand != '0) || (clean_cand != '0);
+    for (int k = Ways - 1; k >= 0; k--) begin
+      if (install_cand[victim_ptr_q+WayW'(k)] && writable[victim_ptr_q+WayW'(k)]) begin
+        clean_way = victim_ptr_q + WayW'(k);
+      end
+    end
+    clean_found = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      clean_found |= install_cand[w] && writable[w];
+    end
   end
 
   // stage 2 actions
-  logic                 install_write;
-  logic [SetW+WayW-1:0] install_addr_q;
-  logic                 install_wr_q;
-  logic [ 2**MshrW-1:0] retried_q;
+  logic                      install_write;
+  logic [     SetW+WayW-1:0] install_addr_q;
+  logic [EntriesPerLine-1:0] install_mask_q;
+  logic [EntriesPerLine-1:0] install_mask;
+  logic                      install_wr_q;
+  logic                      install_pop;
+  logic [     2**MshrW-1:0] retried_q;
+  logic [EntriesPerLine-1:0] bresp_mask;
+
+  assign bresp_mask = s2_op_q.entry[EntriesPerLine-1:0];
 
   always_comb begin
     tag_we = 1'b0;
@@ -355,6 +411,7 @@ module jg_stt_lookup
     data_addr_o = {s2_set, hit_way};
     mq_push_o = 1'b0;
     mq_data_o = '0;
+    mq_mask_o = '0;
     mshr_alloc_o = 1'b0;
     park_o = 1'b0;
     park_idx_o = mshr_match_idx_i;
@@ -369,13 +426,22 @@ module jg_stt_lookup
     fill_failed_o = 1'b0;
     fill_way_o = install_way;
     install_write = 1'b0;
+    install_mask = '1;
+    install_pop = 1'b0;
     install_err_o = 1'b0;
+    give_up_o = 1'b0;
     fill_retry_o = 1'b0;
     rsp_release_o = 1'b0;
     miss_o = 1'b0;
     s2_scan_done_o = 1'b0;
     s3_next_valid_o = 1'b0;
-    s3_next_o = '{kind: OutNone, id: s2_op_q.id, granule: s2_op_q.granule, err: 1'b0};
+    s3_next_o = '{
+        kind: OutNone,
+        id: s2_op_q.id,
+        granule: s2_op_q.granule,
+        err: 1'b0,
+        poison: '0
+    };
     for (int e = 0; e < EntriesPerLine; e++) begin
       data_wdata_o[e] = s2_op_q.entry;
     end
@@ -386,27 +452,27 @@ module jg_stt_lookup
           if (s2_op_q.replay) begin
             replay_done_o = 1'b1;
           end
-          if (s2_op_q.replay && s2_op_q.failed) begin
-            // the line read failed twice: reads answer with an error, writes are lost
-            if (s2_op_q.kind == OpRead) begin
-              s3_next_valid_o = 1'b1;
-              s3_next_o.kind  = OutRsp;
-              s3_next_o.err   = 1'b1;
-            end
-          end else if (!s2_op_q.replay && mshr_match_i) begin
+          if (!s2_op_q.replay && mshr_match_i) begin
             park_o        = 1'b1;
             rsp_release_o = (s2_op_q.kind == OpRead);
-          end else if (hit) begin
-            data_req_o[s2_idx] = 1'b1;
+          end else if (hit && (s2_op_q.replay || !entry_unknown)) begin
+            // replays of a line whose fill failed twice find unknown entries: reads get an error
+            // and writes stay here as poisoned updates
             if (s2_op_q.kind == OpRead) begin
               s3_next_valid_o = 1'b1;
               s3_next_o.kind  = OutRsp;
-            end else begin
-              data_we_o = 1'b1;
-              if (!s2_row[hit_way].dirty[s2_idx]) begin
-                tag_we                           = 1'b1;
-                tag_wdata[hit_way].dirty[s2_idx] = 1'b1;
+              if (entry_unknown) begin
+                s3_next_o.err = 1'b1;
+              end else begin
+                data_req_o[s2_idx] = 1'b1;
+                s3_next_o.poison   = hit_lost & hit_dirty;
               end
+            end else begin
+              data_req_o[s2_idx] = 1'b1;
+              data_we_o = 1'b1;
+              tag_we = 1'b1;
+              tag_wdata[hit_way].dirty[s2_idx] = 1'b1;
+              tag_wdata[hit_way].lost[s2_idx] = s2_op_q.replay && s2_op_q.failed;
             end
           end else begin
             miss_o         = 1'b1;
@@ -423,27 +489,50 @@ module jg_stt_lookup
         OpInstall: begin
           if (fill_head_i.err && !retried_q[s2_op_q.mshr]) begin
             fill_retry_o   = 1'b1;
+            install_pop    = 1'b1;
             mq_push_o      = 1'b1;
             mq_data_o.we   = 1'b0;
             mq_data_o.addr = line_addr(stt_base_i, s2_line);
-          end else if (fill_head_i.err) begin
-            fill_done_o   = 1'b1;
-            fill_failed_o = 1'b1;
-            install_err_o = 1'b1;
-          end else if (install_found) begin
-            fill_done_o            = 1'b1;
-            install_write          = 1'b1;
-            tag_we                 = 1'b1;
-            tag_wdata[install_way] = '{valid: 1'b1, tag: s2_tag, dirty: '0};
-            if (s2_row[install_way].valid && (s2_row[install_way].dirty != '0)) begin
-              data_req_o      = '1;
-              data_addr_o     = {s2_set, install_way};
-              mq_push_o       = 1'b1;
-              mq_data_o.we    = 1'b1;
-              mq_data_o.addr  = line_addr(stt_base_i, {s2_row[install_way].tag, s2_set});
-              s3_next_valid_o = 1'b1;
-              s3_next_o.kind  = OutLine;
+          end else if (hit) begin
+            // the line is here with unknown entries, and the fill completes them
+            fill_done_o = 1'b1;
+            fill_way_o  = hit_way;
+            if (fill_head_i.err) begin
+              fill_failed_o = 1'b1;
+              install_err_o = 1'b1;
+              install_pop   = 1'b1;
+            end else begin
+              install_write = 1'b1;
+              install_mask = hit_unknown;
+              tag_we = 1'b1;
+              tag_wdata[hit_way].lost = hit_lost & hit_dirty;
             end
+          end else if (install_found) begin
+            // a line read that failed twice is installed with every entry unknown
+            fill_done_o            = 1'b1;
+            tag_we                 = 1'b1;
+            tag_wdata[install_way] = '{valid: 1'b1, tag: s2_tag, default: '0};
+            if (fill_head_i.err) begin
+              fill_failed_o = 1'b1;
+              install_err_o = 1'b1;
+              install_pop = 1'b1;
+              tag_wdata[install_way].lost = '1;
+            end else begin
+              install_write = 1'b1;
+            end
+          end else if (clean_found) begin
+            data_req_o                 = '1;
+            data_addr_o                = {s2_set, clean_way};
+            tag_we                     = 1'b1;
+            tag_wdata[clean_way].dirty = '0;
+            tag_wdata[clean_way].writing = 1'b1;
+            mq_push_o                  = 1'b1;
+            mq_data_o.we               = 1'b1;
+            mq_data_o.addr             = line_addr(stt_base_i, {s2_row[clean_way].tag, s2_set});
+            mq_mask_o                  = s2_row[clean_way].dirty;
+            s3_next_valid_o            = 1'b1;
+            s3_next_o.kind             = OutLine;
+            s3_next_o.poison           = s2_row[clean_way].lost & s2_row[clean_way].dirty;
           end
         end
 
@@ -454,11 +543,14 @@ module jg_stt_lookup
             data_addr_o = {s2_set, dirty_way};
             tag_we = 1'b1;
             tag_wdata[dirty_way].dirty = '0;
+            tag_wdata[dirty_way].writing = 1'b1;
             mq_push_o = 1'b1;
             mq_data_o.we = 1'b1;
             mq_data_o.addr = line_addr(stt_base_i, {s2_row[dirty_way].tag, s2_set});
+            mq_mask_o = s2_row[dirty_way].dirty;
             s3_next_valid_o = 1'b1;
             s3_next_o.kind = OutLine;
+            s3_next_o.poison = s2_row[dirty_way].lost & s2_row[dirty_way].dirty;
           end
         end
 
@@ -479,11 +571,24 @@ module jg_stt_lookup
           s3_next_o.kind  = OutZero;
         end
 
-        // a line write failed, so the line is marked dirty again if it is still here
-        OpDirty: begin
-          if (hit) begin
-            tag_we                   = 1'b1;
-            tag_wdata[hit_way].dirty = '1;
+        // A failed write marks its entries dirty again. The third failure in a row poisons them,
+        // so later reads fail instead of returning the older entry that DRAM still holds. Only
+        // newly poisoned entries are reported.
+        OpBresp: begin
+          if (hit && hit_writing) begin
+            tag_we = 1'b1;
+            tag_wdata[hit_way].writing = 1'b0;
+            tag_wdata[hit_way].fails = '0;
+            if (s2_op_q.failed) begin
+              tag_wdata[hit_way].dirty = hit_dirty | bresp_mask;
+              if (hit_fails >= 2'(WriteTries - 1)) begin
+                tag_wdata[hit_way].fails = 2'(WriteTries - 1);
+                tag_wdata[hit_way].lost  = hit_lost | bresp_mask;
+                give_up_o                = (bresp_mask & ~hit_lost) != '0;
+              end else begin
+                tag_wdata[hit_way].fails = hit_fails + 1'b1;
+              end
+            end
           end
         end
 
@@ -493,7 +598,7 @@ module jg_stt_lookup
 
     // stage 3: the installed line is written one cycle after the victim read
     if (install_wr_q) begin
-      data_req_o  = '1;
+      data_req_o  = install_mask_q;
       data_we_o   = 1'b1;
       data_addr_o = install_addr_q;
       for (int e = 0; e < EntriesPerLine; e++) begin
@@ -502,7 +607,7 @@ module jg_stt_lookup
     end
   end
 
-  assign fill_pop_o = install_wr_q || (s2_valid_q && (s2_op_q.kind == OpInstall) && fill_head_i.err);
+  assign fill_pop_o = install_wr_q || (s2_valid_q && (s2_op_q.kind == OpInstall) && install_pop);
 
   // a failed line read is retried once before its requests see the error
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -535,7 +640,7 @@ module jg_stt_lookup
       end else if (install_wr_q || (s2_valid_q && (s2_op_q.kind == OpInstall) && !install_write)) begin
         install_busy_q <= 1'b0;
       end
-      if (install_write) begin
+      if (s2_valid_q && (s2_op_q.kind == OpInstall)) begin
         victim_ptr_q <= victim_ptr_q + 1'b1;
       end
       fwd1_valid_q <= tag_we;
@@ -544,7 +649,8 @@ module jg_stt_lookup
   end
 
   always_ff @(posedge clk_i) begin
-    install_addr_q <= {s2_set, install_way};
+    install_addr_q <= {s2_set, fill_way_o};
+    install_mask_q <= install_mask;
     fwd1_set_q     <= tag_waddr;
     fwd1_row_q     <= tag_wdata;
     fwd2_set_q     <= fwd1_set_q;
@@ -566,7 +672,7 @@ module jg_stt_lookup
 `ifndef SYNTHESIS
   a_replay_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && s2_op_q.replay && !s2_op_q.failed |-> hit);
+    s2_valid_q && s2_op_q.replay |-> hit);
   a_one_way_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(hit_vec));
   a_install_slot_free :

@@ -69,6 +69,7 @@ module jg_stt_maint
   logic                      flush_q;
   logic                      flush_err_q;
   logic                      flush_again_q;
+  logic                      init_q;
 
   assign scan_last    = (scan_set_q == set_t'(Sets - 1));
   assign alloc_mask   = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
@@ -76,8 +77,10 @@ module jg_stt_maint
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mnt_state_q    <= MntIdle;
+      // the tag rows come out of reset unknown, so a drop pass clears them before any request
+      mnt_state_q    <= MntDropScan;
       scan_set_q     <= '0;
+      init_q         <= 1'b1;
       scan_busy_q    <= 1'b0;
       flush_wait_q   <= '0;
       flush_settle_q <= '0;
@@ -168,7 +171,8 @@ module jg_stt_maint
               scan_set_q    <= '0;
               mnt_state_q   <= MntFlushScan;
             end else begin
-              mnt_state_q <= MntDone;
+              init_q      <= 1'b0;
+              mnt_state_q <= init_q ? MntIdle : MntDone;
             end
           end
         end

@@ -148,7 +148,7 @@ module jg_stt_mshr #(
   always_comb begin
     pin_ways_o = '0;
     for (int m = 0; m < NumMshr; m++) begin
-      if (active_q[m] && filled_q[m] && !failed_q[m] && (line_q[m][SetW-1:0] == pin_set_i)) begin
+      if (active_q[m] && filled_q[m] && (line_q[m][SetW-1:0] == pin_set_i)) begin
         pin_ways_o[way_q[m]] = 1'b1;
       end
     end

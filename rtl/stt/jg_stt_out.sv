@@ -35,25 +35,27 @@ module jg_stt_out
     input  logic                           mb_valid_i,
     input  logic                           mb_err_i,
     input  logic          [     LineW-1:0] mq_write_line_i,
+    input  logic          [           3:0] mq_write_mask_i,
     input  logic          [ReqQCountW-1:0] mq_count_i,
     output logic                           mq_room_o,
     output logic                           mw_room_o,
     output logic                           rsp_room_o,
     output logic                           writes_idle_o,
     output logic                           writes_out_o,
-    // lines whose write failed
-    output logic                           dirty_valid_o,
-    output logic          [     LineW-1:0] dirty_line_o,
-    input  logic                           dirty_pop_i
+    // B responses for the tag rows of their lines
+    output logic                           bresp_valid_o,
+    output bresp_t                         bresp_o,
+    input  logic                           bresp_pop_i
 );
 
   localparam int unsigned EntryW = 128;
+  localparam int unsigned PoisonBit = 125;
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
   localparam int unsigned MwCountW = $clog2(MwDepth + 1);
   localparam int unsigned WrOutW = 6;
   localparam int unsigned WlineDepth = 16;
   localparam int unsigned WlineCountW = $clog2(WlineDepth + 1);
-  localparam int unsigned DirtyDepth = 4;
+  localparam int unsigned BrespDepth = 4;
   // ops in stages 0 to 2 that may still take a resource each
   localparam int unsigned InFlight = 3;
 
@@ -88,12 +90,18 @@ module jg_stt_out
     rsp_data_o.granule = s4_out_q.granule;
     rsp_data_o.err     = s4_out_q.err;
     rsp_data_o.entry   = s4_out_q.err ? '0 : data_rdata_i[s4_idx_q];
+    if (s4_out_q.poison[s4_idx_q]) begin
+      rsp_data_o.entry.poison = 1'b1;
+    end
     mw_push_o          = s4_valid_q && ((s4_out_q.kind == OutLine) || (s4_out_q.kind == OutZero));
     mw_data_o.last     = 1'b1;
     mw_data_o.data     = '0;
     if (s4_out_q.kind == OutLine) begin
       for (int e = 0; e < EntriesPerLine; e++) begin
         mw_data_o.data[EntryW*e+:EntryW] = data_rdata_i[e];
+        if (s4_out_q.poison[e]) begin
+          mw_data_o.data[EntryW*e+PoisonBit] = 1'b1;
+        end
       end
     end
   end
@@ -127,57 +135,60 @@ module jg_stt_out
   assign writes_idle_o = (writes_queued_q == '0) && (writes_out_q == '0) && (wdata_pending_q == '0);
   assign writes_out_o = (writes_out_q != '0);
 
-  // line of every write until its B response, and the lines whose write failed
+  // line of every write until its B response, then every B response for the tag row
   logic                            wline_ready;
   logic                            wline_valid;
-  logic [               LineW-1:0] wline_head;
+  wline_t                          wline_head;
   logic [         WlineCountW-1:0] wline_count;
-  logic                            dirty_ready;
-  logic [$clog2(DirtyDepth+1)-1:0] unused_dirty_count;
+  logic                            bresp_ready;
+  bresp_t                          bresp_in;
+  logic [$clog2(BrespDepth+1)-1:0] unused_bresp_count;
 
   jg_fifo #(
-      .T(logic [LineW-1:0]),
+      .T(wline_t),
       .Depth(WlineDepth)
   ) u_wline (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_valid_i(mq_write_i),
       .push_ready_o(wline_ready),
-      .push_data_i(mq_write_line_i),
+      .push_data_i('{line: mq_write_line_i, mask: mq_write_mask_i}),
       .pop_valid_o(wline_valid),
       .pop_ready_i(mb_valid_i),
       .pop_data_o(wline_head),
       .count_o(wline_count)
   );
 
+  assign bresp_in = '{line: wline_head.line, mask: wline_head.mask, err: mb_err_i};
+
   jg_fifo #(
-      .T(logic [LineW-1:0]),
-      .Depth(DirtyDepth)
-  ) u_dirty (
+      .T(bresp_t),
+      .Depth(BrespDepth)
+  ) u_bresp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(mb_valid_i && mb_err_i),
-      .push_ready_o(dirty_ready),
-      .push_data_i(wline_head),
-      .pop_valid_o(dirty_valid_o),
-      .pop_ready_i(dirty_pop_i),
-      .pop_data_o(dirty_line_o),
-      .count_o(unused_dirty_count)
+      .push_valid_i(mb_valid_i),
+      .push_ready_o(bresp_ready),
+      .push_data_i(bresp_in),
+      .pop_valid_o(bresp_valid_o),
+      .pop_ready_i(bresp_pop_i),
+      .pop_data_o(bresp_o),
+      .count_o(unused_bresp_count)
   );
 
   assign mw_room_o = ((wdata_pending_q + (MwCountW + 1)'(InFlight)) <= (MwCountW + 1)'(MwDepth)) &&
                      ((wline_count + WlineCountW'(InFlight)) <= WlineCountW'(WlineDepth));
 
   logic unused_bits;
-  assign unused_bits = ^{unused_dirty_count};
+  assign unused_bits = ^{unused_bresp_count};
 
 `ifndef SYNTHESIS
   a_wline_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mq_write_i |-> wline_ready);
   a_wline_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i |-> wline_valid);
-  a_dirty_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i && mb_err_i |-> dirty_ready);
+  a_bresp_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i |-> bresp_ready);
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i |-> writes_out_q != '0);
   a_rsp_reserved :

@@ -20,6 +20,20 @@ package jg_stt_pkg;
     logic [SttReqIdW-1:0] id;
     jg_granule_t          granule;
     logic                 err;
+    logic [3:0]           poison;
   } out_t;
+
+  // line write waiting for its B response, with the entries it cleaned
+  typedef struct packed {
+    logic [GranuleW-3:0] line;
+    logic [3:0]          mask;
+  } wline_t;
+
+  // B response on its way to the tag row of its line
+  typedef struct packed {
+    logic [GranuleW-3:0] line;
+    logic [3:0]          mask;
+    logic                err;
+  } bresp_t;
 
 endpackage
