@@ -90,6 +90,89 @@ module jg_stt
     );
   end
 
+  // boundary registers: requests and fills come in, and responses and DRAM requests leave,
+  // through jg_skid
+  logic                               in_req_valid;
+  logic                               in_req_ready;
+  req_t                               in_req;
+  logic                               in_mr_valid;
+  logic                               in_mr_ready;
+  mrdata_t                            in_mr;
+  logic                               out_rsp_valid;
+  logic                               out_rsp_ready;
+  rsp_t                               out_rsp;
+  logic                               out_mreq_valid;
+  logic                               out_mreq_ready;
+  mreq_t                              out_mreq;
+  logic                               out_mw_valid;
+  logic                               out_mw_ready;
+  mwdata_t                            out_mw;
+
+  jg_skid #(
+      .T(req_t)
+  ) u_req_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(req_valid_i),
+      .in_ready_o(req_ready_o),
+      .in_data_i(req_i),
+      .out_valid_o(in_req_valid),
+      .out_ready_i(in_req_ready),
+      .out_data_o(in_req)
+  );
+
+  jg_skid #(
+      .T(mrdata_t)
+  ) u_mr_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(mr_valid_i),
+      .in_ready_o(mr_ready_o),
+      .in_data_i(mr_i),
+      .out_valid_o(in_mr_valid),
+      .out_ready_i(in_mr_ready),
+      .out_data_o(in_mr)
+  );
+
+  jg_skid #(
+      .T(rsp_t)
+  ) u_rsp_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(out_rsp_valid),
+      .in_ready_o(out_rsp_ready),
+      .in_data_i(out_rsp),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o(rsp_o)
+  );
+
+  jg_skid #(
+      .T(mreq_t)
+  ) u_mreq_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(out_mreq_valid),
+      .in_ready_o(out_mreq_ready),
+      .in_data_i(out_mreq),
+      .out_valid_o(mreq_valid_o),
+      .out_ready_i(mreq_ready_i),
+      .out_data_o(mreq_o)
+  );
+
+  jg_skid #(
+      .T(mwdata_t)
+  ) u_mw_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(out_mw_valid),
+      .in_ready_o(out_mw_ready),
+      .in_data_i(out_mw),
+      .out_valid_o(mw_valid_o),
+      .out_ready_i(mw_ready_i),
+      .out_data_o(mw_o)
+  );
+
   // queues
   logic                               mq_push;
   mreq_t                              mq_data;
@@ -179,6 +262,7 @@ module jg_stt
   logic              bresp_pop;
   logic        [3:0] mq_mask;
   logic              give_up;
+  logic              step_next;
 
   jg_stt_mshr #(
       .NumMshr(NumMshr),
@@ -230,9 +314,9 @@ module jg_stt
       .push_valid_i(mq_push),
       .push_ready_o(mq_push_ready),
       .push_data_i(mq_data),
-      .pop_valid_o(mreq_valid_o),
-      .pop_ready_i(mreq_ready_i),
-      .pop_data_o(mreq_o),
+      .pop_valid_o(out_mreq_valid),
+      .pop_ready_i(out_mreq_ready),
+      .pop_data_o(out_mreq),
       .count_o(mq_count)
   );
 
@@ -258,9 +342,9 @@ module jg_stt
   ) u_fill (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(mr_valid_i),
-      .push_ready_o(mr_ready_o),
-      .push_data_i(mr_i),
+      .push_valid_i(in_mr_valid),
+      .push_ready_o(in_mr_ready),
+      .push_data_i(in_mr),
       .pop_valid_o(fill_valid),
       .pop_ready_i(fill_pop),
       .pop_data_o(fill_head),
@@ -276,9 +360,9 @@ module jg_stt
       .push_valid_i(mw_push),
       .push_ready_o(mw_push_ready),
       .push_data_i(mw_data),
-      .pop_valid_o(mw_valid_o),
-      .pop_ready_i(mw_ready_i),
-      .pop_data_o(mw_o),
+      .pop_valid_o(out_mw_valid),
+      .pop_ready_i(out_mw_ready),
+      .pop_data_o(out_mw),
       .count_o(mw_count)
   );
 
@@ -291,9 +375,9 @@ module jg_stt
       .push_valid_i(rsp_push),
       .push_ready_o(rsp_push_ready),
       .push_data_i(rsp_data),
-      .pop_valid_o(rsp_valid_o),
-      .pop_ready_i(rsp_ready_i),
-      .pop_data_o(rsp_o),
+      .pop_valid_o(out_rsp_valid),
+      .pop_ready_i(out_rsp_ready),
+      .pop_data_o(out_rsp),
       .count_o(rsp_count)
   );
 
@@ -306,9 +390,9 @@ module jg_stt
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .stt_base_i(regs_i.stt_base),
-      .req_valid_i(req_valid_i),
-      .req_ready_o(req_ready_o),
-      .req_i(req_i),
+      .req_valid_i(in_req_valid),
+      .req_ready_o(in_req_ready),
+      .req_i(in_req),
       .mq_room_i(mq_room),
       .mw_room_i(mw_room),
       .rsp_room_i(rsp_room),
@@ -398,10 +482,10 @@ module jg_stt
       .mw_data_o(mw_data),
       .rd_issue_i(rd_issue),
       .rsp_release_i(rsp_release),
-      .rsp_pop_i(rsp_valid_o && rsp_ready_i),
+      .rsp_pop_i(out_rsp_valid && out_rsp_ready),
       .mq_write_i(mq_push && mq_data.we),
       .mq_write_sent_i(mreq_valid_o && mreq_ready_i && mreq_o.we),
-      .mw_pop_i(mw_valid_o && mw_ready_i),
+      .mw_pop_i(out_mw_valid && out_mw_ready),
       .mb_valid_i(mb_valid_i),
       .mb_err_i(mb_err_i),
       .mq_write_line_i(mq_data.addr[LineW+5:6]),
@@ -427,6 +511,7 @@ module jg_stt
       .mnt_ready_o(mnt_ready_o),
       .mnt_i(mnt_i),
       .mnt_done_o(mnt_done_o),
+      .step_next_o(step_next),
       .mshr_active_i(mshr_active),
       .mshr_alloc_i(mshr_alloc),
       .mshr_alloc_idx_i(mshr_alloc_idx),
@@ -468,9 +553,16 @@ module jg_stt
     end
   end
 
-  assign busy_o = s1_valid || s2_valid || s3_valid || s4_valid || install_wr ||
-                  (mshr_active != '0) || mreq_valid_o || mw_valid_o || rsp_valid_o || fill_valid ||
-                  writes_out || !mnt_ready_o;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_o <= 1'b0;
+    end else begin
+      busy_o <= in_req_valid || s0_valid || s1_valid || s2_valid || s3_valid || s4_valid ||
+                install_wr || (mshr_active != '0) || out_mreq_valid || mreq_valid_o ||
+                out_mw_valid || mw_valid_o || out_rsp_valid || rsp_valid_o || in_mr_valid ||
+                fill_valid || writes_out || bresp_valid || step_next;
+    end
+  end
 
   logic unused_bits;
   assign unused_bits = ^{fill_count, mw_count, rsp_count, rsp_push_ready, mw_push_ready,

@@ -164,7 +164,6 @@ module jg_stt_lookup
   set_t fwd1_set_q;
   row_t fwd1_row_q;
   logic fwd2_valid_q;
-  set_t fwd2_set_q;
   row_t fwd2_row_q;
 
   jg_ram_1r1w #(
@@ -307,12 +306,24 @@ module jg_stt_lookup
 
   assign s2_idx = s2_op_q.granule[1:0];
 
+  // the set compares of the forwarding are made in stage 1 against the writers they will meet
+  logic fwd1_same_q;
+  logic fwd2_same_q;
+  set_t s1_set;
+
+  assign s1_set = s1_op_q.granule[SetW+1:2];
+
+  always_ff @(posedge clk_i) begin
+    fwd1_same_q <= (s1_set == s2_set);
+    fwd2_same_q <= (s1_set == fwd1_set_q);
+  end
+
   always_comb begin
     s2_row = tag_rdata;
-    if (fwd2_valid_q && (fwd2_set_q == s2_set)) begin
+    if (fwd2_valid_q && fwd2_same_q) begin
       s2_row = fwd2_row_q;
     end
-    if (fwd1_valid_q && (fwd1_set_q == s2_set)) begin
+    if (fwd1_valid_q && fwd1_same_q) begin
       s2_row = fwd1_row_q;
     end
   end
@@ -653,7 +664,6 @@ module jg_stt_lookup
     install_mask_q <= install_mask;
     fwd1_set_q     <= tag_waddr;
     fwd1_row_q     <= tag_wdata;
-    fwd2_set_q     <= fwd1_set_q;
     fwd2_row_q     <= fwd1_row_q;
   end
 
@@ -677,6 +687,42 @@ module jg_stt_lookup
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(hit_vec));
   a_install_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) install_wr_q |-> !s2_valid_q);
+  a_write_in_flight_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && (s2_op_q.kind == OpInstall) && install_found |-> !s2_row[install_way].writing);
+
+  // cover points
+  logic [Ways-1:0] writing_vec;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      writing_vec[w] = s2_row[w].valid && s2_row[w].writing;
+    end
+  end
+
+  cp_forward_last :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && fwd1_valid_q && fwd1_same_q);
+  cp_forward_second :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && fwd2_valid_q && fwd2_same_q && !(fwd1_valid_q && fwd1_same_q));
+  cp_install_present :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && (s2_op_q.kind == OpInstall) && hit && install_write);
+  cp_victim_written_in_place :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && (s2_op_q.kind == OpInstall) && !hit && !install_found && clean_found);
+  cp_install_waits_for_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && (s2_op_q.kind == OpInstall) && !hit && !install_found && (writing_vec != '0));
+  cp_write_error_line_kept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && (s2_op_q.kind == OpBresp) && s2_op_q.failed && hit && hit_writing);
+  cp_write_give_up :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) give_up_o);
+  cp_fill_give_up_write_kept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && (s2_op_q.kind == OpWrite) && s2_op_q.replay && s2_op_q.failed);
+
   a_zero_no_miss_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s2_valid_q && (s2_op_q.kind == OpZero) |-> !mshr_match_i);

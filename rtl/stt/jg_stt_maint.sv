@@ -13,6 +13,7 @@ module jg_stt_maint
     output logic                      mnt_ready_o,
     input  mnt_t                      mnt_i,
     output logic                      mnt_done_o,
+    output logic                      step_next_o,
     // miss table
     input  logic        [NumMshr-1:0] mshr_active_i,
     input  logic                      mshr_alloc_i,
@@ -70,10 +71,36 @@ module jg_stt_maint
   logic                      flush_err_q;
   logic                      flush_again_q;
   logic                      init_q;
+  logic                      drain_exit;
+  logic                      flush_again;
+  logic                      step_known;
+  logic                      ready_d;
+  logic                      ready_q;
+  logic                      done_q;
 
   assign scan_last    = (scan_set_q == set_t'(Sets - 1));
   assign alloc_mask   = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
   assign scan_advance = s2_flush_i && s2_scan_done_i;
+  assign drain_exit   = (mnt_state_q == MntDrain) && !s0_valid_i && !s1_valid_i && !s2_valid_i &&
+                        !s3_valid_i && !s4_valid_i && writes_idle_i && dirty_idle_i;
+  assign flush_again  = flush_q && flush_err_q && !flush_again_q;
+  assign step_known   = (mnt_i.op == UnitFlush) || (mnt_i.op == UnitDrop) || (mnt_i.op == UnitZero);
+
+  assign ready_d = ((mnt_state_q == MntIdle) && !mnt_valid_i) || (mnt_state_q == MntDone) ||
+                   (drain_exit && !flush_again && init_q);
+  assign step_next_o = !ready_d;
+
+  // ready and done leave the unit, so they are flops set with the state they stand for
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      done_q  <= 1'b0;
+    end else begin
+      ready_q <= ready_d;
+      done_q  <= ((mnt_state_q == MntIdle) && mnt_valid_i && !step_known) ||
+                 (drain_exit && !flush_again && !init_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,9 +190,8 @@ module jg_stt_maint
           end
         end
         MntDrain: begin
-          if (!s0_valid_i && !s1_valid_i && !s2_valid_i && !s3_valid_i && !s4_valid_i &&
-              writes_idle_i && dirty_idle_i) begin
-            if (flush_q && flush_err_q && !flush_again_q) begin
+          if (drain_exit) begin
+            if (flush_again) begin
               flush_err_q   <= 1'b0;
               flush_again_q <= 1'b1;
               scan_set_q    <= '0;
@@ -185,8 +211,8 @@ module jg_stt_maint
     end
   end
 
-  assign mnt_ready_o     = (mnt_state_q == MntIdle);
-  assign mnt_done_o      = (mnt_state_q == MntDone);
+  assign mnt_ready_o     = ready_q;
+  assign mnt_done_o      = done_q;
   assign flush_scan_o    = (mnt_state_q == MntFlushScan);
   assign drop_scan_o     = (mnt_state_q == MntDropScan);
   assign zero_issue_o    = (mnt_state_q == MntZeroIssue);
@@ -196,8 +222,20 @@ module jg_stt_maint
   assign zero_granule_o  = zero_granule_q;
 
 `ifndef SYNTHESIS
+  a_ready_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q == (mnt_state_q == MntIdle));
+  a_done_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q == (mnt_state_q == MntDone));
   a_scan_one_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pick_scan_i && pick_zero_i));
+
+  // cover points
+  cp_scan_waits_pipeline :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (mnt_state_q == MntFlushScan) && !scan_busy_q && !pick_scan_i);
+  cp_unit_spill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (mnt_state_q == MntIdle) && mnt_valid_i && (mnt_i.op == UnitSpill));
 `endif
 
 endmodule

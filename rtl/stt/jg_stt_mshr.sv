@@ -248,6 +248,11 @@ module jg_stt_mshr #(
     replay_done_i |-> pending_q[replay_done_idx_i] != '0);
   a_one_line_per_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !match_o);
+
+  // cover points
+  cp_misses_outstanding :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $countones(active_q & ~filled_q) >= (NumMshr - 2));
 `endif
 
 endmodule

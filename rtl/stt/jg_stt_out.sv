@@ -144,15 +144,32 @@ module jg_stt_out
   bresp_t                          bresp_in;
   logic [$clog2(BrespDepth+1)-1:0] unused_bresp_count;
 
+  // The line is queued a cycle after its request, off the stage 2 path. Its B response cannot be
+  // back that soon.
+  logic   wline_push_q;
+  wline_t wline_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wline_push_q <= 1'b0;
+    end else begin
+      wline_push_q <= mq_write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wline_data_q <= '{line: mq_write_line_i, mask: mq_write_mask_i};
+  end
+
   jg_fifo #(
       .T(wline_t),
       .Depth(WlineDepth)
   ) u_wline (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(mq_write_i),
+      .push_valid_i(wline_push_q),
       .push_ready_o(wline_ready),
-      .push_data_i('{line: mq_write_line_i, mask: mq_write_mask_i}),
+      .push_data_i(wline_data_q),
       .pop_valid_o(wline_valid),
       .pop_ready_i(mb_valid_i),
       .pop_data_o(wline_head),
@@ -177,14 +194,14 @@ module jg_stt_out
   );
 
   assign mw_room_o = ((wdata_pending_q + (MwCountW + 1)'(InFlight)) <= (MwCountW + 1)'(MwDepth)) &&
-                     ((wline_count + WlineCountW'(InFlight)) <= WlineCountW'(WlineDepth));
+                     ((wline_count + WlineCountW'(InFlight + 1)) <= WlineCountW'(WlineDepth));
 
   logic unused_bits;
   assign unused_bits = ^{unused_bresp_count};
 
 `ifndef SYNTHESIS
   a_wline_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mq_write_i |-> wline_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wline_push_q |-> wline_ready);
   a_wline_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i |-> wline_valid);
   a_bresp_room :
