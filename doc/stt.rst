@@ -19,19 +19,21 @@ write-back with a dirty bit per entry.
    * - module
      - contents
    * - ``jg_stt``
-     - entry arrays, DRAM request, fill, write-data and response queues, status
+     - entry arrays, boundary registers, DRAM request, fill, write-data and
+       response queues, status
    * - ``jg_stt_lookup``
      - stage 0 pick, stages 1 and 2, the tag array with its write forwarding,
        victim choice and the stage 2 decisions
    * - ``jg_stt_out``
-     - stages 3 and 4, queue credits, the write line queue and the lines to mark
-       dirty again
+     - stages 3 and 4, queue credits, the write line queue and the B response
+       queue
    * - ``jg_stt_maint``
-     - maintenance sequencing
+     - maintenance sequencing and the clearing of the tag array after reset
    * - ``jg_stt_mshr``
      - miss table and parked requests
 
-The park entry and the stage 3 output types are in ``jg_stt_pkg``.
+The park entry, the stage 3 output type and the queue entries are in
+``jg_stt_pkg``.
 
 .. list-table:: Storage
    :header-rows: 1
@@ -40,85 +42,160 @@ The park entry and the stage 3 output types are in ``jg_stt_pkg``.
    * - array
      - organization
    * - tags
-     - ``jg_ram_1r1w`` of one row per set: valid, tag and four dirty bits for
-       each way
+     - ``jg_ram_1r1w`` of one row per set, with the fields below for each way
    * - entries
      - four ``jg_ram_1rw`` of 128 bits, one per entry position, addressed by
        set and way, so an entry write needs no read of the line
    * - miss table
      - ``Cfg.SttMissMax + 2`` line misses (MSHRs) and 16 parked requests in flops
    * - write lines
-     - the line of each of up to 16 line writes waiting for their B response,
-       in flops
+     - the line and cleaned entries of each of up to 16 line writes waiting for
+       their B response, in flops
+
+.. list-table:: Tag row fields of one way
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - bits
+     - meaning
+   * - ``valid``
+     - 1
+     - the way holds a line
+   * - ``tag``
+     - ``LineW - SetW``
+     - line number above the set bits
+   * - ``dirty``
+     - 4
+     - the entry is newer than DRAM
+   * - ``lost``
+     - 4
+     - with ``dirty``, the entry is an update that DRAM refused and reads as
+       poisoned. Without ``dirty``, the entry is unknown
+   * - ``writing``
+     - 1
+     - a write of the line waits for its B response
+   * - ``fails``
+     - 2
+     - failed writes of the line since its last good one, at most 2
+
+The tag array holds no reset value, so the unit clears every row after reset,
+one set per cycle, before it accepts a request or a maintenance step.
+
+Unit boundary
+-------------
+
+Requests from the tag unit and fills from the DRAM master enter through a
+``jg_skid``, and responses, DRAM requests and write data leave through one.
+``mnt_ready_o``, ``mnt_done_o``, ``busy_o``, ``stat_o`` and the error port are
+flops. A request therefore spends one more cycle at each edge of the unit.
 
 Pipeline
 --------
 
-Every operation passes one in-order pipeline. Stage 0 picks one operation and
-reads the tag row, stage 2 compares the tags and decides, and stages 3 and 4
-carry the entry read data out as a response or as a line write. The pipeline
-never stalls. Stage 0 issues an operation only when every resource it may take
-later is free for all operations in stages 0 to 2: an MSHR and a park entry for
-a request, a response slot for a read, and room in the DRAM request queue and
+Every operation passes one in-order pipeline. Stage 0 picks one operation,
+stage 1 reads the tag row from the registered operation, and stage 3 compares
+the tags and decides. The entry arrays take the stage 3 access a cycle later
+from flops (stage 4), and stage 6 carries the read data out as a response or as
+a line write. Line reads and writes enter the DRAM request queue from a register
+a cycle after stage 3. The pipeline never stalls. Stage 0 issues an operation
+only when every resource it may take later is free for all operations in
+stages 0 to 3 and in the request register: an MSHR and a park entry for a
+request, a response slot for a read, and room in the DRAM request queue and
 write-data queue for anything that may write a line.
 
-Stage 0 takes, in this order: a line to mark dirty again after a write error,
-a fill ready to install, a parked request to replay, a maintenance step, and a
-new request. An install is followed by an empty slot, because the installed
-line is written into the entry arrays in stage 3.
+Stage 0 takes, in this order: a B response of a line write, a fill ready to
+install, a parked request to replay, a maintenance step, and a new request. An
+install is followed by an empty slot, because the installed line is written
+into the entry arrays in stage 3.
 
-The tag row read in stage 0 does not see the rows written by the two operations
-ahead of it. Stage 2 therefore takes the row from the two most recent tag writes
-when their set matches.
+The tag row read in stage 1 does not see the rows written by the two operations
+ahead of it. Stage 3 therefore takes the row from the two most recent tag writes
+when their set matches. The set compares for this are made in stage 2, against
+the operation then in stage 3 and the most recent tag write.
 
 Reads and writes
 ----------------
 
-In stage 2 a request first looks for an active MSHR of its line. If there is
-one, the request is parked behind it. Otherwise a hit reads the entry (a read)
-or writes it and sets its dirty bit (a write). A miss allocates an MSHR, parks
-the request and queues a one-beat read of the line. A read response leaves
-stage 4 two cycles after the hit and carries the request id and granule.
-Responses of different ids can return in any order.
+In stage 3 a request first looks for an active MSHR of its line. If there is
+one, the request is parked behind it. Otherwise a hit on a known entry reads it
+(a read) or writes it and sets its dirty bit (a write). A miss, or a hit on an
+unknown entry, allocates an MSHR, parks the request and queues a one-beat read
+of the line. A read response leaves stage 6 three cycles after the hit and
+carries the request id and granule. Responses of different ids can return in
+any order. A read of an entry whose ``lost`` and ``dirty`` bits are both set
+returns the entry with the poison bit (bit 125) set.
 
 Parked requests form one list per MSHR in arrival order. Fills return in request
-order and go through the pipeline as installs. The install takes a free way, or
-else the next way in round-robin order. A way whose line still has parked
-requests is never chosen, so every replay hits. When every way of the set is
-held that way, the install is retried later. A dirty victim is read in stage 2
-and written to DRAM ahead of any later read of the same line, because all line
-reads and writes leave through one queue in program order. Once the line is in,
-the parked requests of that MSHR are replayed in order, and the MSHR is freed
-when its last replay passes stage 2. Requests to the line that arrive before
-then are parked too, so every operation on one line takes effect in arrival
-order and a read sees every earlier write.
+order and go through the pipeline as installs. A fill of a line that is already
+in the cache writes only its unknown entries into the way of the line.
+Otherwise the install takes a free way, or else a clean way in round-robin
+order. If every candidate way is dirty, the install writes one of them back in
+place, clears its dirty bits and is retried later, so the line stays in the
+cache until its B response. A way whose line still has parked requests or a
+write in flight is never chosen, so every replay hits. When no way can be taken
+or written back, the install is retried later. Once the line is in, the parked
+requests of that MSHR are replayed in order, and the MSHR is freed when its
+last replay passes stage 3. Requests to the line that arrive before then are
+parked too, so every operation on one line takes effect in arrival order and a
+read sees every earlier write.
 
-Line read errors
-----------------
+Line writes
+-----------
 
-A fill with an error response is not installed. The first time, the line is
-read again under the same MSHR, and the parked requests wait for the second
-fill. If that fill fails too, every read parked on it is answered with ``err``
-set, and ``err_o`` reports ErrSttRead with the line address. This one event
-also stands for the writes parked on the line, which are lost, because a line
-is installed only whole and the other three entries are unknown. The MSHR is
-freed after its replays, so the next access to the line reads it from DRAM
-again.
+The line and the dirty entries of every line write are queued until its B
+response. B responses of the table class return in order, so the head of that
+queue names the line of each response. Every B response passes the pipeline as
+an operation on the tag row of its line, which clears ``writing``. On an error
+the entries of that write are marked dirty again, and the next eviction or
+UnitFlush writes the line again. A good write clears ``fails``. Stage 0 starts
+an operation that may write a line only while at most 13 line writes are
+waiting. At most one install and one maintenance operation are in stages 0 to 3
+at once, so with the request register no more than three writes are still to be
+counted, and the queue of 16 cannot overflow. The same bound keeps the
+write-data queue of 4 from overflowing. A line write sets the poison bit of
+every entry whose ``lost`` and ``dirty`` bits are set.
 
-Line write errors
------------------
+DRAM errors
+-----------
 
-The line of every line write is queued until its B response. B responses of
-the table class return in order, so the head of that queue names the line of
-each response. The DRAM master reports the error as ErrDramWrite. On an error
-the line is queued again, and a stage 0 operation sets all four dirty bits of
-the line if it is still cached, so the next UnitFlush or eviction writes it
-again. Stage 0 starts an operation that may write a line only while at most
-13 line writes are waiting, so the queue of 16 cannot overflow.
+A table update is never dropped on a DRAM error. Either it stays in the cache
+until it reaches DRAM, or it is given up and read as poisoned. Reads never
+return an older entry without an error.
 
-A write error on a victim leaves nothing to retry, because its way already
-holds the new line. Its data is lost, with the ErrDramWrite event as the only
-record.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - error
+     - outcome
+   * - first failed read of a line
+     - The fill is not installed, and the line is read again under the same
+       MSHR. The parked requests wait for the second fill.
+   * - second failed read of a line
+     - ``err_o`` reports ErrSttRead with the DRAM address of the line. The line
+       is installed with all four entries unknown. Parked reads of unknown
+       entries are answered with ``err`` set. Parked writes are applied with
+       ``lost`` set, so each stays in the cache as a poisoned update. A later
+       request to an unknown entry reads the line again, and that fill
+       completes the unknown entries only.
+   * - failed write of a line (eviction or UnitFlush)
+     - The DRAM master reports ErrDramWrite. The line cannot have left its way,
+       because ``writing`` kept it there. Its entries are dirty again and are
+       written by the next eviction or UnitFlush.
+   * - third failed write of a line in a row
+     - The entries of that write get ``lost`` set and stay dirty, and
+       ``err_o`` reports ErrDramWrite with the DRAM address of the line once for
+       any entry newly poisoned. Reads of those entries return the poison bit.
+       Later writes of the line carry the poison bit to DRAM. A new write of an
+       entry clears its ``lost`` bit.
+
+A poisoned entry keeps the body of the update that DRAM refused. The tag unit
+takes the sectors of an entry from its body, so a later write-back or ZERO of
+the granule reuses or frees the sectors of that update. The sectors named only
+by the older entry in DRAM were returned to the free list when the update was
+made and are not named again. A line with unknown entries and dirty entries is
+neither written nor evicted until a fill has completed it.
 
 Maintenance
 -----------
@@ -134,9 +211,11 @@ Maintenance
        that was already in the pipeline, has been freed, so writes accepted
        before the step are in the cache, then visits every set once and
        writes each dirty line to DRAM, and finally waits for every line write to
-       get its B response. If a line write failed during the step, every set
-       is visited once more. After that second pass the step ends even if a
-       write failed again, and the failed lines stay dirty
+       get its B response. A set whose dirty line still waits for the B response
+       of an earlier write is visited again until it can be written. If a line
+       write failed during the step, every set is visited once more. After that
+       second pass the step ends even if a write failed again, and the failed
+       lines stay dirty. Lines with unknown entries are skipped
    * - UnitDrop
      - holds new requests, waits until no miss is outstanding, and clears every
        tag row without writing anything
@@ -152,18 +231,38 @@ those held by UnitDrop continue during every step.
 Limits
 ------
 
-* A write whose fill fails twice is dropped, as described above.
-* A victim whose write fails is lost.
-* A line that is evicted clean between its failed write and the B response is
-  not written again.
+* A set whose four lines all hold dirty entries that DRAM keeps refusing, or
+  unknown and dirty entries, takes no new line until one of them is written or
+  completed. Installs into that set wait, and so do the requests parked on
+  them.
+* UnitDrop clears every row, so lines that UnitFlush could not write are
+  discarded with their poison.
 * UnitFlush takes about three cycles per set plus one pass per dirty line, and
   twice that after a write error.
+
+Timing and layout
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure
+     - value
+   * - worst setup slack, full build (``make synth SYN_TOP=jg_stt``)
+     - +176.5 ps
+   * - cells and registers, full build (``make synth SYN_TOP=jg_stt``)
+     - 45,421 and 12,599
+
+The layout runs ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout``
+(``make pnr-jg_stt_layout``).
 
 Verification
 ------------
 
 The unit testbench runs the pressure build (8 sets) against a flat model of the
-table and an in-order DRAM model with random latency and random backpressure.
+table and an in-order DRAM model with random latency, random backpressure and
+chosen lines that fail reads or writes a given number of times.
 
 .. list-table::
    :header-rows: 1
@@ -188,9 +287,26 @@ table and an in-order DRAM model with random latency and random backpressure.
    * - stt_fill_retry
      - a line read fails once, and the write and two reads parked on it take
        effect with no error event
-   * - stt_write_lost
-     - a line read fails twice, the parked read gets ``err``, one ErrSttRead
-       event with the line address, and the parked write is lost
+   * - stt_fill_give_up
+     - a line read fails twice. The parked read gets ``err``, one ErrSttRead
+       event names the line, the parked write reads back with the poison bit,
+       the other entry is read again from DRAM, and after UnitFlush DRAM holds
+       the poisoned update beside the untouched entries. A new write clears
+       the poison
+   * - stt_victim_retry
+     - four dirty lines of one set, each of whose first write fails, are pushed
+       out by three misses. Every line is written exactly twice, DRAM equals
+       the model after UnitFlush, and no error event is seen
+   * - stt_write_pending_evict
+     - a line write fails and its B response is delayed by 300 cycles while
+       five misses to its set are installed. The line is written exactly twice
+       and DRAM equals the model
+   * - stt_write_poison
+     - a line whose every write fails gets no event from the two writes of the
+       first UnitFlush and one ErrDramWrite event with the line address from
+       the third write. The entry reads back poisoned, its neighbour does not,
+       and once DRAM takes writes again UnitFlush leaves the poisoned entry in
+       DRAM, where it is read after UnitDrop
    * - stt_write_retry
      - a line write fails once during UnitFlush, and the step writes the line
        exactly twice and leaves it in DRAM
@@ -199,3 +315,38 @@ table and an in-order DRAM model with random latency and random backpressure.
        which then ends, and the next UnitFlush writes it
    * - stt_reset_traffic
      - reset in the middle of traffic, then a read
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - cover property
+     - module
+     - test plan cover point
+   * - ``cp_misses_outstanding``
+     - ``jg_stt_mshr``
+     - ``Cfg.SttMissMax`` line misses outstanding
+   * - ``cp_forward_last``, ``cp_forward_second``
+     - ``jg_stt_lookup``
+     - tag row forwarded from the last and from the second last tag write
+   * - ``cp_scan_waits_pipeline``
+     - ``jg_stt_maint``
+     - maintenance scan waiting for a busy pipeline
+   * - ``cp_unit_spill``
+     - ``jg_stt_maint``
+     - UnitSpill reaching the table cache
+   * - ``cp_install_present``
+     - ``jg_stt_lookup``
+     - install of a line already present
+   * - ``cp_victim_written_in_place``, ``cp_write_error_line_kept``
+     - ``jg_stt_lookup``
+     - victim line whose DRAM write fails
+   * - ``cp_install_waits_for_write``
+     - ``jg_stt_lookup``
+     - line that would be evicted while its write waits for the B response
+   * - ``cp_write_give_up``
+     - ``jg_stt_lookup``
+     - line given up after repeated write errors
+   * - ``cp_fill_give_up_write_kept``
+     - ``jg_stt_lookup``
+     - write parked on a line whose fill fails twice

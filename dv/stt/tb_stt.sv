@@ -118,10 +118,10 @@ module tb;
 
 `ifdef TB_TRACE
   always @(negedge clk) begin
-    if (dut.u_lookup.s2_valid_q && (dut.u_lookup.s2_op_q.granule[GranuleW-1:2] == `TB_TRACE)) begin
+    if (dut.u_lookup.s3_valid_q && (dut.u_lookup.s3_op_q.granule[GranuleW-1:2] == `TB_TRACE)) begin
       $display("%0d s2 g %0d kind %0d replay %0d hit %0b way %0d mshr %0b/%0d alloc %0b park %0b",
-               cycle, dut.u_lookup.s2_op_q.granule, dut.u_lookup.s2_op_q.kind,
-               dut.u_lookup.s2_op_q.replay, dut.u_lookup.hit, dut.u_lookup.hit_way, dut.mshr_match,
+               cycle, dut.u_lookup.s3_op_q.granule, dut.u_lookup.s3_op_q.kind,
+               dut.u_lookup.s3_op_q.replay, dut.u_lookup.hit, dut.u_lookup.hit_way, dut.mshr_match,
                dut.mshr_match_idx, dut.mshr_alloc, dut.park);
     end
     if ((cycle > 20) && (cycle < 45))
@@ -250,9 +250,9 @@ module tb;
   int unsigned install_blocked;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_lookup.s2_valid_q && (dut.u_lookup.s2_op_q.kind == dut.u_lookup.OpInstall)) begin
+    if (rst_n && dut.u_lookup.s3_valid_q && (dut.u_lookup.s3_op_q.kind == dut.u_lookup.OpInstall)) begin
       for (int w = 0; w < Cfg.SttWays; w++) begin
-        if (dut.u_lookup.s2_row[w].valid && dut.u_lookup.s2_row[w].writing) begin
+        if (dut.u_lookup.s3_row[w].valid && dut.u_lookup.s3_row[w].writing) begin
           install_blocked++;
           break;
         end

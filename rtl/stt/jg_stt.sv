@@ -176,6 +176,9 @@ module jg_stt
   // queues
   logic                               mq_push;
   mreq_t                              mq_data;
+  logic                               mq_push_q;
+  mreq_t                              mq_data_q;
+  logic    [                     3:0] mq_mask_q;
   logic                               mq_push_ready;
   logic    [          ReqQCountW-1:0] mq_count;
   logic                               order_push_ready;
@@ -195,14 +198,14 @@ module jg_stt
   logic                               rsp_push_ready;
   logic    [           RspCountW-1:0] rsp_count;
 
-  // room for the ops of stages 0 to 2
+  // room for the ops of stages 0 to 3
   logic                               mq_room;
   logic                               mw_room;
   logic                               rsp_room;
 
   // miss tracking
-  line_t                              s2_line;
-  set_t                               s2_set;
+  line_t                              s3_line;
+  set_t                               s3_set;
   logic                               mshr_match;
   mshr_t                              mshr_match_idx;
   logic                               mshr_alloc;
@@ -225,9 +228,9 @@ module jg_stt
   line_t                              replay_line;
   logic    [                Ways-1:0] pin_ways;
   logic    [             NumMshr-1:0] mshr_active;
-  logic    [               MshrW-1:0] s2_mshr;
+  logic    [               MshrW-1:0] s3_mshr;
 
-  assign s2_set = s2_line[SetW-1:0];
+  assign s3_set = s3_line[SetW-1:0];
 
   // pipeline and maintenance
   logic              s0_valid;
@@ -235,19 +238,20 @@ module jg_stt
   logic              s2_valid;
   logic              s3_valid;
   logic              s4_valid;
+  logic              s5_valid;
   logic              install_wr;
   logic              fill_retry;
-  logic              s3_next_valid;
-  out_t              s3_next;
-  logic        [1:0] s2_idx;
+  logic              s4_next_valid;
+  out_t              s4_next;
+  logic        [1:0] s3_idx;
   logic              rd_issue;
   logic              rsp_release;
   logic              miss;
   logic              install_err;
   logic              pick_scan;
   logic              pick_zero;
-  logic              s2_flush;
-  logic              s2_scan_done;
+  logic              s3_flush;
+  logic              s3_scan_done;
   logic              flush_scan;
   logic              drop_scan;
   logic              zero_issue;
@@ -274,11 +278,11 @@ module jg_stt
   ) u_mshr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .lookup_line_i(s2_line),
+      .lookup_line_i(s3_line),
       .match_o(mshr_match),
       .match_idx_o(mshr_match_idx),
       .alloc_i(mshr_alloc),
-      .alloc_line_i(s2_line),
+      .alloc_line_i(s3_line),
       .alloc_idx_o(mshr_alloc_idx),
       .free_count_o(mshr_free),
       .park_i(park),
@@ -292,17 +296,31 @@ module jg_stt
       .replay_line_o(replay_line),
       .replay_pop_i(replay_pop),
       .replay_done_i(replay_done),
-      .replay_done_idx_i(s2_mshr),
+      .replay_done_idx_i(s3_mshr),
       .fill_i(fill_done),
-      .fill_idx_i(s2_mshr),
+      .fill_idx_i(s3_mshr),
       .fill_failed_i(fill_failed),
       .fill_way_i(fill_way),
       .install_idx_i(order_head),
       .install_line_o(install_line),
-      .pin_set_i(s2_set),
+      .pin_set_i(s3_set),
       .pin_ways_o(pin_ways),
       .active_o(mshr_active)
   );
+
+  // line requests enter the queue a cycle after stage 3, off its path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mq_push_q <= 1'b0;
+    end else begin
+      mq_push_q <= mq_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mq_data_q <= mq_data;
+    mq_mask_q <= mq_mask;
+  end
 
   // DRAM request queue keeps line reads and writes in program order
   jg_fifo #(
@@ -311,9 +329,9 @@ module jg_stt
   ) u_mq (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(mq_push),
+      .push_valid_i(mq_push_q),
       .push_ready_o(mq_push_ready),
-      .push_data_i(mq_data),
+      .push_data_i(mq_data_q),
       .pop_valid_o(out_mreq_valid),
       .pop_ready_i(out_mreq_ready),
       .pop_data_o(out_mreq),
@@ -329,7 +347,7 @@ module jg_stt
       .rst_ni(rst_ni),
       .push_valid_i(mshr_alloc || fill_retry),
       .push_ready_o(order_push_ready),
-      .push_data_i(fill_retry ? s2_mshr : mshr_alloc_idx),
+      .push_data_i(fill_retry ? s3_mshr : mshr_alloc_idx),
       .pop_valid_o(order_valid),
       .pop_ready_i(fill_pop),
       .pop_data_o(order_head),
@@ -417,14 +435,14 @@ module jg_stt
       .replay_line_i(replay_line),
       .replay_pop_o(replay_pop),
       .replay_done_o(replay_done),
-      .s2_mshr_o(s2_mshr),
+      .s3_mshr_o(s3_mshr),
       .fill_done_o(fill_done),
       .fill_failed_o(fill_failed),
       .fill_retry_o(fill_retry),
       .fill_way_o(fill_way),
       .install_line_i(install_line),
       .pin_ways_i(pin_ways),
-      .s2_line_o(s2_line),
+      .s3_line_o(s3_line),
       .flush_scan_i(flush_scan),
       .drop_scan_i(drop_scan),
       .zero_issue_i(zero_issue),
@@ -437,11 +455,12 @@ module jg_stt
       .bresp_pop_o(bresp_pop),
       .pick_scan_o(pick_scan),
       .pick_zero_o(pick_zero),
-      .s2_flush_o(s2_flush),
-      .s2_scan_done_o(s2_scan_done),
+      .s3_flush_o(s3_flush),
+      .s3_scan_done_o(s3_scan_done),
       .s0_valid_o(s0_valid),
       .s1_valid_o(s1_valid),
       .s2_valid_o(s2_valid),
+      .s3_valid_o(s3_valid),
       .install_wr_o(install_wr),
       .data_req_o(data_req),
       .data_we_o(data_we),
@@ -450,9 +469,9 @@ module jg_stt
       .mq_push_o(mq_push),
       .mq_data_o(mq_data),
       .mq_mask_o(mq_mask),
-      .s3_next_valid_o(s3_next_valid),
-      .s3_next_o(s3_next),
-      .s2_idx_o(s2_idx),
+      .s4_next_valid_o(s4_next_valid),
+      .s4_next_o(s4_next),
+      .s3_idx_o(s3_idx),
       .rd_issue_o(rd_issue),
       .rsp_release_o(rsp_release),
       .miss_o(miss),
@@ -470,12 +489,12 @@ module jg_stt
   ) u_out (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .s3_next_valid_i(s3_next_valid),
-      .s3_next_i(s3_next),
-      .s2_idx_i(s2_idx),
+      .s4_next_valid_i(s4_next_valid),
+      .s4_next_i(s4_next),
+      .s3_idx_i(s3_idx),
       .data_rdata_i(data_rdata),
-      .s3_valid_o(s3_valid),
       .s4_valid_o(s4_valid),
+      .s5_valid_o(s5_valid),
       .rsp_push_o(rsp_push),
       .rsp_data_o(rsp_data),
       .mw_push_o(mw_push),
@@ -483,13 +502,13 @@ module jg_stt
       .rd_issue_i(rd_issue),
       .rsp_release_i(rsp_release),
       .rsp_pop_i(out_rsp_valid && out_rsp_ready),
-      .mq_write_i(mq_push && mq_data.we),
+      .mq_write_i(mq_push_q && mq_data_q.we),
       .mq_write_sent_i(mreq_valid_o && mreq_ready_i && mreq_o.we),
       .mw_pop_i(out_mw_valid && out_mw_ready),
       .mb_valid_i(mb_valid_i),
       .mb_err_i(mb_err_i),
-      .mq_write_line_i(mq_data.addr[LineW+5:6]),
-      .mq_write_mask_i(mq_mask),
+      .mq_write_line_i(mq_data_q.addr[LineW+5:6]),
+      .mq_write_mask_i(mq_mask_q),
       .mq_count_i(mq_count),
       .mq_room_o(mq_room),
       .mw_room_o(mw_room),
@@ -520,11 +539,12 @@ module jg_stt
       .s0_valid_i(s0_valid),
       .s1_valid_i(s1_valid),
       .s2_valid_i(s2_valid),
-      .s2_flush_i(s2_flush),
-      .s2_scan_done_i(s2_scan_done),
-      .s2_set_i(s2_set),
       .s3_valid_i(s3_valid),
+      .s3_flush_i(s3_flush),
+      .s3_scan_done_i(s3_scan_done),
+      .s3_set_i(s3_set),
       .s4_valid_i(s4_valid),
+      .s5_valid_i(s5_valid),
       .fill_valid_i(fill_valid),
       .writes_idle_i(writes_idle),
       .write_err_i(mb_valid_i && mb_err_i),
@@ -547,7 +567,7 @@ module jg_stt
     end else begin
       err_valid_o     <= install_err || give_up;
       err_o.code      <= give_up ? ErrDramWrite : ErrSttRead;
-      err_o.addr      <= (DramAddrW + 1)'({regs_i.stt_base, s2_line, 6'h00});
+      err_o.addr      <= (DramAddrW + 1)'({regs_i.stt_base, s3_line, 6'h00});
       stat_o          <= '0;
       stat_o.stt_miss <= miss;
     end
@@ -557,7 +577,7 @@ module jg_stt
     if (!rst_ni) begin
       busy_o <= 1'b0;
     end else begin
-      busy_o <= in_req_valid || s0_valid || s1_valid || s2_valid || s3_valid || s4_valid ||
+      busy_o <= in_req_valid || mq_push_q || s0_valid || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
                 install_wr || (mshr_active != '0) || out_mreq_valid || mreq_valid_o ||
                 out_mw_valid || mw_valid_o || out_rsp_valid || rsp_valid_o || in_mr_valid ||
                 fill_valid || writes_out || bresp_valid || step_next;
@@ -581,7 +601,7 @@ module jg_stt
   a_mw_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mw_push |-> mw_push_ready);
   a_mq_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mq_push |-> mq_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mq_push_q |-> mq_push_ready);
   a_order_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mshr_alloc || fill_retry |-> order_push_ready);

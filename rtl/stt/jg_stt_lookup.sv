@@ -20,7 +20,7 @@ module jg_stt_lookup
     input  logic                               req_valid_i,
     output logic                               req_ready_o,
     input  req_t                               req_i,
-    // room in the queues for the ops of stages 0 to 2
+    // room in the queues for the ops of stages 0 to 3
     input  logic                               mq_room_i,
     input  logic                               mw_room_i,
     input  logic                               rsp_room_i,
@@ -47,14 +47,14 @@ module jg_stt_lookup
     input  logic          [         LineW-1:0] replay_line_i,
     output logic                               replay_pop_o,
     output logic                               replay_done_o,
-    output logic          [         MshrW-1:0] s2_mshr_o,
+    output logic          [         MshrW-1:0] s3_mshr_o,
     output logic                               fill_done_o,
     output logic                               fill_failed_o,
     output logic                               fill_retry_o,
     output logic          [          WayW-1:0] fill_way_o,
     input  logic          [         LineW-1:0] install_line_i,
     input  logic          [   Cfg.SttWays-1:0] pin_ways_i,
-    output logic          [         LineW-1:0] s2_line_o,
+    output logic          [         LineW-1:0] s3_line_o,
     // maintenance
     input  logic                               flush_scan_i,
     input  logic                               drop_scan_i,
@@ -69,12 +69,13 @@ module jg_stt_lookup
     output logic                               bresp_pop_o,
     output logic                               pick_scan_o,
     output logic                               pick_zero_o,
-    output logic                               s2_flush_o,
-    output logic                               s2_scan_done_o,
+    output logic                               s3_flush_o,
+    output logic                               s3_scan_done_o,
     // pipeline state
     output logic                               s0_valid_o,
     output logic                               s1_valid_o,
     output logic                               s2_valid_o,
+    output logic                               s3_valid_o,
     output logic                               install_wr_o,
     // entry arrays
     output logic          [EntriesPerLine-1:0] data_req_o,
@@ -85,10 +86,10 @@ module jg_stt_lookup
     output logic                               mq_push_o,
     output mreq_t                              mq_data_o,
     output logic          [EntriesPerLine-1:0] mq_mask_o,
-    // stage 3
-    output logic                               s3_next_valid_o,
-    output out_t                               s3_next_o,
-    output logic          [               1:0] s2_idx_o,
+    // stage 4
+    output logic                               s4_next_valid_o,
+    output out_t                               s4_next_o,
+    output logic          [               1:0] s3_idx_o,
     // credits and events
     output logic                               rd_issue_o,
     output logic                               rsp_release_o,
@@ -101,8 +102,8 @@ module jg_stt_lookup
   localparam int unsigned Ways = Cfg.SttWays;
   localparam int unsigned TagW = LineW - SetW;
   localparam int unsigned EntryW = 128;
-  // ops in stages 0 to 2 that may still take a resource each
-  localparam int unsigned InFlight = 3;
+  // ops in stages 0 to 3 that may still take a resource each
+  localparam int unsigned InFlight = 4;
   // consecutive failed writes of a line before its entries are poisoned
   localparam int unsigned WriteTries = 3;
 
@@ -154,8 +155,10 @@ module jg_stt_lookup
   op_t  s1_op_q;
   logic s2_valid_q;
   op_t  s2_op_q;
+  logic s3_valid_q;
+  op_t  s3_op_q;
 
-  // tag array, read in stage 0 and written in stage 2
+  // tag array, read in stage 1 and written in stage 3
   row_t tag_rdata;
   logic tag_we;
   set_t tag_waddr;
@@ -171,21 +174,21 @@ module jg_stt_lookup
       .Width($bits(row_t))
   ) u_tags (
       .clk_i(clk_i),
-      .re_i(s0_valid_o && (s0_op.kind != OpDrop)),
-      .raddr_i(s0_op.granule[SetW+1:2]),
+      .re_i(s1_valid_q && (s1_op_q.kind != OpDrop)),
+      .raddr_i(s1_op_q.granule[SetW+1:2]),
       .rdata_o(tag_rdata),
       .we_i(tag_we),
       .waddr_i(tag_waddr),
       .wdata_i(tag_wdata)
   );
 
-  line_t s2_line;
-  set_t  s2_set;
-  tag_t  s2_tag;
+  line_t s3_line;
+  set_t  s3_set;
+  tag_t  s3_tag;
 
-  assign s2_line = s2_op_q.granule[GranuleW-1:2];
-  assign s2_set  = s2_line[SetW-1:0];
-  assign s2_tag  = s2_line[LineW-1:SetW];
+  assign s3_line = s3_op_q.granule[GranuleW-1:2];
+  assign s3_set  = s3_line[SetW-1:0];
+  assign s3_tag  = s3_line[LineW-1:SetW];
 
   // stage 0: pick one op, and leave the slot after an install empty for its data write
   logic bubble_q;
@@ -264,24 +267,27 @@ module jg_stt_lookup
     end
   end
 
-  // stages 1 and 2
+  // stages 1 to 3
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= s0_valid_o;
       s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     s1_op_q <= s0_op;
     s2_op_q <= s1_op_q;
+    s3_op_q <= s2_op_q;
   end
 
-  // stage 2: tag compare with the two writes the RAM read could not see
-  row_t                      s2_row;
+  // stage 3: tag compare with the two writes the RAM read could not see
+  row_t                      s3_row;
   logic [          Ways-1:0] hit_vec;
   logic                      hit;
   logic [          WayW-1:0] hit_way;
@@ -290,7 +296,7 @@ module jg_stt_lookup
   logic                      hit_writing;
   logic [               1:0] hit_fails;
   logic [          Ways-1:0] writable;
-  logic [               1:0] s2_idx;
+  logic [               1:0] s3_idx;
   logic [EntriesPerLine-1:0] hit_unknown;
   logic                      entry_unknown;
   logic [          Ways-1:0] dirty_vec;
@@ -304,27 +310,27 @@ module jg_stt_lookup
   logic                      clean_found;
   logic [          WayW-1:0] victim_ptr_q;
 
-  assign s2_idx = s2_op_q.granule[1:0];
+  assign s3_idx = s3_op_q.granule[1:0];
 
-  // the set compares of the forwarding are made in stage 1 against the writers they will meet
+  // the set compares of the forwarding are made in stage 2 against the writers they will meet
   logic fwd1_same_q;
   logic fwd2_same_q;
-  set_t s1_set;
+  set_t s2_set;
 
-  assign s1_set = s1_op_q.granule[SetW+1:2];
+  assign s2_set = s2_op_q.granule[SetW+1:2];
 
   always_ff @(posedge clk_i) begin
-    fwd1_same_q <= (s1_set == s2_set);
-    fwd2_same_q <= (s1_set == fwd1_set_q);
+    fwd1_same_q <= (s2_set == s3_set);
+    fwd2_same_q <= (s2_set == fwd1_set_q);
   end
 
   always_comb begin
-    s2_row = tag_rdata;
+    s3_row = tag_rdata;
     if (fwd2_valid_q && fwd2_same_q) begin
-      s2_row = fwd2_row_q;
+      s3_row = fwd2_row_q;
     end
     if (fwd1_valid_q && fwd1_same_q) begin
-      s2_row = fwd1_row_q;
+      s3_row = fwd1_row_q;
     end
   end
 
@@ -336,13 +342,13 @@ module jg_stt_lookup
     dirty_way = '0;
     // a line with unknown entries and updates is written only once a fill has completed it
     for (int w = 0; w < Ways; w++) begin
-      writable[w] = s2_row[w].valid && (s2_row[w].dirty != '0) && !s2_row[w].writing &&
-                    ((s2_row[w].lost & ~s2_row[w].dirty) == '0);
+      writable[w] = s3_row[w].valid && (s3_row[w].dirty != '0) && !s3_row[w].writing &&
+                    ((s3_row[w].lost & ~s3_row[w].dirty) == '0);
     end
     for (int w = Ways - 1; w >= 0; w--) begin
-      hit_vec[w]   = s2_row[w].valid && (s2_row[w].tag == s2_tag);
+      hit_vec[w]   = s3_row[w].valid && (s3_row[w].tag == s3_tag);
       dirty_vec[w] = writable[w];
-      wait_vec[w]  = s2_row[w].valid && (s2_row[w].dirty != '0) && s2_row[w].writing;
+      wait_vec[w]  = s3_row[w].valid && (s3_row[w].dirty != '0) && s3_row[w].writing;
       if (hit_vec[w]) begin
         hit_way = WayW'(w);
       end
@@ -351,12 +357,12 @@ module jg_stt_lookup
       end
     end
     hit           = |hit_vec;
-    hit_dirty     = s2_row[hit_way].dirty;
-    hit_lost      = s2_row[hit_way].lost;
-    hit_writing   = s2_row[hit_way].writing;
-    hit_fails     = s2_row[hit_way].fails;
+    hit_dirty     = s3_row[hit_way].dirty;
+    hit_lost      = s3_row[hit_way].lost;
+    hit_writing   = s3_row[hit_way].writing;
+    hit_fails     = s3_row[hit_way].fails;
     hit_unknown   = hit_lost & ~hit_dirty;
-    entry_unknown = hit_unknown[s2_idx];
+    entry_unknown = hit_unknown[s3_idx];
     dirty_more    = ((dirty_vec & ~(Ways'(1) << dirty_way)) != '0) || (wait_vec != '0);
   end
 
@@ -370,9 +376,9 @@ module jg_stt_lookup
     free_cand    = '0;
     clean_cand   = '0;
     for (int w = 0; w < Ways; w++) begin
-      install_cand[w] = !pin_ways_i[w] && !s2_row[w].writing;
-      free_cand[w]    = install_cand[w] && !s2_row[w].valid;
-      clean_cand[w]   = install_cand[w] && s2_row[w].valid && (s2_row[w].dirty == '0);
+      install_cand[w] = !pin_ways_i[w] && !s3_row[w].writing;
+      free_cand[w]    = install_cand[w] && !s3_row[w].valid;
+      clean_cand[w]   = install_cand[w] && s3_row[w].valid && (s3_row[w].dirty == '0);
     end
     install_way = '0;
     clean_way   = '0;
@@ -401,25 +407,30 @@ module jg_stt_lookup
     end
   end
 
-  // stage 2 actions
+  // stage 3 actions
   logic                      install_write;
-  logic [     SetW+WayW-1:0] install_addr_q;
-  logic [EntriesPerLine-1:0] install_mask_q;
   logic [EntriesPerLine-1:0] install_mask;
+  logic [EntriesPerLine-1:0] data_req_d;
+  logic                      data_we_d;
+  logic [     SetW+WayW-1:0] data_addr_d;
+  logic [EntriesPerLine-1:0] data_req_q;
+  logic                      data_we_q;
+  logic [     SetW+WayW-1:0] data_addr_q;
+  jg_stt_entry_t             data_entry_q;
   logic                      install_wr_q;
   logic                      install_pop;
   logic [     2**MshrW-1:0] retried_q;
   logic [EntriesPerLine-1:0] bresp_mask;
 
-  assign bresp_mask = s2_op_q.entry[EntriesPerLine-1:0];
+  assign bresp_mask = s3_op_q.entry[EntriesPerLine-1:0];
 
   always_comb begin
     tag_we = 1'b0;
-    tag_waddr = s2_set;
-    tag_wdata = s2_row;
-    data_req_o = '0;
-    data_we_o = 1'b0;
-    data_addr_o = {s2_set, hit_way};
+    tag_waddr = s3_set;
+    tag_wdata = s3_row;
+    data_req_d = '0;
+    data_we_d = 1'b0;
+    data_addr_d = {s3_set, hit_way};
     mq_push_o = 1'b0;
     mq_data_o = '0;
     mq_mask_o = '0;
@@ -427,10 +438,10 @@ module jg_stt_lookup
     park_o = 1'b0;
     park_idx_o = mshr_match_idx_i;
     park_data_o = '{
-        write: (s2_op_q.kind == OpWrite),
-        id: s2_op_q.id,
-        idx: s2_idx,
-        entry: s2_op_q.entry
+        write: (s3_op_q.kind == OpWrite),
+        id: s3_op_q.id,
+        idx: s3_idx,
+        entry: s3_op_q.entry
     };
     replay_done_o = 1'b0;
     fill_done_o = 1'b0;
@@ -444,66 +455,63 @@ module jg_stt_lookup
     fill_retry_o = 1'b0;
     rsp_release_o = 1'b0;
     miss_o = 1'b0;
-    s2_scan_done_o = 1'b0;
-    s3_next_valid_o = 1'b0;
-    s3_next_o = '{
+    s3_scan_done_o = 1'b0;
+    s4_next_valid_o = 1'b0;
+    s4_next_o = '{
         kind: OutNone,
-        id: s2_op_q.id,
-        granule: s2_op_q.granule,
+        id: s3_op_q.id,
+        granule: s3_op_q.granule,
         err: 1'b0,
         poison: '0
     };
-    for (int e = 0; e < EntriesPerLine; e++) begin
-      data_wdata_o[e] = s2_op_q.entry;
-    end
 
-    if (s2_valid_q) begin
-      case (s2_op_q.kind)
+    if (s3_valid_q) begin
+      case (s3_op_q.kind)
         OpRead, OpWrite: begin
-          if (s2_op_q.replay) begin
+          if (s3_op_q.replay) begin
             replay_done_o = 1'b1;
           end
-          if (!s2_op_q.replay && mshr_match_i) begin
+          if (!s3_op_q.replay && mshr_match_i) begin
             park_o        = 1'b1;
-            rsp_release_o = (s2_op_q.kind == OpRead);
-          end else if (hit && (s2_op_q.replay || !entry_unknown)) begin
+            rsp_release_o = (s3_op_q.kind == OpRead);
+          end else if (hit && (s3_op_q.replay || !entry_unknown)) begin
             // replays of a line whose fill failed twice find unknown entries: reads get an error
             // and writes stay here as poisoned updates
-            if (s2_op_q.kind == OpRead) begin
-              s3_next_valid_o = 1'b1;
-              s3_next_o.kind  = OutRsp;
+            if (s3_op_q.kind == OpRead) begin
+              s4_next_valid_o = 1'b1;
+              s4_next_o.kind  = OutRsp;
               if (entry_unknown) begin
-                s3_next_o.err = 1'b1;
+                s4_next_o.err = 1'b1;
               end else begin
-                data_req_o[s2_idx] = 1'b1;
-                s3_next_o.poison   = hit_lost & hit_dirty;
+                data_req_d[s3_idx] = 1'b1;
+                s4_next_o.poison   = hit_lost & hit_dirty;
               end
             end else begin
-              data_req_o[s2_idx] = 1'b1;
-              data_we_o = 1'b1;
+              data_req_d[s3_idx] = 1'b1;
+              data_we_d = 1'b1;
               tag_we = 1'b1;
-              tag_wdata[hit_way].dirty[s2_idx] = 1'b1;
-              tag_wdata[hit_way].lost[s2_idx] = s2_op_q.replay && s2_op_q.failed;
+              tag_wdata[hit_way].dirty[s3_idx] = 1'b1;
+              tag_wdata[hit_way].lost[s3_idx] = s3_op_q.replay && s3_op_q.failed;
             end
           end else begin
             miss_o         = 1'b1;
             mshr_alloc_o   = 1'b1;
             park_o         = 1'b1;
             park_idx_o     = mshr_alloc_idx_i;
-            rsp_release_o  = (s2_op_q.kind == OpRead);
+            rsp_release_o  = (s3_op_q.kind == OpRead);
             mq_push_o      = 1'b1;
             mq_data_o.we   = 1'b0;
-            mq_data_o.addr = line_addr(stt_base_i, s2_line);
+            mq_data_o.addr = line_addr(stt_base_i, s3_line);
           end
         end
 
         OpInstall: begin
-          if (fill_head_i.err && !retried_q[s2_op_q.mshr]) begin
+          if (fill_head_i.err && !retried_q[s3_op_q.mshr]) begin
             fill_retry_o   = 1'b1;
             install_pop    = 1'b1;
             mq_push_o      = 1'b1;
             mq_data_o.we   = 1'b0;
-            mq_data_o.addr = line_addr(stt_base_i, s2_line);
+            mq_data_o.addr = line_addr(stt_base_i, s3_line);
           end else if (hit) begin
             // the line is here with unknown entries, and the fill completes them
             fill_done_o = 1'b1;
@@ -522,7 +530,7 @@ module jg_stt_lookup
             // a line read that failed twice is installed with every entry unknown
             fill_done_o            = 1'b1;
             tag_we                 = 1'b1;
-            tag_wdata[install_way] = '{valid: 1'b1, tag: s2_tag, default: '0};
+            tag_wdata[install_way] = '{valid: 1'b1, tag: s3_tag, default: '0};
             if (fill_head_i.err) begin
               fill_failed_o = 1'b1;
               install_err_o = 1'b1;
@@ -532,36 +540,36 @@ module jg_stt_lookup
               install_write = 1'b1;
             end
           end else if (clean_found) begin
-            data_req_o                 = '1;
-            data_addr_o                = {s2_set, clean_way};
+            data_req_d                 = '1;
+            data_addr_d                = {s3_set, clean_way};
             tag_we                     = 1'b1;
             tag_wdata[clean_way].dirty = '0;
             tag_wdata[clean_way].writing = 1'b1;
             mq_push_o                  = 1'b1;
             mq_data_o.we               = 1'b1;
-            mq_data_o.addr             = line_addr(stt_base_i, {s2_row[clean_way].tag, s2_set});
-            mq_mask_o                  = s2_row[clean_way].dirty;
-            s3_next_valid_o            = 1'b1;
-            s3_next_o.kind             = OutLine;
-            s3_next_o.poison           = s2_row[clean_way].lost & s2_row[clean_way].dirty;
+            mq_data_o.addr             = line_addr(stt_base_i, {s3_row[clean_way].tag, s3_set});
+            mq_mask_o                  = s3_row[clean_way].dirty;
+            s4_next_valid_o            = 1'b1;
+            s4_next_o.kind             = OutLine;
+            s4_next_o.poison           = s3_row[clean_way].lost & s3_row[clean_way].dirty;
           end
         end
 
         OpFlush: begin
-          s2_scan_done_o = !dirty_more;
+          s3_scan_done_o = !dirty_more;
           if (dirty_vec != '0) begin
-            data_req_o = '1;
-            data_addr_o = {s2_set, dirty_way};
+            data_req_d = '1;
+            data_addr_d = {s3_set, dirty_way};
             tag_we = 1'b1;
             tag_wdata[dirty_way].dirty = '0;
             tag_wdata[dirty_way].writing = 1'b1;
             mq_push_o = 1'b1;
             mq_data_o.we = 1'b1;
-            mq_data_o.addr = line_addr(stt_base_i, {s2_row[dirty_way].tag, s2_set});
-            mq_mask_o = s2_row[dirty_way].dirty;
-            s3_next_valid_o = 1'b1;
-            s3_next_o.kind = OutLine;
-            s3_next_o.poison = s2_row[dirty_way].lost & s2_row[dirty_way].dirty;
+            mq_data_o.addr = line_addr(stt_base_i, {s3_row[dirty_way].tag, s3_set});
+            mq_mask_o = s3_row[dirty_way].dirty;
+            s4_next_valid_o = 1'b1;
+            s4_next_o.kind = OutLine;
+            s4_next_o.poison = s3_row[dirty_way].lost & s3_row[dirty_way].dirty;
           end
         end
 
@@ -577,9 +585,9 @@ module jg_stt_lookup
           end
           mq_push_o       = 1'b1;
           mq_data_o.we    = 1'b1;
-          mq_data_o.addr  = line_addr(stt_base_i, s2_line);
-          s3_next_valid_o = 1'b1;
-          s3_next_o.kind  = OutZero;
+          mq_data_o.addr  = line_addr(stt_base_i, s3_line);
+          s4_next_valid_o = 1'b1;
+          s4_next_o.kind  = OutZero;
         end
 
         // A failed write marks its entries dirty again. The third failure in a row poisons them,
@@ -590,7 +598,7 @@ module jg_stt_lookup
             tag_we = 1'b1;
             tag_wdata[hit_way].writing = 1'b0;
             tag_wdata[hit_way].fails = '0;
-            if (s2_op_q.failed) begin
+            if (s3_op_q.failed) begin
               tag_wdata[hit_way].dirty = hit_dirty | bresp_mask;
               if (hit_fails >= 2'(WriteTries - 1)) begin
                 tag_wdata[hit_way].fails = 2'(WriteTries - 1);
@@ -607,18 +615,27 @@ module jg_stt_lookup
       endcase
     end
 
-    // stage 3: the installed line is written one cycle after the victim read
-    if (install_wr_q) begin
-      data_req_o  = install_mask_q;
-      data_we_o   = 1'b1;
-      data_addr_o = install_addr_q;
-      for (int e = 0; e < EntriesPerLine; e++) begin
-        data_wdata_o[e] = jg_stt_entry_t'(fill_head_i.data[EntryW*e+:EntryW]);
-      end
+    if (install_write) begin
+      data_req_d  = install_mask;
+      data_we_d   = 1'b1;
+      data_addr_d = {s3_set, fill_way_o};
     end
   end
 
-  assign fill_pop_o = install_wr_q || (s2_valid_q && (s2_op_q.kind == OpInstall) && install_pop);
+  // The entry arrays take the decisions of stage 3 a cycle later from flops. An installed line
+  // is written from the fill queue head, which is popped in that cycle.
+  assign data_req_o  = data_req_q;
+  assign data_we_o   = data_we_q;
+  assign data_addr_o = data_addr_q;
+
+  always_comb begin
+    for (int e = 0; e < EntriesPerLine; e++) begin
+      data_wdata_o[e] = install_wr_q ? jg_stt_entry_t'(fill_head_i.data[EntryW*e+:EntryW]) :
+                                       data_entry_q;
+    end
+  end
+
+  assign fill_pop_o = install_wr_q || (s3_valid_q && (s3_op_q.kind == OpInstall) && install_pop);
 
   // a failed line read is retried once before its requests see the error
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -629,7 +646,7 @@ module jg_stt_lookup
         retried_q[mshr_alloc_idx_i] <= 1'b0;
       end
       if (fill_retry_o) begin
-        retried_q[s2_op_q.mshr] <= 1'b1;
+        retried_q[s3_op_q.mshr] <= 1'b1;
       end
     end
   end
@@ -638,6 +655,8 @@ module jg_stt_lookup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_wr_q   <= 1'b0;
+      data_req_q     <= '0;
+      data_we_q      <= 1'b0;
       install_busy_q <= 1'b0;
       bubble_q       <= 1'b0;
       victim_ptr_q   <= '0;
@@ -645,13 +664,15 @@ module jg_stt_lookup
       fwd2_valid_q   <= 1'b0;
     end else begin
       install_wr_q <= install_write;
+      data_req_q   <= data_req_d;
+      data_we_q    <= data_we_d;
       bubble_q     <= pick_install;
       if (pick_install) begin
         install_busy_q <= 1'b1;
-      end else if (install_wr_q || (s2_valid_q && (s2_op_q.kind == OpInstall) && !install_write)) begin
+      end else if (install_wr_q || (s3_valid_q && (s3_op_q.kind == OpInstall) && !install_write)) begin
         install_busy_q <= 1'b0;
       end
-      if (s2_valid_q && (s2_op_q.kind == OpInstall)) begin
+      if (s3_valid_q && (s3_op_q.kind == OpInstall)) begin
         victim_ptr_q <= victim_ptr_q + 1'b1;
       end
       fwd1_valid_q <= tag_we;
@@ -660,8 +681,8 @@ module jg_stt_lookup
   end
 
   always_ff @(posedge clk_i) begin
-    install_addr_q <= {s2_set, fill_way_o};
-    install_mask_q <= install_mask;
+    data_addr_q    <= data_addr_d;
+    data_entry_q   <= s3_op_q.entry;
     fwd1_set_q     <= tag_waddr;
     fwd1_row_q     <= tag_wdata;
     fwd2_row_q     <= fwd1_row_q;
@@ -670,10 +691,11 @@ module jg_stt_lookup
   assign rd_issue_o = (pick_req && req_valid_i && req_is_read) || (pick_replay && !replay_data_i.write);
   assign s1_valid_o = s1_valid_q;
   assign s2_valid_o = s2_valid_q;
-  assign s2_line_o = s2_line;
-  assign s2_idx_o = s2_idx;
-  assign s2_mshr_o = s2_op_q.mshr;
-  assign s2_flush_o = s2_valid_q && (s2_op_q.kind == OpFlush);
+  assign s3_valid_o = s3_valid_q;
+  assign s3_line_o = s3_line;
+  assign s3_idx_o = s3_idx;
+  assign s3_mshr_o = s3_op_q.mshr;
+  assign s3_flush_o = s3_valid_q && (s3_op_q.kind == OpFlush);
   assign install_wr_o = install_wr_q;
 
   logic unused_bits;
@@ -682,50 +704,50 @@ module jg_stt_lookup
 `ifndef SYNTHESIS
   a_replay_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && s2_op_q.replay |-> hit);
+    s3_valid_q && s3_op_q.replay |-> hit);
   a_one_way_per_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $onehot0(hit_vec));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(hit_vec));
   a_install_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) install_wr_q |-> !s2_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) install_wr_q |-> !s3_valid_q);
   a_write_in_flight_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && (s2_op_q.kind == OpInstall) && install_found |-> !s2_row[install_way].writing);
+    s3_valid_q && (s3_op_q.kind == OpInstall) && install_found |-> !s3_row[install_way].writing);
 
   // cover points
   logic [Ways-1:0] writing_vec;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      writing_vec[w] = s2_row[w].valid && s2_row[w].writing;
+      writing_vec[w] = s3_row[w].valid && s3_row[w].writing;
     end
   end
 
   cp_forward_last :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && fwd1_valid_q && fwd1_same_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && fwd1_valid_q && fwd1_same_q);
   cp_forward_second :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && fwd2_valid_q && fwd2_same_q && !(fwd1_valid_q && fwd1_same_q));
+    s3_valid_q && fwd2_valid_q && fwd2_same_q && !(fwd1_valid_q && fwd1_same_q));
   cp_install_present :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && (s2_op_q.kind == OpInstall) && hit && install_write);
+    s3_valid_q && (s3_op_q.kind == OpInstall) && hit && install_write);
   cp_victim_written_in_place :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && (s2_op_q.kind == OpInstall) && !hit && !install_found && clean_found);
+    s3_valid_q && (s3_op_q.kind == OpInstall) && !hit && !install_found && clean_found);
   cp_install_waits_for_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && (s2_op_q.kind == OpInstall) && !hit && !install_found && (writing_vec != '0));
+    s3_valid_q && (s3_op_q.kind == OpInstall) && !hit && !install_found && (writing_vec != '0));
   cp_write_error_line_kept :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && (s2_op_q.kind == OpBresp) && s2_op_q.failed && hit && hit_writing);
+    s3_valid_q && (s3_op_q.kind == OpBresp) && s3_op_q.failed && hit && hit_writing);
   cp_write_give_up :
   cover property (@(posedge clk_i) disable iff (!rst_ni) give_up_o);
   cp_fill_give_up_write_kept :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && (s2_op_q.kind == OpWrite) && s2_op_q.replay && s2_op_q.failed);
+    s3_valid_q && (s3_op_q.kind == OpWrite) && s3_op_q.replay && s3_op_q.failed);
 
   a_zero_no_miss_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q && (s2_op_q.kind == OpZero) |-> !mshr_match_i);
+    s3_valid_q && (s3_op_q.kind == OpZero) |-> !mshr_match_i);
 `endif
 
 endmodule

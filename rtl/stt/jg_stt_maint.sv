@@ -24,11 +24,12 @@ module jg_stt_maint
     input  logic                      s0_valid_i,
     input  logic                      s1_valid_i,
     input  logic                      s2_valid_i,
-    input  logic                      s2_flush_i,
-    input  logic                      s2_scan_done_i,
-    input  logic        [   SetW-1:0] s2_set_i,
     input  logic                      s3_valid_i,
+    input  logic                      s3_flush_i,
+    input  logic                      s3_scan_done_i,
+    input  logic        [   SetW-1:0] s3_set_i,
     input  logic                      s4_valid_i,
+    input  logic                      s5_valid_i,
     input  logic                      fill_valid_i,
     input  logic                      writes_idle_i,
     input  logic                      write_err_i,
@@ -64,7 +65,7 @@ module jg_stt_maint
   logic                      scan_last;
   logic                      scan_advance;
   logic        [NumMshr-1:0] flush_wait_q;
-  logic        [        1:0] flush_settle_q;
+  logic        [        2:0] flush_settle_q;
   logic        [NumMshr-1:0] alloc_mask;
   jg_granule_t               zero_granule_q;
   logic                      flush_q;
@@ -80,9 +81,10 @@ module jg_stt_maint
 
   assign scan_last    = (scan_set_q == set_t'(Sets - 1));
   assign alloc_mask   = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
-  assign scan_advance = s2_flush_i && s2_scan_done_i;
+  assign scan_advance = s3_flush_i && s3_scan_done_i;
   assign drain_exit   = (mnt_state_q == MntDrain) && !s0_valid_i && !s1_valid_i && !s2_valid_i &&
-                        !s3_valid_i && !s4_valid_i && writes_idle_i && dirty_idle_i;
+                        !s3_valid_i &&
+                        !s4_valid_i && !s5_valid_i && writes_idle_i && dirty_idle_i;
   assign flush_again  = flush_q && flush_err_q && !flush_again_q;
   assign step_known   = (mnt_i.op == UnitFlush) || (mnt_i.op == UnitDrop) || (mnt_i.op == UnitZero);
 
@@ -122,7 +124,7 @@ module jg_stt_maint
 
       if (pick_scan_i && (mnt_state_q == MntFlushScan)) begin
         scan_busy_q <= 1'b1;
-      end else if (s2_flush_i) begin
+      end else if (s3_flush_i) begin
         scan_busy_q <= 1'b0;
       end
 
@@ -135,7 +137,7 @@ module jg_stt_maint
                 flush_err_q    <= 1'b0;
                 flush_again_q  <= 1'b0;
                 flush_wait_q   <= mshr_active_i | alloc_mask;
-                flush_settle_q <= 2'd3;
+                flush_settle_q <= 3'd4;
                 mnt_state_q    <= MntFlushWait;
               end
               UnitDrop: mnt_state_q <= MntDropWait;
@@ -147,7 +149,7 @@ module jg_stt_maint
             endcase
           end
         end
-        // requests already in stages 0 to 2 may still miss, so their MSHRs join the wait set
+        // requests already in stages 0 to 3 may still miss, so their MSHRs join the wait set
         // until those stages have drained
         MntFlushWait: begin
           if (flush_settle_q != '0) begin
@@ -163,7 +165,7 @@ module jg_stt_maint
         end
         MntFlushScan: begin
           if (scan_advance) begin
-            if (s2_set_i == set_t'(Sets - 1)) begin
+            if (s3_set_i == set_t'(Sets - 1)) begin
               mnt_state_q <= MntDrain;
             end else begin
               scan_set_q <= scan_set_q + 1'b1;
@@ -171,7 +173,7 @@ module jg_stt_maint
           end
         end
         MntDropWait: begin
-          if ((mshr_active_i == '0) && !s1_valid_i && !s2_valid_i && !fill_valid_i) begin
+          if ((mshr_active_i == '0) && !s1_valid_i && !s2_valid_i && !s3_valid_i && !fill_valid_i) begin
             scan_set_q  <= '0;
             mnt_state_q <= MntDropScan;
           end

@@ -11,7 +11,7 @@ module jg_stt_mshr #(
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
-    // lookup of the line in stage 2
+    // lookup of the line in stage 3
     input  logic  [  LineW-1:0] lookup_line_i,
     output logic                match_o,
     output logic  [  MshrW-1:0] match_idx_o,

@@ -13,13 +13,13 @@ module jg_stt_out
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    // stage 3 op and entry read data
-    input  logic                           s3_next_valid_i,
-    input  out_t                           s3_next_i,
-    input  logic          [           1:0] s2_idx_i,
+    // stage 4 op and entry read data
+    input  logic                           s4_next_valid_i,
+    input  out_t                           s4_next_i,
+    input  logic          [           1:0] s3_idx_i,
     input  jg_stt_entry_t                  data_rdata_i   [EntriesPerLine],
-    output logic                           s3_valid_o,
     output logic                           s4_valid_o,
+    output logic                           s5_valid_o,
     // responses and line data
     output logic                           rsp_push_o,
     output rsp_t                           rsp_data_o,
@@ -56,58 +56,69 @@ module jg_stt_out
   localparam int unsigned WlineDepth = 16;
   localparam int unsigned WlineCountW = $clog2(WlineDepth + 1);
   localparam int unsigned BrespDepth = 4;
-  // ops in stages 0 to 2 that may still take a resource each
-  localparam int unsigned InFlight = 3;
+  // ops in stages 0 to 3 and the request register that may still take a resource each
+  localparam int unsigned InFlight = 5;
+  // Only one install and one maintenance op can be in stages 0 to 3 at once, so at most three line
+  // writes are not yet counted.
+  localparam int unsigned WritesInFlight = 3;
 
-  // stages 3 and 4: read data returns and leaves as a response or a line write
-  logic       s3_valid_q;
-  out_t       s3_out_q;
-  logic [1:0] s3_idx_q;
+  // stages 4 to 6: the entry arrays are read in stage 4, and the data leaves in stage 6 as a
+  // response or a line write
   logic       s4_valid_q;
   out_t       s4_out_q;
   logic [1:0] s4_idx_q;
+  logic       s5_valid_q;
+  out_t       s5_out_q;
+  logic [1:0] s5_idx_q;
+  logic       s6_valid_q;
+  out_t       s6_out_q;
+  logic [1:0] s6_idx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s6_valid_q <= 1'b0;
     end else begin
-      s3_valid_q <= s3_next_valid_i;
-      s4_valid_q <= s3_valid_q;
+      s4_valid_q <= s4_next_valid_i;
+      s5_valid_q <= s4_valid_q;
+      s6_valid_q <= s5_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s3_out_q <= s3_next_i;
-    s3_idx_q <= s2_idx_i;
-    s4_out_q <= s3_out_q;
-    s4_idx_q <= s3_idx_q;
+    s4_out_q <= s4_next_i;
+    s4_idx_q <= s3_idx_i;
+    s5_out_q <= s4_out_q;
+    s5_idx_q <= s4_idx_q;
+    s6_out_q <= s5_out_q;
+    s6_idx_q <= s5_idx_q;
   end
 
   always_comb begin
-    rsp_push_o         = s4_valid_q && (s4_out_q.kind == OutRsp);
-    rsp_data_o.id      = s4_out_q.id;
-    rsp_data_o.granule = s4_out_q.granule;
-    rsp_data_o.err     = s4_out_q.err;
-    rsp_data_o.entry   = s4_out_q.err ? '0 : data_rdata_i[s4_idx_q];
-    if (s4_out_q.poison[s4_idx_q]) begin
+    rsp_push_o         = s6_valid_q && (s6_out_q.kind == OutRsp);
+    rsp_data_o.id      = s6_out_q.id;
+    rsp_data_o.granule = s6_out_q.granule;
+    rsp_data_o.err     = s6_out_q.err;
+    rsp_data_o.entry   = s6_out_q.err ? '0 : data_rdata_i[s6_idx_q];
+    if (s6_out_q.poison[s6_idx_q]) begin
       rsp_data_o.entry.poison = 1'b1;
     end
-    mw_push_o          = s4_valid_q && ((s4_out_q.kind == OutLine) || (s4_out_q.kind == OutZero));
+    mw_push_o          = s6_valid_q && ((s6_out_q.kind == OutLine) || (s6_out_q.kind == OutZero));
     mw_data_o.last     = 1'b1;
     mw_data_o.data     = '0;
-    if (s4_out_q.kind == OutLine) begin
+    if (s6_out_q.kind == OutLine) begin
       for (int e = 0; e < EntriesPerLine; e++) begin
         mw_data_o.data[EntryW*e+:EntryW] = data_rdata_i[e];
-        if (s4_out_q.poison[e]) begin
+        if (s6_out_q.poison[e]) begin
           mw_data_o.data[EntryW*e+PoisonBit] = 1'b1;
         end
       end
     end
   end
 
-  assign s3_valid_o = s3_valid_q;
   assign s4_valid_o = s4_valid_q;
+  assign s5_valid_o = s5_valid_q || s6_valid_q;
 
   // credits and write accounting
   logic [RspCountW:0] rsp_reserved_q;
@@ -144,32 +155,15 @@ module jg_stt_out
   bresp_t                          bresp_in;
   logic [$clog2(BrespDepth+1)-1:0] unused_bresp_count;
 
-  // The line is queued a cycle after its request, off the stage 2 path. Its B response cannot be
-  // back that soon.
-  logic   wline_push_q;
-  wline_t wline_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wline_push_q <= 1'b0;
-    end else begin
-      wline_push_q <= mq_write_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    wline_data_q <= '{line: mq_write_line_i, mask: mq_write_mask_i};
-  end
-
   jg_fifo #(
       .T(wline_t),
       .Depth(WlineDepth)
   ) u_wline (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(wline_push_q),
+      .push_valid_i(mq_write_i),
       .push_ready_o(wline_ready),
-      .push_data_i(wline_data_q),
+      .push_data_i('{line: mq_write_line_i, mask: mq_write_mask_i}),
       .pop_valid_o(wline_valid),
       .pop_ready_i(mb_valid_i),
       .pop_data_o(wline_head),
@@ -193,15 +187,16 @@ module jg_stt_out
       .count_o(unused_bresp_count)
   );
 
-  assign mw_room_o = ((wdata_pending_q + (MwCountW + 1)'(InFlight)) <= (MwCountW + 1)'(MwDepth)) &&
-                     ((wline_count + WlineCountW'(InFlight + 1)) <= WlineCountW'(WlineDepth));
+  assign mw_room_o = ((wdata_pending_q + (MwCountW + 1)'(WritesInFlight)) <=
+                      (MwCountW + 1)'(MwDepth)) &&
+                     ((wline_count + WlineCountW'(WritesInFlight)) <= WlineCountW'(WlineDepth));
 
   logic unused_bits;
   assign unused_bits = ^{unused_bresp_count};
 
 `ifndef SYNTHESIS
   a_wline_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wline_push_q |-> wline_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mq_write_i |-> wline_ready);
   a_wline_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i |-> wline_valid);
   a_bresp_room :
