@@ -130,9 +130,9 @@ Parked requests form one list per MSHR in arrival order. Fills return in request
 order and go through the pipeline as installs. A fill of a line that is already
 in the cache writes only its unknown entries into the way of the line.
 Otherwise the install takes a free way, or else a clean way in round-robin
-order. If every candidate way is dirty, the install writes one of them back in
-place, clears its dirty bits and is retried later, so the line stays in the
-cache until its B response. A way whose line still has parked requests or a
+order. If every candidate way is dirty and no way of the set has a write in
+flight, the install writes one of them back in place, clears its dirty bits and
+is retried later, so the line stays in the cache until its B response. A way whose line still has parked requests or a
 write in flight is never chosen, so every replay hits. When no way can be taken
 or written back, the install is retried later. Once the line is in, the parked
 requests of that MSHR are replayed in order, and the MSHR is freed when its
@@ -281,6 +281,8 @@ chosen lines that fail reads or writes a given number of times.
        in the pipeline, all reach DRAM
    * - stt_zero
      - UnitZero leaves a zero line in DRAM and in the cache
+   * - stt_spill
+     - UnitSpill ends with no line read or written
    * - stt_read_error
      - three reads on a failing line get ``err``, one ErrSttRead event with the
        line address, then a retry succeeds

@@ -504,6 +504,18 @@ module tb;
     wait_reads();
     report("stt_zero", start_errors);
 
+    // UnitSpill is acknowledged and touches nothing
+    start_errors = errors;
+    line_writes.delete();
+    misses = 0;
+    maintenance(UnitSpill, '0);
+    if ((line_writes.size() != 0) || (misses != 0) || busy) begin
+      $error("FAIL stt_spill %0d line writes, %0d misses, busy %0b", line_writes.size(), misses,
+             busy);
+      errors++;
+    end
+    report("stt_spill", start_errors);
+
     // a failed line read answers every waiting read with an error, then a retry works
     start_errors = errors;
     err_events = 0;

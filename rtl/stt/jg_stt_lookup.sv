@@ -401,9 +401,15 @@ module jg_stt_lookup
         clean_way = victim_ptr_q + WayW'(k);
       end
     end
+    // one write-back at a time per set, so a waiting install does not clean every way
     clean_found = 1'b0;
     for (int w = 0; w < Ways; w++) begin
       clean_found |= install_cand[w] && writable[w];
+    end
+    for (int w = 0; w < Ways; w++) begin
+      if (s3_row[w].valid && s3_row[w].writing) begin
+        clean_found = 1'b0;
+      end
     end
   end
 
