@@ -97,8 +97,8 @@ Every operation passes one in-order pipeline. Stage 0 picks one operation,
 stage 1 reads the tag row from the registered operation, and stage 3 compares
 the tags and decides. The entry arrays take the stage 3 access a cycle later
 from flops (stage 4), and stage 6 carries the read data out as a response or as
-a line write. Line reads and writes enter the DRAM request queue from a register
-a cycle after stage 3. The pipeline never stalls. Stage 0 issues an operation
+a line write. Line reads and writes enter the DRAM request queue, and parked
+requests their MSHR list, from a register a cycle after stage 3. The pipeline never stalls. Stage 0 issues an operation
 only when every resource it may take later is free for all operations in
 stages 0 to 3 and in the request register: an MSHR and a park entry for a
 request, a response slot for a read, and room in the DRAM request queue and
@@ -250,9 +250,9 @@ Timing and layout
    * - figure
      - value
    * - worst setup slack, full build (``make synth SYN_TOP=jg_stt``)
-     - +176.5 ps
+     - +96.2 ps
    * - cells and registers, full build (``make synth SYN_TOP=jg_stt``)
-     - 45,421 and 12,599
+     - 45,240 and 12,605
 
 The layout runs ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout``
 (``make pnr-jg_stt_layout``).

@@ -223,7 +223,7 @@ module jg_stt_lookup
         pick_zero_o = 1'b1;
       end else if (!hold_requests_i && mq_room_i &&
                    (mshr_free_i >= (MshrW + 1)'(InFlight)) &&
-                   (park_free_i >= (ParkW + 1)'(InFlight)) &&
+                   (park_free_i >= (ParkW + 1)'(InFlight + 1)) &&
                    (rsp_room_i || !req_is_read)) begin
         pick_req = 1'b1;
       end

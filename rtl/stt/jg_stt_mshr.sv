@@ -47,6 +47,25 @@ module jg_stt_mshr #(
     output logic  [NumMshr-1:0] active_o
 );
 
+  // A park takes effect a cycle after stage 3, off its path. The MSHR it names is active by then,
+  // and a replay that frees an MSHR in that cycle sees the park.
+  logic                  park_pend_valid;
+  logic  [    MshrW-1:0] park_pend_idx;
+  park_t                 park_pend_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_pend_valid <= 1'b0;
+    end else begin
+      park_pend_valid <= park_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    park_pend_idx  <= park_idx_i;
+    park_pend_data <= park_data_i;
+  end
+
   logic  [  NumMshr-1:0] active_q;
   logic  [  NumMshr-1:0] filled_q;
   logic  [  NumMshr-1:0] failed_q;
@@ -136,7 +155,7 @@ module jg_stt_mshr #(
       if (install_idx_i == MshrW'(m)) begin
         install_line_o = line_q[m];
       end
-      if (park_idx_i == MshrW'(m)) begin
+      if (park_pend_idx == MshrW'(m)) begin
         park_len  = len_q[m];
         park_tail = tail_q[m];
       end
@@ -189,7 +208,7 @@ module jg_stt_mshr #(
         logic park_here;
         logic pop_here;
         logic done_here;
-        park_here = park_i && (park_idx_i == MshrW'(m));
+        park_here = park_pend_valid && (park_pend_idx == MshrW'(m));
         pop_here  = replay_pop_i && (replay_idx_o == MshrW'(m));
         done_here = replay_done_i && (replay_done_idx_i == MshrW'(m));
 
@@ -215,17 +234,17 @@ module jg_stt_mshr #(
       if (replay_pop_i) begin
         park_used_q[replay_head] <= 1'b0;
       end
-      if (park_i) begin
+      if (park_pend_valid) begin
         park_used_q[park_slot] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (park_i) begin
-      park_q[park_slot] <= park_data_i;
+    if (park_pend_valid) begin
+      park_q[park_slot] <= park_pend_data;
       if (!((park_len == '0) ||
-            (replay_pop_i && (replay_idx_o == park_idx_i) && (park_len == (ParkW + 1)'(1))))) begin
+            (replay_pop_i && (replay_idx_o == park_pend_idx) && (park_len == (ParkW + 1)'(1))))) begin
         next_q[park_tail] <= park_slot;
       end
     end
@@ -233,9 +252,9 @@ module jg_stt_mshr #(
 
 `ifndef SYNTHESIS
   a_park_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_i |-> park_slot_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_pend_valid |-> park_slot_valid);
   a_park_active :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_i |-> active_q[park_idx_i] || alloc_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_pend_valid |-> active_q[park_pend_idx]);
   a_alloc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !active_q[alloc_idx_o]);
   a_fill_active :
