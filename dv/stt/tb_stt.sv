@@ -578,8 +578,8 @@ module tb;
         (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
             g
         )))) begin
-      $error("FAIL stt_fill_give_up %0d error events, code %0d addr %h", err_events,
-             last_err.code, last_err.addr);
+      $error("FAIL stt_fill_give_up %0d error events, code %0d addr %h", err_events, last_err.code,
+             last_err.addr);
       errors++;
     end
     send(SttRead, g, '0, 1'b0);
@@ -605,7 +605,7 @@ module tb;
 
     // victims whose first write fails stay in their way and are written again
     start_errors = errors;
-    err_events = 0;
+    err_events   = 0;
     maintenance(UnitDrop, '0);
     for (int k = 0; k < 4; k++) begin
       g = jg_granule_t'(13 + 32 * k);
@@ -660,8 +660,8 @@ module tb;
       errors++;
     end
     if (line_writes[granule_line_addr(g)] != 2) begin
-      $error("FAIL stt_write_pending_evict line written %0d times",
-             line_writes[granule_line_addr(g)]);
+      $error("FAIL stt_write_pending_evict line written %0d times", line_writes[granule_line_addr(g
+             )]);
       errors++;
     end
     check_lines("stt_write_pending_evict");
@@ -677,7 +677,7 @@ module tb;
 
     // three failed writes in a row poison the entries they carried, which then reach DRAM
     start_errors = errors;
-    err_events = 0;
+    err_events   = 0;
     maintenance(UnitDrop, '0);
     g = jg_granule_t'(9);
     lost_entry = random_entry();
@@ -695,8 +695,8 @@ module tb;
         (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
             g
         )))) begin
-      $error("FAIL stt_write_poison %0d error events, code %0d addr %h", err_events,
-             last_err.code, last_err.addr);
+      $error("FAIL stt_write_poison %0d error events, code %0d addr %h", err_events, last_err.code,
+             last_err.addr);
       errors++;
     end
     if (line_writes[granule_line_addr(g)] != 4) begin

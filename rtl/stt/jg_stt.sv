@@ -92,21 +92,21 @@ module jg_stt
 
   // boundary registers: requests and fills come in, and responses and DRAM requests leave,
   // through jg_skid
-  logic                               in_req_valid;
-  logic                               in_req_ready;
-  req_t                               in_req;
-  logic                               in_mr_valid;
-  logic                               in_mr_ready;
-  mrdata_t                            in_mr;
-  logic                               out_rsp_valid;
-  logic                               out_rsp_ready;
-  rsp_t                               out_rsp;
-  logic                               out_mreq_valid;
-  logic                               out_mreq_ready;
-  mreq_t                              out_mreq;
-  logic                               out_mw_valid;
-  logic                               out_mw_ready;
-  mwdata_t                            out_mw;
+  logic    in_req_valid;
+  logic    in_req_ready;
+  req_t    in_req;
+  logic    in_mr_valid;
+  logic    in_mr_ready;
+  mrdata_t in_mr;
+  logic    out_rsp_valid;
+  logic    out_rsp_ready;
+  rsp_t    out_rsp;
+  logic    out_mreq_valid;
+  logic    out_mreq_ready;
+  mreq_t   out_mreq;
+  logic    out_mw_valid;
+  logic    out_mw_ready;
+  mwdata_t out_mw;
 
   jg_skid #(
       .T(req_t)
@@ -548,7 +548,7 @@ module jg_stt
       .fill_valid_i(fill_valid),
       .writes_idle_i(writes_idle),
       .write_err_i(mb_valid_i && mb_err_i),
-      .dirty_idle_i(!bresp_valid),
+      .bresp_idle_i(!bresp_valid),
       .flush_scan_o(flush_scan),
       .drop_scan_o(drop_scan),
       .zero_issue_o(zero_issue),

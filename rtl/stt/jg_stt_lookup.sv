@@ -414,19 +414,19 @@ module jg_stt_lookup
   end
 
   // stage 3 actions
-  logic                      install_write;
-  logic [EntriesPerLine-1:0] install_mask;
-  logic [EntriesPerLine-1:0] data_req_d;
-  logic                      data_we_d;
-  logic [     SetW+WayW-1:0] data_addr_d;
-  logic [EntriesPerLine-1:0] data_req_q;
-  logic                      data_we_q;
-  logic [     SetW+WayW-1:0] data_addr_q;
-  jg_stt_entry_t             data_entry_q;
-  logic                      install_wr_q;
-  logic                      install_pop;
-  logic [     2**MshrW-1:0] retried_q;
-  logic [EntriesPerLine-1:0] bresp_mask;
+  logic                               install_write;
+  logic          [EntriesPerLine-1:0] install_mask;
+  logic          [EntriesPerLine-1:0] data_req_d;
+  logic                               data_we_d;
+  logic          [     SetW+WayW-1:0] data_addr_d;
+  logic          [EntriesPerLine-1:0] data_req_q;
+  logic                               data_we_q;
+  logic          [     SetW+WayW-1:0] data_addr_q;
+  jg_stt_entry_t                      data_entry_q;
+  logic                               install_wr_q;
+  logic                               install_pop;
+  logic          [      2**MshrW-1:0] retried_q;
+  logic          [EntriesPerLine-1:0] bresp_mask;
 
   assign bresp_mask = s3_op_q.entry[EntriesPerLine-1:0];
 
@@ -546,18 +546,18 @@ module jg_stt_lookup
               install_write = 1'b1;
             end
           end else if (clean_found) begin
-            data_req_d                 = '1;
-            data_addr_d                = {s3_set, clean_way};
-            tag_we                     = 1'b1;
-            tag_wdata[clean_way].dirty = '0;
+            data_req_d                   = '1;
+            data_addr_d                  = {s3_set, clean_way};
+            tag_we                       = 1'b1;
+            tag_wdata[clean_way].dirty   = '0;
             tag_wdata[clean_way].writing = 1'b1;
-            mq_push_o                  = 1'b1;
-            mq_data_o.we               = 1'b1;
-            mq_data_o.addr             = line_addr(stt_base_i, {s3_row[clean_way].tag, s3_set});
-            mq_mask_o                  = s3_row[clean_way].dirty;
-            s4_next_valid_o            = 1'b1;
-            s4_next_o.kind             = OutLine;
-            s4_next_o.poison           = s3_row[clean_way].lost & s3_row[clean_way].dirty;
+            mq_push_o                    = 1'b1;
+            mq_data_o.we                 = 1'b1;
+            mq_data_o.addr               = line_addr(stt_base_i, {s3_row[clean_way].tag, s3_set});
+            mq_mask_o                    = s3_row[clean_way].dirty;
+            s4_next_valid_o              = 1'b1;
+            s4_next_o.kind               = OutLine;
+            s4_next_o.poison             = s3_row[clean_way].lost & s3_row[clean_way].dirty;
           end
         end
 
@@ -687,11 +687,11 @@ module jg_stt_lookup
   end
 
   always_ff @(posedge clk_i) begin
-    data_addr_q    <= data_addr_d;
-    data_entry_q   <= s3_op_q.entry;
-    fwd1_set_q     <= tag_waddr;
-    fwd1_row_q     <= tag_wdata;
-    fwd2_row_q     <= fwd1_row_q;
+    data_addr_q  <= data_addr_d;
+    data_entry_q <= s3_op_q.entry;
+    fwd1_set_q   <= tag_waddr;
+    fwd1_row_q   <= tag_wdata;
+    fwd2_row_q   <= fwd1_row_q;
   end
 
   assign rd_issue_o = (pick_req && req_valid_i && req_is_read) || (pick_replay && !replay_data_i.write);
@@ -709,8 +709,7 @@ module jg_stt_lookup
 
 `ifndef SYNTHESIS
   a_replay_hits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && s3_op_q.replay |-> hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_op_q.replay |-> hit);
   a_one_way_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(hit_vec));
   a_install_slot_free :

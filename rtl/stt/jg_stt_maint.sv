@@ -33,7 +33,7 @@ module jg_stt_maint
     input  logic                      fill_valid_i,
     input  logic                      writes_idle_i,
     input  logic                      write_err_i,
-    input  logic                      dirty_idle_i,
+    input  logic                      bresp_idle_i,
     // steps for stage 0
     output logic                      flush_scan_o,
     output logic                      drop_scan_o,
@@ -79,14 +79,13 @@ module jg_stt_maint
   logic                      ready_q;
   logic                      done_q;
 
-  assign scan_last    = (scan_set_q == set_t'(Sets - 1));
-  assign alloc_mask   = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
+  assign scan_last = (scan_set_q == set_t'(Sets - 1));
+  assign alloc_mask = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
   assign scan_advance = s3_flush_i && s3_scan_done_i;
-  assign drain_exit   = (mnt_state_q == MntDrain) && !s0_valid_i && !s1_valid_i && !s2_valid_i &&
-                        !s3_valid_i &&
-                        !s4_valid_i && !s5_valid_i && writes_idle_i && dirty_idle_i;
-  assign flush_again  = flush_q && flush_err_q && !flush_again_q;
-  assign step_known   = (mnt_i.op == UnitFlush) || (mnt_i.op == UnitDrop) || (mnt_i.op == UnitZero);
+  assign drain_exit = (mnt_state_q == MntDrain) && !s0_valid_i && !s1_valid_i && !s2_valid_i &&
+                      !s3_valid_i && !s4_valid_i && !s5_valid_i && writes_idle_i && bresp_idle_i;
+  assign flush_again = flush_q && flush_err_q && !flush_again_q;
+  assign step_known = (mnt_i.op == UnitFlush) || (mnt_i.op == UnitDrop) || (mnt_i.op == UnitZero);
 
   assign ready_d = ((mnt_state_q == MntIdle) && !mnt_valid_i) || (mnt_state_q == MntDone) ||
                    (drain_exit && !flush_again && init_q);

@@ -49,9 +49,9 @@ module jg_stt_mshr #(
 
   // A park takes effect a cycle after stage 3, off its path. The MSHR it names is active by then,
   // and a replay that frees an MSHR in that cycle sees the park.
-  logic                  park_pend_valid;
-  logic  [    MshrW-1:0] park_pend_idx;
-  park_t                 park_pend_data;
+  logic              park_pend_valid;
+  logic  [MshrW-1:0] park_pend_idx;
+  park_t             park_pend_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,8 +270,9 @@ module jg_stt_mshr #(
 
   // cover points
   cp_misses_outstanding :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    $countones(active_q & ~filled_q) >= (NumMshr - 2));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      active_q & ~filled_q
+  ) >= (NumMshr - 2));
 `endif
 
 endmodule

@@ -104,9 +104,9 @@ module jg_stt_out
     if (s6_out_q.poison[s6_idx_q]) begin
       rsp_data_o.entry.poison = 1'b1;
     end
-    mw_push_o          = s6_valid_q && ((s6_out_q.kind == OutLine) || (s6_out_q.kind == OutZero));
-    mw_data_o.last     = 1'b1;
-    mw_data_o.data     = '0;
+    mw_push_o      = s6_valid_q && ((s6_out_q.kind == OutLine) || (s6_out_q.kind == OutZero));
+    mw_data_o.last = 1'b1;
+    mw_data_o.data = '0;
     if (s6_out_q.kind == OutLine) begin
       for (int e = 0; e < EntriesPerLine; e++) begin
         mw_data_o.data[EntryW*e+:EntryW] = data_rdata_i[e];
@@ -147,13 +147,13 @@ module jg_stt_out
   assign writes_out_o = (writes_out_q != '0);
 
   // line of every write until its B response, then every B response for the tag row
-  logic                            wline_ready;
-  logic                            wline_valid;
-  wline_t                          wline_head;
-  logic [         WlineCountW-1:0] wline_count;
-  logic                            bresp_ready;
-  bresp_t                          bresp_in;
-  logic [$clog2(BrespDepth+1)-1:0] unused_bresp_count;
+  logic                              wline_ready;
+  logic                              wline_valid;
+  wline_t                            wline_head;
+  logic   [         WlineCountW-1:0] wline_count;
+  logic                              bresp_ready;
+  bresp_t                            bresp_in;
+  logic   [$clog2(BrespDepth+1)-1:0] unused_bresp_count;
 
   jg_fifo #(
       .T(wline_t),
