@@ -243,19 +243,56 @@ Limits
 Timing and layout
 -----------------
 
-.. list-table::
+The full build is synthesized alone at the slow corner. The layout runs
+``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout`` (64 sets), through
+the same flow and constraints as the other units. Cells after layout exclude fill
+and tap cells, and slacks are taken on the extracted parasitics.
+
+.. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
    :header-rows: 1
    :widths: 50 50
 
    * - figure
      - value
-   * - worst setup slack, full build (``make synth SYN_TOP=jg_stt``)
+   * - worst setup slack
      - +96.2 ps
-   * - cells and registers, full build (``make synth SYN_TOP=jg_stt``)
-     - 45,240 and 12,605
+   * - cells, macros included
+     - 45,240
+   * - registers
+     - 12,605
 
-The layout runs ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout``
-(``make pnr-jg_stt_layout``).
+.. list-table:: Layout (``make pnr-jg_stt_layout``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure
+     - value
+   * - cells after synthesis
+     - 43,516
+   * - cells after layout
+     - 59,872
+   * - timing repair buffers
+     - 14,212
+   * - macros
+     - 18
+   * - design area
+     - 14,314 um²
+   * - utilization
+     - 45 %
+   * - setup slack, WC
+     - 839.0 ps
+   * - hold slack, WC
+     - 64.6 ps
+   * - setup slack, BC
+     - 1,350.4 ps
+   * - hold slack, BC
+     - 15.5 ps
+   * - nets without wires
+     - 0
+   * - router DRC violations
+     - 0
+   * - routed netlist equal to RTL
+     - yes
 
 Verification
 ------------
