@@ -22,17 +22,17 @@ write-back with a dirty bit per entry.
      - entry arrays, boundary registers, DRAM request, fill, write-data and
        response queues, status
    * - ``jg_stt_lookup``
-     - stage 0 pick, stages 1 and 2, the tag array with its write forwarding,
-       victim choice and the stage 2 decisions
+     - stage 0 pick, stages 1 to 3, the tag array with its write forwarding,
+       victim choice, the stage 3 decisions and the entry-array port
    * - ``jg_stt_out``
-     - stages 3 and 4, queue credits, the write line queue and the B response
+     - stages 4 to 6, queue credits, the write line queue and the B response
        queue
    * - ``jg_stt_maint``
      - maintenance sequencing and the clearing of the tag array after reset
    * - ``jg_stt_mshr``
      - miss table and parked requests
 
-The park entry, the stage 3 output type and the queue entries are in
+The park entry, the stage 4 output type and the queue entries are in
 ``jg_stt_pkg``.
 
 .. list-table:: Storage
@@ -98,16 +98,16 @@ stage 1 reads the tag row from the registered operation, and stage 3 compares
 the tags and decides. The entry arrays take the stage 3 access a cycle later
 from flops (stage 4), and stage 6 carries the read data out as a response or as
 a line write. Line reads and writes enter the DRAM request queue, and parked
-requests their MSHR list, from a register a cycle after stage 3. The pipeline never stalls. Stage 0 issues an operation
-only when every resource it may take later is free for all operations in
-stages 0 to 3 and in the request register: an MSHR and a park entry for a
-request, a response slot for a read, and room in the DRAM request queue and
-write-data queue for anything that may write a line.
+requests their MSHR list, from a register a cycle after stage 3. The pipeline
+never stalls. Stage 0 issues an operation only when every resource it may take
+later is free for all operations in stages 0 to 3 and in that register: an MSHR
+and a park entry for a request, a response slot for a read, and room in the
+DRAM request queue and write-data queue for anything that may write a line.
 
 Stage 0 takes, in this order: a B response of a line write, a fill ready to
 install, a parked request to replay, a maintenance step, and a new request. An
-install is followed by an empty slot, because the installed line is written
-into the entry arrays in stage 3.
+install is followed by an empty slot. The installed line is written into the
+entry arrays in the cycle after its stage 3, from the head of the fill queue.
 
 The tag row read in stage 1 does not see the rows written by the two operations
 ahead of it. Stage 3 therefore takes the row from the two most recent tag writes
@@ -132,8 +132,9 @@ in the cache writes only its unknown entries into the way of the line.
 Otherwise the install takes a free way, or else a clean way in round-robin
 order. If every candidate way is dirty and no way of the set has a write in
 flight, the install writes one of them back in place, clears its dirty bits and
-is retried later, so the line stays in the cache until its B response. A way whose line still has parked requests or a
-write in flight is never chosen, so every replay hits. When no way can be taken
+is retried later, so the line stays in the cache until its B response. A way
+whose line still has parked requests or a write in flight is never chosen, so
+every replay hits. When no way can be taken
 or written back, the install is retried later. Once the line is in, the parked
 requests of that MSHR are replayed in order, and the MSHR is freed when its
 last replay passes stage 3. Requests to the line that arrive before then are
@@ -159,9 +160,9 @@ every entry whose ``lost`` and ``dirty`` bits are set.
 DRAM errors
 -----------
 
-A table update is never dropped on a DRAM error. Either it stays in the cache
-until it reaches DRAM, or it is given up and read as poisoned. Reads never
-return an older entry without an error.
+Apart from UnitDrop and reset, a table update is never dropped on a DRAM
+error. Either it stays in the cache until it reaches DRAM, or it is given up and
+read as poisoned. Reads never return an older entry without an error.
 
 .. list-table::
    :header-rows: 1
@@ -185,8 +186,8 @@ return an older entry without an error.
        written by the next eviction or UnitFlush.
    * - third failed write of a line in a row
      - The entries of that write get ``lost`` set and stay dirty, and
-       ``err_o`` reports ErrDramWrite with the DRAM address of the line once for
-       any entry newly poisoned. Reads of those entries return the poison bit.
+       ``err_o`` reports ErrDramWrite with the DRAM address of the line each time
+       entries are newly poisoned. Reads of those entries return the poison bit.
        Later writes of the line carry the poison bit to DRAM. A new write of an
        entry clears its ``lost`` bit.
 
