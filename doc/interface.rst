@@ -125,7 +125,7 @@ While ``rst_ni`` is low, no port accepts a transfer: every ready and valid outpu
 DRAM port
 ---------
 
-The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip.
+The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line.
 
 Storage formats
 ---------------
