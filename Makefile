@@ -78,7 +78,7 @@ gen_FILES := -F $(abspath dv/gen/tb_jg_gen.f)
 gen_TOP := tb
 gen_DUT := jg_gen
 
-.PHONY: all lint elab test sim model formal mutants coverage synth pnr clean
+.PHONY: all lint elab test sim model formal mutants coverage synth pnr gatesim clean
 
 all: lint elab test
 
@@ -106,22 +106,35 @@ mutants:
 
 SYN_SRCS = $(addprefix rtl/,$(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | grep .))
 SYN_TOP ?= jg_top
-PNR_UNITS ?= jg_ctl jg_sec jg_host_trk jg_mem jg_gbuf
+# wrappers that set the layout configuration, for the whole block and for the units it shrinks
+LAYOUT_SRCS = $(wildcard rtl/top/jg_*_layout.sv)
+PNR_UNITS ?= jg_ctl jg_sec jg_host_trk jg_mem jg_gbuf jg_stt_layout
 
 # full-size build, or the layout build with SYN_TOP=jg_top_layout
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call syn_run,$(SYN_TOP),$(BUILD)/synth/$(SYN_TOP),$(SYN_SRCS) rtl/top/jg_top_layout.sv)
+	$(call syn_run,$(SYN_TOP),$(BUILD)/synth/$(SYN_TOP),$(SYN_SRCS) $(LAYOUT_SRCS))
 
 # layout unit by unit, sign-off checks, equivalence of the routed netlist
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	@mkdir -p $(BUILD)/pnr/$*
-	$(call syn_run,$*,$(BUILD)/pnr/$*/syn,$(SYN_SRCS))
+	$(call syn_run,$*,$(BUILD)/pnr/$*/syn,$(SYN_SRCS) $(LAYOUT_SRCS))
 	$(call pnr_flow,$*) finish
 	$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/layout/signoff.tcl) RUN_LOG_NAME_STEM=signoff run
-	$(call eq_run,$*,$(BUILD)/pnr/$*/eq,$(call pnr_netlist,$*),$(BUILD)/pnr/$*/syn/stages,$(SYN_SRCS))
+	$(call eq_run,$*,$(BUILD)/pnr/$*/eq,$(call pnr_netlist,$*),$(BUILD)/pnr/$*/syn/stages,$(SYN_SRCS) $(LAYOUT_SRCS))
+
+# the netlist of the full-size synthesis (make synth) from unknown values, with one top-level test
+# that also fails on an unknown control output after reset
+GATE_NETLIST ?= $(BUILD)/synth/jg_top/jg_top.v
+GATE_TEST ?= smoke
+$(eval $(call dpi_rule,gatesim,dv/common/jg_lz4_dpi.c $(top_full_DPI)))
+
+gatesim: $(BUILD)/gatesim/dpi.so
+	@test -f $(GATE_NETLIST) || { echo "FAIL gatesim: no netlist $(GATE_NETLIST), run make synth first"; false; }
+	$(call gate_sim_cmd,$(BUILD)/gatesim,$(abspath rtl/common/jg_pkg.sv) -F $(abspath dv/models/models.f) \
+	  +define+JG_GATE -F $(abspath dv/tb/tb.f) $(abspath $(GATE_NETLIST)),jg_tb,$(SEED),+test=$(GATE_TEST) $(top_full_PLUS))
 
 # the host tracker's property suite uses a local variable across a variable delay, which Verilator
 # does not compile; its unit is measured by the suite host_trk
