@@ -5,7 +5,8 @@ module jg_sec
     parameter type mreq_t = jg_mreq_t,
     parameter type mwdata_t = jg_mwdata_t,
     parameter type mrdata_t = jg_mrdata_t,
-    parameter type mnt_t = jg_mnt_req_t
+    parameter type mnt_t = jg_mnt_req_t,
+    parameter int unsigned ListWords = 64
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -54,7 +55,10 @@ module jg_sec
     output jg_err_t                  err_o
 );
 
-  localparam int unsigned ListWords = 64;
+  localparam int unsigned WordIdxW = $clog2(ListWords);
+  localparam int unsigned WordsPerLine = DataW / 32;
+  localparam int unsigned WordsPerBeat = (ListWords < WordsPerLine) ? ListWords : WordsPerLine;
+  localparam int unsigned BeatWordW = $clog2(WordsPerBeat);
   localparam int unsigned SpillChunk = (Cfg.SecRetDepth < ListWords) ? Cfg.SecRetDepth : ListWords;
   localparam int unsigned PoolCountW = $clog2(Cfg.SecPoolDepth + 1);
   localparam int unsigned RetCountW = $clog2(Cfg.SecRetDepth + 1);
@@ -116,16 +120,17 @@ module jg_sec
   logic                         src_from_offer;
   logic                         src_none;
   jg_sector_t                   list_sector;
-  logic        [           5:0] list_word;
+  logic        [  WordIdxW-1:0] list_word;
 
   // offered sector written into the DRAM stack by a spill
   logic                         x_listed_q;
   logic                         x_capture_q;
   logic                         x_patch_q;
   jg_sector_t                   x_list_q;
-  logic        [           5:0] x_word_q;
+  logic        [  WordIdxW-1:0] x_word_q;
   jg_data_t                     x_beat_q;
   jg_data_t                     x_patch_data;
+  logic        [ DramAddrW-1:0] patch_addr;
   logic                         list_patch;
   logic                         patch_done;
   logic                         skip_done;
@@ -134,6 +139,13 @@ module jg_sec
   // maintenance
   mnt_state_e                   mnt_state_q;
   logic                         mnt_accept;
+  logic                         mnt_ready_q;
+  logic                         mnt_pending_q;
+  jg_unit_op_e                  mnt_op_q;
+  logic                         mnt_start;
+  logic                         mnt_done_q;
+  jg_sector_t                   region_first_q;
+  jg_sector_t                   region_last_q;
   scount_t                      region_diff_q;
   logic                         spilling;
   logic                         dropping;
@@ -159,9 +171,21 @@ module jg_sec
   count_t                       crit_level_q;
   count_t                       region_size_q;
   logic        [           1:0] claim_lock_q;
+  logic                         claim_lock_set;
   logic                         claim_ok;
+  logic                         claim_ready_q;
   logic                         claim_grant;
+  logic                         demand_q;
   logic                         refused_q;
+
+  // boundary registers
+  logic                         free_ready_q;
+  logic        [ RetCountW-1:0] ret_count_next;
+  logic                         dropping_next;
+  scount_t                      available_next;
+  count_t                       available_out_q;
+  jg_sector_t                   bump_out_q;
+  logic                         busy_q;
 
   // fields this unit does not use
   logic                         unused_bits;
@@ -169,8 +193,17 @@ module jg_sec
                          regs_i.sba_low, mnt_i.granule};
 
   // ret buffer: returns from the tag unit, reused first
-  assign free_ready_o = (ret_count != RetCountW'(Cfg.SecRetDepth)) && !dropping;
-  assign ret_push = free_valid_i && free_ready_o;
+  assign free_ready_o = free_ready_q;
+  assign ret_push = free_valid_i && free_ready_q;
+  assign ret_count_next = pools_flush ? '0 : ret_count + RetCountW'(ret_push) - RetCountW'(ret_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_ready_q <= 1'b0;
+    end else begin
+      free_ready_q <= (ret_count_next != RetCountW'(Cfg.SecRetDepth)) && !dropping_next;
+    end
+  end
 
   jg_sec_queue #(
       .T(jg_sector_t),
@@ -201,7 +234,8 @@ module jg_sec
       .count_o(pool_count)
   );
 
-  assign sink_ready = (pool_count != PoolCountW'(Cfg.SecPoolDepth)) || pool_pop;
+  // a refill starts with the pool empty, so at full size the pool never holds it up
+  assign sink_ready = (pool_count != PoolCountW'(Cfg.SecPoolDepth));
 
   // spill source order: a list sector from the untouched range when nothing else holds the list,
   // then the ret buffer, the pool, and last the offered sector
@@ -253,7 +287,7 @@ module jg_sec
       // the offered sector is withdrawn, because a format holds every client
       offer_valid_q <= 1'b0;
       offer_bump_q  <= 1'b0;
-      bump_q        <= regs_i.data_first;
+      bump_q        <= region_first_q;
       bump_left_q   <= region_size_q;
     end else begin
       if (load_ret || load_pool || load_bump) begin
@@ -308,8 +342,7 @@ module jg_sec
   end
 
   // the offer is not loaded while a spill takes sectors, so the spill count stays true
-  assign mnt_accept = mnt_valid_i && mnt_ready_o;
-  assign spilling = mnt_accept || (mnt_state_q == MntSpill) || (mnt_state_q == MntSpillWait) ||
+  assign spilling = (mnt_start && (mnt_op_q == UnitSpill)) || (mnt_state_q == MntSpill) || (mnt_state_q == MntSpillWait) ||
                     list_spill || spill_left;
   assign dropping = (mnt_state_q == MntDropWait) || (mnt_state_q == MntDropSize) ||
                     (mnt_state_q == MntDropCount) || (mnt_state_q == MntDropSet);
@@ -328,7 +361,7 @@ module jg_sec
       spill_pool_left_q  <= '0;
       spill_offer_left_q <= 1'b0;
       spill_bump_left_q  <= 1'b0;
-    end else if (mnt_accept && (mnt_i.op == UnitSpill)) begin
+    end else if (mnt_start && (mnt_op_q == UnitSpill)) begin
       spill_ret_left_q   <= SpillLeftW'(ret_count) + SpillLeftW'(ret_push);
       spill_pool_left_q  <= SpillLeftW'(pool_count);
       spill_offer_left_q <= offer_listable && (others_on_chip || (bump_left_q != '0));
@@ -355,7 +388,7 @@ module jg_sec
 
   always_comb begin
     x_patch_data = x_beat_q;
-    x_patch_data[32*x_word_q[3:0]+:32] = '0;
+    x_patch_data[32*x_word_q[BeatWordW-1:0]+:32] = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -399,10 +432,13 @@ module jg_sec
 
   assign pools_flush = (mnt_state_q == MntDropSet);
 
+  assign patch_addr  = {x_list_q, 2'(x_word_q >> BeatWordW), 6'h00};
+
   jg_sec_list #(
-      .mreq_t  (mreq_t),
+      .mreq_t(mreq_t),
       .mwdata_t(mwdata_t),
-      .mrdata_t(mrdata_t)
+      .mrdata_t(mrdata_t),
+      .ListWords(ListWords)
   ) u_list (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -418,7 +454,7 @@ module jg_sec
       .list_o(list_sector),
       .word_o(list_word),
       .patch_i(list_patch),
-      .patch_addr_i({x_list_q, x_word_q[5:4], 6'h00}),
+      .patch_addr_i(patch_addr),
       .patch_data_i(x_patch_data),
       .patch_done_o(patch_done),
       .skip_valid_i(x_listed_q),
@@ -450,20 +486,47 @@ module jg_sec
       .err_o(err_o)
   );
 
-  // maintenance
-  assign mnt_ready_o = (mnt_state_q == MntIdle) && list_idle && !list_spill && !list_refill &&
-                       !list_patch;
+  // maintenance: one step is held until the list engine is free
+  assign mnt_accept = mnt_valid_i && mnt_ready_q;
+  assign mnt_start  = mnt_pending_q && (mnt_state_q == MntIdle) && list_idle && !list_spill &&
+                      !list_refill && !list_patch;
+  assign mnt_ready_o = mnt_ready_q;
+  assign dropping_next = (mnt_start && (mnt_op_q == UnitDrop)) ||
+      (dropping && (mnt_state_q != MntDropSet));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mnt_state_q   <= MntIdle;
-      region_diff_q <= '0;
-      region_size_q <= '0;
+      mnt_ready_q   <= 1'b1;
+      mnt_pending_q <= 1'b0;
+      mnt_op_q      <= UnitSpill;
+    end else if (mnt_accept) begin
+      mnt_ready_q   <= 1'b0;
+      mnt_pending_q <= 1'b1;
+      mnt_op_q      <= mnt_i.op;
     end else begin
+      if (mnt_start) begin
+        mnt_pending_q <= 1'b0;
+      end
+      if (mnt_state_q == MntDone) begin
+        mnt_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mnt_state_q    <= MntIdle;
+      mnt_done_q     <= 1'b0;
+      region_first_q <= '0;
+      region_last_q  <= '0;
+      region_diff_q  <= '0;
+      region_size_q  <= '0;
+    end else begin
+      mnt_done_q <= 1'b0;
       case (mnt_state_q)
         MntIdle: begin
-          if (mnt_accept) begin
-            mnt_state_q <= (mnt_i.op == UnitDrop) ? MntDropWait : MntSpill;
+          if (mnt_start) begin
+            mnt_state_q <= (mnt_op_q == UnitDrop) ? MntDropWait : MntSpill;
           end
         end
         MntSpill: begin
@@ -474,16 +537,19 @@ module jg_sec
         MntSpillWait: begin
           if (list_idle && !list_writes_pending && !x_patch_q) begin
             mnt_state_q <= MntDone;
+            mnt_done_q  <= 1'b1;
           end
         end
         MntDropWait: begin
+          region_first_q <= regs_i.data_first;
+          region_last_q  <= regs_i.data_last;
           if (list_idle && !list_writes_pending) begin
             mnt_state_q <= MntDropSize;
           end
         end
         MntDropSize: begin
-          region_diff_q <= scount_t'({2'b00, regs_i.data_last}) - scount_t'({2'b00, regs_i.data_first});
-          mnt_state_q <= MntDropCount;
+          region_diff_q <= scount_t'({2'b00, region_last_q}) - scount_t'({2'b00, region_first_q});
+          mnt_state_q   <= MntDropCount;
         end
         MntDropCount: begin
           region_size_q <= (region_diff_q < 0) ? '0 : count_t'(region_diff_q + 1'b1);
@@ -491,6 +557,7 @@ module jg_sec
         end
         MntDropSet: begin
           mnt_state_q <= MntDone;
+          mnt_done_q  <= 1'b1;
         end
         MntDone: begin
           mnt_state_q <= MntIdle;
@@ -500,13 +567,16 @@ module jg_sec
     end
   end
 
-  assign mnt_done_o    = (mnt_state_q == MntDone);
+  assign mnt_done_o = mnt_done_q;
 
   // free count and claims, each updated from a registered increment
-  assign claim_ok      = (available_q >= scount_t'({1'b0, crit_level_q}));
-  assign claim_ready_o = claim_ok && (claim_lock_q == '0) && !claim_hold_i;
-  assign claim_grant   = claim_valid_i && claim_ready_o;
-  assign demand_o      = claim_valid_i && !claim_ok;
+  // a grant, an allocation or a loss is seen in available_q three cycles later, and the ready is
+  // registered from the available count, so no claim is granted in the three cycles after one
+  assign claim_ok = (available_q >= scount_t'({1'b0, crit_level_q}));
+  assign claim_grant = claim_valid_i && claim_ready_q;
+  assign claim_lock_set = claim_grant || offer_take || loss_valid;
+  assign claim_ready_o = claim_ready_q;
+  assign demand_o = demand_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -517,6 +587,8 @@ module jg_sec
       available_q   <= '0;
       crit_level_q  <= count_t'(ClaimSectors);
       claim_lock_q  <= '0;
+      claim_ready_q <= 1'b0;
+      demand_q      <= 1'b0;
       refused_q     <= 1'b0;
       crit_o        <= 1'b0;
       low_o         <= 1'b0;
@@ -526,6 +598,8 @@ module jg_sec
       claimed_q     <= '0;
       claim_delta_q <= '0;
       claim_lock_q  <= 2'b11;
+      claim_ready_q <= 1'b0;
+      demand_q      <= 1'b0;
       refused_q     <= 1'b0;
       crit_o        <= 1'b0;
     end else begin
@@ -537,11 +611,12 @@ module jg_sec
       claim_delta_q <= (claim_grant ? 5'sd4 : 5'sd0) - (claim_rel_gbuf_i ? 5'sd4 : 5'sd0) -
                        (claim_rel_tag_i ? 5'sd4 : 5'sd0);
       claimed_q <= count_t'(scount_t'({1'b0, claimed_q}) + scount_t'(claim_delta_q));
-      available_q <= scount_t'({1'b0, free_count_q}) - scount_t'({1'b0, claimed_q});
+      available_q <= available_next;
       crit_level_q <= count_t'(regs_i.wm_crit) + count_t'(ClaimSectors);
 
-      // a grant or a sector taken is not seen in available_q for two more cycles
-      claim_lock_q <= (claim_grant || offer_take || loss_valid) ? 2'b11 : {1'b0, claim_lock_q[1]};
+      claim_lock_q <= claim_lock_set ? 2'b11 : {1'b0, claim_lock_q[1]};
+      claim_ready_q <= claim_ok && !claim_lock_set && (claim_lock_q == '0) && !claim_hold_i;
+      demand_q <= claim_valid_i && !claim_ok;
 
       crit_o <= claim_valid_i && !claim_ok && !refused_q;
       if (claim_grant) begin
@@ -555,12 +630,29 @@ module jg_sec
 
   assign free_count_o = free_count_q;
   assign claimed_o = claimed_q;
-  assign available_o = (available_q < 0) ? '0 : count_t'(available_q);
+  assign available_o = available_out_q;
   assign free_head_o = {head_valid, 3'b000, head};
-  assign bump_o = offer_bump_q ? offer_q : bump_q;
+  assign bump_o = bump_out_q;
+  assign busy_o = busy_q;
 
-  assign busy_o = (mnt_state_q != MntIdle) || !list_idle || list_writes_pending ||
-                  (free_delta_q != '0) || (claim_delta_q != '0);
+  // status registers. BUMP lags by a cycle, and busy also covers the cycle after each event
+  assign available_next = scount_t'({1'b0, free_count_q}) - scount_t'({1'b0, claimed_q});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      available_out_q <= '0;
+      bump_out_q      <= '0;
+      busy_q          <= 1'b0;
+    end else begin
+      available_out_q <= (available_next < 0) ? '0 : count_t'(available_next);
+      bump_out_q <= offer_bump_q ? offer_q : bump_q;
+      busy_q          <= (mnt_state_q != MntIdle) || mnt_pending_q || !list_idle ||
+                         list_writes_pending || (free_delta_q != '0) || (claim_delta_q != '0) ||
+                         ret_push || offer_take || loss_valid || claim_grant || claim_rel_gbuf_i ||
+                         claim_rel_tag_i || list_spill || list_refill || list_patch ||
+                         (mb_valid_i && mb_err_i);
+    end
+  end
 
 `ifndef SYNTHESIS
   a_alloc_stable :

@@ -1,9 +1,11 @@
 module jg_sec_list
   import jg_pkg::*;
 #(
-    parameter type mreq_t   = jg_mreq_t,
+    parameter type mreq_t = jg_mreq_t,
     parameter type mwdata_t = jg_mwdata_t,
-    parameter type mrdata_t = jg_mrdata_t
+    parameter type mrdata_t = jg_mrdata_t,
+    parameter int unsigned ListWords = 64,
+    localparam int unsigned WordIdxW = $clog2(ListWords)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -19,7 +21,7 @@ module jg_sec_list
     input  jg_sector_t                 src_sector_i,
     output logic                       src_pop_o,
     output jg_sector_t                 list_o,
-    output logic       [          5:0] word_o,
+    output logic       [ WordIdxW-1:0] word_o,
     // one-beat rewrite of a list sector, and one word a refill must leave out
     input  logic                       patch_i,
     input  logic       [DramAddrW-1:0] patch_addr_i,
@@ -27,7 +29,7 @@ module jg_sec_list
     output logic                       patch_done_o,
     input  logic                       skip_valid_i,
     input  jg_sector_t                 skip_list_i,
-    input  logic       [          5:0] skip_word_i,
+    input  logic       [ WordIdxW-1:0] skip_word_i,
     output logic                       skip_o,
     input  logic                       stack_dec_i,
     // refill sink
@@ -58,9 +60,10 @@ module jg_sec_list
     output jg_err_t                    err_o
 );
 
-  localparam int unsigned WordsPerBeat = DataW / 32;
-  localparam int unsigned WordIdxW = 6;
-  localparam int unsigned BeatsPerSector = SectorBytes / LineBytes;
+  localparam int unsigned WordsPerLine = DataW / 32;
+  localparam int unsigned WordsPerBeat = (ListWords < WordsPerLine) ? ListWords : WordsPerLine;
+  localparam int unsigned BeatWordW = $clog2(WordsPerBeat);
+  localparam int unsigned ListBeats = ListWords / WordsPerBeat;
   localparam int unsigned WrCountW = 3;
 
   typedef enum logic [3:0] {
@@ -70,12 +73,15 @@ module jg_sec_list
     StSpillSend,
     StRefillBeat,
     StRefillWords,
+    StSpillEnd,
     StRefillEnd,
     StLoss,
-    StPatchSend
+    StPatchSend,
+    StPatchEnd
   } state_e;
 
   typedef logic [SectorW:0] count_t;
+  typedef logic signed [7:0] delta_t;
 
   state_e                        state_q;
   jg_sector_t                    list_q;
@@ -96,6 +102,11 @@ module jg_sec_list
   logic                          next_valid_q;
   jg_sector_t                    next_q;
   count_t                        stack_count_q;
+  delta_t                        stack_delta_q;
+  count_t                        stack_step;
+  logic                          mw_valid_q;
+  logic                          mw_last_q;
+  logic                          mr_ready_q;
   logic          [          6:0] pushed_q;
   logic          [ WrCountW-1:0] writes_q;
   logic                          loss_valid_q;
@@ -106,13 +117,15 @@ module jg_sec_list
   jg_list_word_t                 spill_word;
   jg_list_word_t                 refill_word;
   logic                          spill_step;
+  logic                          spill_end;
+  logic                          refill_end;
   logic                          refill_step;
   logic                          word_is_last_of_beat;
 
   logic                          unused_bits;
   assign unused_bits = ^{mr_i.last, refill_word.rsvd};
 
-  assign word_is_last_of_beat = (word_q[3:0] == 4'(WordsPerBeat - 1));
+  assign word_is_last_of_beat = (word_q[BeatWordW-1:0] == BeatWordW'(WordsPerBeat - 1));
 
   // next word of a spilled list sector
   always_comb begin
@@ -131,7 +144,7 @@ module jg_sec_list
                      (spill_step && (word_q != '0) && (left_q != '0));
 
   // next word of a refilled list sector: word 0 is replaced by the list sector itself
-  assign refill_word = jg_list_word_t'(beat_q[32*word_q[3:0]+:32]);
+  assign refill_word = jg_list_word_t'(beat_q[32*word_q[BeatWordW-1:0]+:32]);
   assign refill_step = (state_q == StRefillWords) && sink_ready_i;
 
   always_comb begin
@@ -161,11 +174,13 @@ module jg_sec_list
     mreq_o.beats_m1 = mreq_beats_q;
   end
 
-  assign mw_valid_o = (state_q == StSpillSend) || (state_q == StPatchSend);
+  assign mw_valid_o = mw_valid_q;
   assign mw_o.data = beat_q;
-  assign mw_o.last = (word_q == '1) || (state_q == StPatchSend);
-  assign patch_done_o = (state_q == StPatchSend) && mw_ready_i && (!mreq_pending_q || mreq_ready_i);
-  assign mr_ready_o = (state_q == StRefillBeat);
+  assign mw_o.last = mw_last_q;
+  assign mr_ready_o = mr_ready_q;
+
+  // a beat can be taken before its request, so the end of a write waits for both
+  assign patch_done_o = (state_q == StPatchEnd) && (!mreq_pending_q || mreq_ready_i);
 
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,6 +197,9 @@ module jg_sec_list
       any_err_q      <= 1'b0;
       mreq_pending_q <= 1'b0;
       mreq_we_q      <= 1'b0;
+      mw_valid_q     <= 1'b0;
+      mw_last_q      <= 1'b0;
+      mr_ready_q     <= 1'b0;
       head_valid_q   <= 1'b0;
       head_q         <= '0;
       next_valid_q   <= 1'b0;
@@ -226,6 +244,8 @@ module jg_sec_list
             mreq_beats_q   <= 2'd0;
             mreq_pending_q <= 1'b1;
             mreq_we_q      <= 1'b1;
+            mw_valid_q     <= 1'b1;
+            mw_last_q      <= 1'b1;
             state_q        <= StPatchSend;
           end else if (spill_i) begin
             left_q   <= spill_count_i - 1'b1;
@@ -234,9 +254,10 @@ module jg_sec_list
           end else if (refill_i) begin
             list_q         <= head_q;
             mreq_addr_q    <= {head_q, 8'h00};
-            mreq_beats_q   <= 2'(BeatsPerSector - 1);
+            mreq_beats_q   <= 2'(ListBeats - 1);
             mreq_pending_q <= 1'b1;
             mreq_we_q      <= 1'b0;
+            mr_ready_q     <= 1'b1;
             word_q         <= '0;
             pushed_q       <= '0;
             any_err_q      <= 1'b0;
@@ -249,7 +270,7 @@ module jg_sec_list
           if (src_valid_i) begin
             list_q         <= src_sector_i;
             mreq_addr_q    <= {src_sector_i, 8'h00};
-            mreq_beats_q   <= 2'(BeatsPerSector - 1);
+            mreq_beats_q   <= 2'(ListBeats - 1);
             mreq_pending_q <= 1'b1;
             mreq_we_q      <= 1'b1;
             word_q         <= '0;
@@ -259,13 +280,15 @@ module jg_sec_list
 
         StSpillBuild: begin
           if (spill_step) begin
-            beat_q[32*word_q[3:0]+:32] <= spill_word;
+            beat_q[32*word_q[BeatWordW-1:0]+:32] <= spill_word;
             if ((word_q != '0) && (left_q != '0)) begin
               left_q   <= left_q - 1'b1;
               listed_q <= listed_q + 7'(!src_none_i);
             end
             if (word_is_last_of_beat) begin
-              state_q <= StSpillSend;
+              mw_valid_q <= 1'b1;
+              mw_last_q  <= (word_q == '1);
+              state_q    <= StSpillSend;
             end else begin
               word_q <= word_q + 1'b1;
             end
@@ -274,12 +297,10 @@ module jg_sec_list
 
         StSpillSend: begin
           if (mw_ready_i) begin
+            mw_valid_q <= 1'b0;
+            mw_last_q  <= 1'b0;
             if (word_q == '1) begin
-              if (!mreq_pending_q || mreq_ready_i) begin
-                head_valid_q <= 1'b1;
-                head_q       <= list_q;
-                state_q      <= StIdle;
-              end
+              state_q <= StSpillEnd;
             end else begin
               word_q  <= word_q + 1'b1;
               state_q <= StSpillBuild;
@@ -287,9 +308,18 @@ module jg_sec_list
           end
         end
 
+        StSpillEnd: begin
+          if (spill_end) begin
+            head_valid_q <= 1'b1;
+            head_q       <= list_q;
+            state_q      <= StIdle;
+          end
+        end
+
         // refill: one beat at a time, one word a cycle into the pool
         StRefillBeat: begin
           if (mr_valid_i) begin
+            mr_ready_q <= 1'b0;
             beat_q     <= mr_i.data;
             beat_err_q <= mr_i.err;
             any_err_q  <= any_err_q || mr_i.err;
@@ -306,7 +336,8 @@ module jg_sec_list
             pushed_q <= pushed_q + 7'(sink_push_o);
             word_q   <= word_q + 1'b1;
             if (word_is_last_of_beat) begin
-              state_q <= (word_q == '1) ? StRefillEnd : StRefillBeat;
+              mr_ready_q <= (word_q != '1);
+              state_q    <= (word_q == '1) ? StRefillEnd : StRefillBeat;
             end
           end
         end
@@ -324,7 +355,7 @@ module jg_sec_list
         // a failed list read loses the rest of the chain, so its count leaves the free count
         StLoss: begin
           loss_valid_q <= 1'b1;
-          loss_count_q <= stack_count_q;
+          loss_count_q <= stack_count_o;
           head_valid_q <= 1'b0;
           err_valid_q  <= any_err_q;
           err_q.code   <= ErrListRead;
@@ -333,6 +364,14 @@ module jg_sec_list
         end
 
         StPatchSend: begin
+          if (mw_ready_i) begin
+            mw_valid_q <= 1'b0;
+            mw_last_q  <= 1'b0;
+            state_q    <= StPatchEnd;
+          end
+        end
+
+        StPatchEnd: begin
           if (patch_done_o) begin
             state_q <= StIdle;
           end
@@ -343,37 +382,30 @@ module jg_sec_list
     end
   end
 
-  // stack count: a finished spill adds its sectors, a refill takes what it pushed
-  logic       spill_end;
-  logic       refill_end;
-  logic [6:0] spill_add;
-  logic [6:0] refill_sub;
-
-  assign spill_add = listed_q + 7'd1 - 7'(stack_dec_i);
-  assign refill_sub = pushed_q + 7'(stack_dec_i);
-
-  assign spill_end  = (state_q == StSpillSend) && mw_ready_i && (word_q == '1) &&
-                      (!mreq_pending_q || mreq_ready_i);
+  // stack count: a finished spill adds its sectors, a refill takes what it pushed. The change
+  // is registered first, so the count takes one add a cycle
+  assign stack_step = {{(SectorW - 7) {stack_delta_q[7]}}, stack_delta_q};
+  assign spill_end  = (state_q == StSpillEnd) && (!mreq_pending_q || mreq_ready_i);
   assign refill_end = (state_q == StRefillEnd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stack_count_q <= '0;
+      stack_delta_q <= '0;
     end else if (((state_q == StIdle) && drop_i) || (state_q == StLoss)) begin
       stack_count_q <= '0;
-    end else if (spill_end) begin
-      stack_count_q <= stack_count_q + count_t'(spill_add);
-    end else if (refill_end) begin
-      stack_count_q <= stack_count_q - count_t'(refill_sub);
-    end else if (stack_dec_i) begin
-      stack_count_q <= stack_count_q - 1'b1;
+      stack_delta_q <= '0;
+    end else begin
+      stack_count_q <= stack_count_q + stack_step;
+      stack_delta_q <= (spill_end ? delta_t'(listed_q) + delta_t'(1) : delta_t'(0)) -
+                       (refill_end ? delta_t'(pushed_q) : delta_t'(0)) - delta_t'(stack_dec_i);
     end
   end
 
   assign idle_o           = (state_q == StIdle) && !mreq_pending_q && !write_err_q;
   assign head_valid_o     = head_valid_q;
   assign head_o           = head_q;
-  assign stack_count_o    = stack_count_q;
+  assign stack_count_o    = stack_count_q + stack_step;
   assign loss_valid_o     = loss_valid_q;
   assign loss_count_o     = loss_count_q;
   assign writes_pending_o = (writes_q != '0);
@@ -383,7 +415,7 @@ module jg_sec_list
 `ifndef SYNTHESIS
   a_spill_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spill_i && (state_q == StIdle) |-> (spill_count_i != '0) && (spill_count_i <= 7'd64));
+    spill_i && (state_q == StIdle) |-> (spill_count_i != '0) && (spill_count_i <= 7'(ListWords)));
   a_refill_needs_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     refill_i && (state_q == StIdle) && !spill_i && !drop_i |-> head_valid_q);
@@ -402,7 +434,7 @@ module jg_sec_list
     mb_valid_i |-> writes_q != '0 || (mreq_valid_o && mreq_ready_i && mreq_we_q));
   a_refill_in_stack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StRefillEnd |-> stack_count_q >= count_t'(pushed_q));
+    state_q == StRefillEnd |-> stack_count_o >= count_t'(pushed_q));
 `endif
 
 endmodule
