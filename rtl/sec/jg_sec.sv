@@ -59,6 +59,7 @@ module jg_sec
   localparam int unsigned WordsPerLine = DataW / 32;
   localparam int unsigned WordsPerBeat = (ListWords < WordsPerLine) ? ListWords : WordsPerLine;
   localparam int unsigned BeatWordW = $clog2(WordsPerBeat);
+  localparam int unsigned BeatW = 32 * WordsPerBeat;
   localparam int unsigned SpillChunk = (Cfg.SecRetDepth < ListWords) ? Cfg.SecRetDepth : ListWords;
   localparam int unsigned PoolCountW = $clog2(Cfg.SecPoolDepth + 1);
   localparam int unsigned RetCountW = $clog2(Cfg.SecRetDepth + 1);
@@ -128,8 +129,8 @@ module jg_sec
   logic                         x_patch_q;
   jg_sector_t                   x_list_q;
   logic        [  WordIdxW-1:0] x_word_q;
-  jg_data_t                     x_beat_q;
-  jg_data_t                     x_patch_data;
+  logic        [     BeatW-1:0] x_beat_q;
+  logic        [     BeatW-1:0] x_patch_data;
   logic        [ DramAddrW-1:0] patch_addr;
   logic                         list_patch;
   logic                         patch_done;
@@ -426,7 +427,7 @@ module jg_sec
 
   always_ff @(posedge clk_i) begin
     if (x_capture_q && mw_valid_o && mw_ready_i) begin
-      x_beat_q <= mw_o.data;
+      x_beat_q <= mw_o.data[BeatW-1:0];
     end
   end
 
@@ -687,6 +688,31 @@ module jg_sec
   a_alloc_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_o |-> free_count_q != '0 || free_delta_q != '0);
+
+  // cover points
+  cp_spill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) list_spill && (mnt_state_q == MntIdle));
+  cp_spill_partial :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    list_spill && (mnt_state_q == MntSpill) && (list_spill_count < 7'(ListWords)));
+  cp_refill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) list_refill);
+  cp_patch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) patch_done);
+  cp_bump_alloc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) offer_take && offer_bump_q);
+  cp_watermark_low :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(low_o));
+  cp_watermark_crit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) crit_o);
+  cp_claim_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) claim_valid_i && !claim_ok);
+  cp_list_read_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o);
+  cp_list_write_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i && mb_err_i);
+  cp_list_loss :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) loss_valid && (loss_count != '0));
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ module jg_sec_list
     parameter type mwdata_t = jg_mwdata_t,
     parameter type mrdata_t = jg_mrdata_t,
     parameter int unsigned ListWords = 64,
-    localparam int unsigned WordIdxW = $clog2(ListWords)
+    localparam int unsigned WordIdxW = $clog2(ListWords),
+    localparam int unsigned BeatW = 32 * ((ListWords < DataW / 32) ? ListWords : DataW / 32)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -25,7 +26,7 @@ module jg_sec_list
     // one-beat rewrite of a list sector, and one word a refill must leave out
     input  logic                       patch_i,
     input  logic       [DramAddrW-1:0] patch_addr_i,
-    input  jg_data_t                   patch_data_i,
+    input  logic       [    BeatW-1:0] patch_data_i,
     output logic                       patch_done_o,
     input  logic                       skip_valid_i,
     input  jg_sector_t                 skip_list_i,
@@ -92,7 +93,7 @@ module jg_sec_list
   logic          [          1:0] mreq_beats_q;
   logic                          skip_hit;
   logic                          write_err_q;
-  logic          [    DataW-1:0] beat_q;
+  logic          [    BeatW-1:0] beat_q;
   logic                          beat_err_q;
   logic                          any_err_q;
   logic                          mreq_pending_q;
@@ -175,7 +176,7 @@ module jg_sec_list
   end
 
   assign mw_valid_o = mw_valid_q;
-  assign mw_o.data = beat_q;
+  assign mw_o.data = DataW'(beat_q);
   assign mw_o.last = mw_last_q;
   assign mr_ready_o = mr_ready_q;
 
@@ -320,7 +321,7 @@ module jg_sec_list
         StRefillBeat: begin
           if (mr_valid_i) begin
             mr_ready_q <= 1'b0;
-            beat_q     <= mr_i.data;
+            beat_q     <= mr_i.data[BeatW-1:0];
             beat_err_q <= mr_i.err;
             any_err_q  <= any_err_q || mr_i.err;
             state_q    <= StRefillWords;
@@ -435,6 +436,20 @@ module jg_sec_list
   a_refill_in_stack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StRefillEnd |-> stack_count_o >= count_t'(pushed_q));
+
+  // cover points
+  cp_spill_source_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StSpillBuild) && (word_q != '0) && (left_q != '0) && !src_valid_i);
+  cp_spill_write_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mw_valid_q && !mw_ready_i);
+  cp_refill_read_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mr_ready_q && !mr_valid_i);
+  cp_refill_pool_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StRefillWords) && !sink_ready_i);
+  cp_write_error_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StIdle) && !drop_i && write_err_q && !writes_pending_o);
 `endif
 
 endmodule
