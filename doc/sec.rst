@@ -29,6 +29,29 @@ The unit is split into the counters, claims and allocation (``jg_sec``), the
 list engine that reads and writes list sectors (``jg_sec_list``), and a
 flushable queue used for both on-chip pools (``jg_sec_queue``).
 
+Every output that goes to another unit is driven by a flop. The offer,
+``free_ready_o``, ``claim_ready_o``, ``demand_o``, ``mnt_ready_o``,
+``mnt_done_o``, the DRAM client's valids, ready and last, and the status
+outputs are registers. ``free_ready_o`` is registered from the next return
+buffer count, so it is exact. ``BUMP`` and ``busy_o`` are registered from the
+state of the cycle before, and ``busy_o`` also stays high in the cycle after
+each event that changes a count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - parameter
+     - use
+   * - ``Cfg.SecRetDepth``
+     - return buffer entries, and the batch of a spill of a full return buffer
+       (at most the list length)
+   * - ``Cfg.SecPoolDepth``
+     - allocation pool entries
+   * - ``ListWords``
+     - words of a list sector, 64. The proofs use 2, so that a list sector
+       is one beat
+
 Allocation
 ----------
 
@@ -47,8 +70,9 @@ words 1 to 63 name free sectors, and bit 31 of each word is its valid bit. A
 spill takes the first sector of its batch as the list sector, writes the
 current head into word 0 and up to 63 further sectors into the other words, and
 marks the remaining words invalid. The list engine assembles one word per cycle
-into a 64-byte beat and sends the four beats as one burst. When the last beat
-has gone, the list sector becomes the new head.
+into a 64-byte beat and sends the four beats as one burst. The memory may take
+a beat before its request, so the write ends when both the last beat and the
+request have been taken. The list sector then becomes the new head.
 
 A refill reads the head list sector as one four-beat burst. Word 0 gives the
 next head, and its place in the pool is taken by the list sector itself. Every
@@ -61,7 +85,7 @@ Counters
 
 ``free_count`` and ``claimed`` are 29-bit registers. Each is updated from an
 increment that was registered in the cycle before, so no stage holds more than
-one add. ``available = free_count - claimed`` is registered from the two
+one add. The list engine's stack count is kept the same way. ``available = free_count - claimed`` is registered from the two
 counters and can be negative while allocations made under claims are in flight.
 ``available_o`` shows zero in that case, and the comparisons use the signed
 value. ``low_o`` is high while ``available < WM_LOW``.
@@ -70,16 +94,20 @@ Claims
 ------
 
 A claim of 4 sectors is granted on ``claim_valid_i``/``claim_ready_o`` while
-``available - 4 >= WM_CRIT``. A grant is not seen in ``available`` for two
-cycles, so ``claim_ready_o`` is low for two cycles after each grant. While a
-claim is refused, ``demand_o`` is high, and ``crit_o`` pulses once for each
-refused request. ``claim_rel_gbuf_i`` and ``claim_rel_tag_i`` each release one
+``available - 4 >= WM_CRIT``. ``claim_ready_o`` is registered from the
+available count, which shows a grant, an allocation or a loss of listed
+sectors three cycles after it. ``claim_ready_o`` is therefore low for three
+cycles after each of these events, and it falls one cycle after
+``claim_hold_i`` rises. While a claim is refused, ``demand_o`` is high one
+cycle later, and ``crit_o`` pulses once for each refused request. ``claim_rel_gbuf_i`` and ``claim_rel_tag_i`` each release one
 claim and may pulse in the same cycle.
 
 Maintenance
 -----------
 
-A step is accepted once a spill or refill in progress has finished. UnitSpill
+A step is taken into a request register while ``mnt_ready_o`` is high, and
+``mnt_ready_o`` stays low until the cycle after ``mnt_done_o``. The step starts
+once a spill, refill or rewrite in progress has finished. UnitSpill
 spills the return buffer and then the allocation pool, as many list
 sectors as needed, and waits for every B response. The sectors counted at the
 start are spilled, and sectors returned meanwhile may stay on chip. The offered
@@ -148,3 +176,46 @@ a model of the allocator written from this page.
    * - sec_list_error
      - a failed beat on the head list sector, ErrListRead with its address,
        loss counted exactly, allocation continues
+
+The proofs of the allocator are described on the formal verification page.
+
+Cover points
+------------
+
+The cover points of the test plan that are seen inside the unit are SVA
+``cover property`` statements at the end of ``jg_sec`` and ``jg_sec_list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover property
+     - test plan cover point
+   * - ``cp_spill``
+     - spill of a full return buffer
+   * - ``cp_spill_partial``
+     - partial spill (a UnitSpill batch shorter than a list sector)
+   * - ``cp_refill``
+     - refill
+   * - ``cp_patch``
+     - a listed offer allocated and struck out of its list sector
+   * - ``cp_bump_alloc``
+     - allocation from the untouched range
+   * - ``cp_watermark_low``
+     - LOW
+   * - ``cp_watermark_crit``
+     - CRIT
+   * - ``cp_claim_refused``
+     - claim refused (held write)
+   * - ``cp_list_read_error``
+     - list read error
+   * - ``cp_list_write_error``
+     - list write error
+   * - ``cp_list_loss``
+     - listed sectors lost after a list read or write error
+   * - ``cp_write_error_drop``
+     - recovery after a list write error
+   * - ``cp_spill_source_stall``, ``cp_spill_write_stall``
+     - stalls of the spill
+   * - ``cp_refill_read_stall``, ``cp_refill_pool_stall``
+     - stalls of the refill

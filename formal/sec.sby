@@ -3,14 +3,14 @@ bmc
 cover
 
 [options]
-timeout 420
+timeout 600
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 24
 cover: mode cover
-cover: depth 24
+cover: depth 26
 
 [engines]
-bmc: smtbmc --keep-going yices
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -4,7 +4,8 @@ module jg_sec_props
     parameter jg_cfg_t Cfg = JgCfgFull,
     parameter type mnt_t = jg_mnt_req_t,
     parameter int unsigned RegionMax = 1024,
-    parameter int unsigned AllocBound = 2
+    parameter int unsigned AllocBound = 2,
+    parameter bit ListWaitBounded = 1'b0
 ) (
     input logic                   clk_i,
     input logic                   rst_ni,
@@ -127,7 +128,8 @@ module jg_sec_props
     end
   end
 
-  // cycles with free sectors and nothing offered, until the list engine first runs
+  // cycles with free sectors and nothing offered. Unless the DRAM answers within a bound, the
+  // count stops once the list engine has run
   logic             list_used_q;
   logic [WaitW-1:0] wait_q;
 
@@ -198,7 +200,7 @@ module jg_sec_props
   assign count_exact = int'(free_count_o) == free_seen_q;
   assign claimed_exact = int'(claimed_o) == 4 * claims_seen_q;
   assign claim_fits = free_now - 4 * claims_q - 4 >= int'(regs_i.wm_crit);
-  assign offer_soon = list_used_q || (32'(wait_q) < AllocBound);
+  assign offer_soon = (list_used_q && !ListWaitBounded) || (32'(wait_q) < AllocBound);
 
 `ifdef FORMAL
   // environment
@@ -262,8 +264,9 @@ module jg_sec_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> claim_fits);
   a_offer_soon :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    formatted_q && !format_q && (free_now != 0) && !list_used_q |->
-    ##[0:AllocBound] alloc_valid_o || format_q || (free_now == 0) || list_used_q);
+    formatted_q && !format_q && (free_now != 0) && (!list_used_q || ListWaitBounded) |->
+    ##[0:AllocBound] alloc_valid_o || format_q || (free_now == 0) ||
+    (list_used_q && !ListWaitBounded));
 `endif
 
 endmodule

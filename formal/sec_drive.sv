@@ -1,0 +1,119 @@
+module jg_sec_drive
+  import jg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  localparam int unsigned RegionSize = 4;
+
+  logic              alloc_ready;
+  logic              free_valid;
+  logic        [1:0] free_index;
+  logic              claim_valid;
+  logic              claim_hold;
+  logic              claim_rel_gbuf;
+  logic              claim_rel_tag;
+  logic              mnt_valid;
+  jg_mnt_req_t       mnt;
+  logic        [2:0] wm_crit;
+  logic              mreq_ready;
+  logic              mw_ready;
+  logic              mr_valid;
+  logic              mb_valid;
+
+  jg_sec_harness u_harness (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_ready_i(alloc_ready),
+      .free_valid_i(free_valid),
+      .free_index_i(free_index),
+      .claim_valid_i(claim_valid),
+      .claim_hold_i(claim_hold),
+      .claim_rel_gbuf_i(claim_rel_gbuf),
+      .claim_rel_tag_i(claim_rel_tag),
+      .mnt_valid_i(mnt_valid),
+      .mnt_i(mnt),
+      .wm_crit_i(wm_crit),
+      .mreq_ready_i(mreq_ready),
+      .mw_ready_i(mw_ready),
+      .mr_valid_i(mr_valid),
+      .mb_valid_i(mb_valid)
+  );
+
+  // random traffic under the harness rules, which hold here as assertions
+  logic free_wait;
+  logic claim_wait;
+  logic mnt_wait;
+  logic formatted;
+  logic in_format;
+  int   pick;
+
+  assign formatted = u_harness.u_props.formatted_q;
+  assign in_format = u_harness.u_props.format_q;
+
+  initial begin
+    wm_crit = 3'($urandom_range(0, 1));
+    {alloc_ready, free_valid, claim_valid, claim_hold, claim_rel_gbuf, claim_rel_tag} = '0;
+    {mnt_valid, mreq_ready, mw_ready, mr_valid, mb_valid} = '0;
+    free_index = '0;
+    mnt = '0;
+    forever begin
+      @(negedge clk_i);
+      free_wait  = free_valid && !u_harness.free_ready;
+      claim_wait = claim_valid && !u_harness.claim_ready;
+      mnt_wait   = mnt_valid && !u_harness.mnt_ready;
+      @(posedge clk_i);
+      #1;
+
+      // maintenance holds every client, and a waiting request stays
+      if (mnt_wait) begin
+        free_valid  = 1'b0;
+        claim_valid = 1'b0;
+      end else begin
+        mnt_valid = 1'b0;
+        if (!free_wait && !claim_wait && !in_format && (!formatted || ($urandom_range(
+                0, 60
+            ) == 0))) begin
+          mnt_valid   = 1'b1;
+          mnt.op      = (!formatted || ($urandom_range(0, 4) == 0)) ? UnitDrop : UnitSpill;
+          free_valid  = 1'b0;
+          claim_valid = 1'b0;
+        end
+      end
+
+      // returns of held sectors only
+      if (!mnt_valid && !free_wait) begin
+        free_valid = 1'b0;
+        if (formatted && !in_format && ($urandom_range(0, 3) == 0)) begin
+          pick = $urandom_range(0, RegionSize - 1);
+          for (int k = 0; k < RegionSize; k++) begin
+            if (u_harness.u_props.held_q[(pick+k)%RegionSize] && !free_valid) begin
+              free_valid = 1'b1;
+              free_index = 2'((pick + k) % RegionSize);
+            end
+          end
+        end
+      end
+
+      if (!mnt_valid && !claim_wait) begin
+        // a claim that cannot be granted would wait for good and hold off maintenance
+        claim_valid = !in_format && u_harness.u_props.claim_fits && ($urandom_range(0, 15) == 0);
+      end
+      alloc_ready = !mnt_valid && !in_format && !claim_valid && ($urandom_range(0, 2) == 0);
+      claim_rel_gbuf = !mnt_valid && !in_format && (u_harness.u_props.claims_q > 0) &&
+          ($urandom_range(0, 15) == 0);
+      claim_rel_tag = !mnt_valid && !in_format &&
+          (u_harness.u_props.claims_q > int'(claim_rel_gbuf)) && ($urandom_range(0, 15) == 0);
+      claim_hold = ($urandom_range(0, 15) == 0);
+
+      // the DRAM model's answers, each within the stall bound
+      mreq_ready = (u_harness.mreq_stall_q != '0) || 1'($urandom_range(0, 1));
+      mw_ready = (u_harness.mw_stall_q != '0) || 1'($urandom_range(0, 1));
+      mb_valid = (u_harness.b_owed_q != '0) &&
+          ((u_harness.b_wait_q != '0) || 1'($urandom_range(0, 1)));
+      mr_valid = (u_harness.rd_wait_q != '0) || 1'($urandom_range(0, 1));
+    end
+  end
+
+endmodule
