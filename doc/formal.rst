@@ -14,12 +14,16 @@ clocked ``assert property`` of a single expression, which is the form the proof
 front end accepts. Otherwise it is a concurrent assertion with ``disable iff``
 and implication, and the environment rules become assertions as well. The bind
 files ``formal/sba_bind.sv`` and ``formal/sec_bind.sv`` attach the checkers to
-``jg_sba_pool`` and ``jg_sec`` in their unit testbenches. The RTL is read with
+``jg_sba_pool`` and ``jg_sec`` in their unit testbenches. ``formal/sec_bind.sv``
+also runs the sector manager's harness beside the unit testbench, driven by
+``formal/sec_drive.sv`` with random traffic under the harness rules, so that
+the harness's own properties run in the simulator with spills and refills. The RTL is read with
 ``SYNTHESIS`` defined, so the units' own assertions are left to simulation.
 
 ``sh formal/run.sh BUILD`` runs every task of every ``.sby`` file, two at a
 time, and exits non-zero unless every task passes. A failed, errored, timed-out
-or undecided task counts as a failure. Each task has a limit of 420 seconds.
+or undecided task counts as a failure. Each task has a limit of 420 seconds,
+except the sector manager's, which have 600.
 
 Sub-block pool
 --------------
@@ -63,54 +67,77 @@ bounded checking took 10 minutes to reach 17 cycles.
 Sector manager
 --------------
 
-``jg_sec`` is checked with a data region of 6 sectors (``DATA_FIRST`` 5,
-``DATA_LAST`` 10), ``SecRetDepth`` of 8 and ``SecPoolDepth`` of 2. The return
-buffer is deeper than the region, so it never fills. The proof therefore covers
-the on-chip parts only: the untouched range, the return buffer, the offer
-register, the counters and the claims. The list engine, spills, refills and
-list errors are not covered, and ``a_no_list_traffic`` asserts that no DRAM
-request is made. ``WM_CRIT`` is any stable value from 0 to 7, and ``claim_hold_i`` is free. The only
-maintenance operation is UnitDrop, and while it runs the environment takes,
-returns, claims and releases nothing, as FORMAT holds every client.
+``jg_sec`` is checked with its list engine, a data region of 4 sectors
+(``DATA_FIRST`` 5), ``SecRetDepth`` and ``SecPoolDepth`` of 2, and list
+sectors of ``ListWords`` 2, a link and one entry. A list sector is then one
+beat, and a full return buffer spills one list sector with one entry. The
+harness holds a DRAM model of the region that keeps the valid bit and the
+region index of every list word. It writes a beat at the address of the engine's request, which is
+the request the beat belongs to because a list write is one beat and the next
+request waits for it. The model answers every request, beat, write response
+and read within 2 cycles, never with an error, and sends a write response only
+for a write whose request and beat it has taken. Reset comes only at the start,
+because a later reset returns every register that a property reads to its
+reset value. ``WM_CRIT`` is any stable value from 0 to 7, ``claim_hold_i`` is
+free, and both UnitDrop and UnitSpill are issued. While UnitDrop runs the
+environment takes, returns, claims and releases nothing, as FORMAT holds every
+client. Returned sectors are given as an index into the region.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 58 20
+   :widths: 24 56 20
 
    * - property
      - statement
      - result
+   * - ``a_own_exact``
+     - with the list engine idle, every sector of the region is in exactly one
+       place: held by the environment, offered, in the return buffer or the
+       allocation pool, in the untouched range, a list sector of the chain
+       from ``FREE_HEAD``, or a valid entry of one. The entry of an offered
+       sector that was also listed is not counted until it is struck out
+     - no failure to 19 cycles
+   * - ``a_list_write_in_region``
+     - a list write goes to a list sector of the region, and every valid word
+       names a sector of the region
+     - no failure to 19 cycles
+   * - ``a_list_read_in_region``
+     - a list read is of a list sector of the region
+     - no failure to 19 cycles
    * - ``a_offer_in_region``
      - after a format, an offered sector lies in the data region
-     - no failure to 16 cycles
+     - no failure to 19 cycles
    * - ``a_offer_not_held``
      - an offered sector is never one the environment holds
-     - no failure to 16 cycles
+     - no failure to 19 cycles
    * - ``a_count_exact``
      - ``free_count_o`` equals the free sectors of the cycle before
-     - no failure to 16 cycles
+     - no failure to 19 cycles
    * - ``a_claimed_exact``
      - ``claimed_o`` equals 4 times the claims granted less those released, as
        of the cycle before
-     - no failure to 16 cycles
+     - no failure to 19 cycles
    * - ``a_claim_fits``
      - a claim is granted only while ``free - claimed - 4 >= WM_CRIT``
-     - no failure to 16 cycles
+     - no failure to 19 cycles
    * - ``a_offer_soon``
-     - while sectors are free, a sector is offered within 2 cycles
-     - no failure to 16 cycles
-   * - ``a_no_list_traffic``
-     - no list-sector request at this size
-     - no failure to 16 cycles
+     - while sectors are free, a sector is offered within 24 cycles, spills
+       and refills included
+     - not reached at 19 cycles, holds in simulation
 
-The engine is ``smtbmc`` with yices and ``--keep-going``, so every property
-is checked even after one fails. ``abc pdr`` did not
-converge in 6 minutes at this size, nor in 8 minutes with a region of 4
-sectors. The
-count and claim properties are stated one cycle late because both counters are
-updated from a registered increment. In simulation the count is not checked
-after a list read or write error until the next format, because the lost
-sectors then leave the free count on purpose.
+The engine is ``smtbmc`` with yices, and the check reaches 19 cycles in about
+4 minutes. The cover task reaches the list write of a spill at cycle 16, and
+at cycle 24 an allocation after the refill of that list sector. A depth of 19
+therefore covers a spill of the full return buffer and the ownership check
+after it, but not a refill. Each cycle past 17 took about twice as long as the
+one before, so a depth of 25 is out of reach. The refill, the rewrite of a
+listed offer and UnitSpill are covered in simulation, where the harness runs
+beside the unit testbench. ``abc pdr`` did not converge in 5 minutes at this
+size, and ``abc bmc3``, btormc, boolector and bitwuzla each took longer per
+cycle than yices. The count and claim properties are stated one cycle late
+because both counters are updated from a registered increment. In simulation the count is not checked after a
+list read or write error until the next format, because the lost sectors then
+leave the free count on purpose.
 
 ``a_claim_fits`` failed on the first version of the sector manager in two
 ways. A claim in the first cycle after reset was granted because the
@@ -118,9 +145,8 @@ registered available count and critical level were both zero, and a claim
 in the two cycles after an allocation was judged on an available count that
 did not show the allocation yet, so it could land up to two sectors below the
 critical watermark. The critical level now leaves reset at 4, and claims are
-locked for two cycles after a grant, an allocation or a loss of listed
-sectors, as they already were after a grant. The property holds to 16 cycles
-since.
+locked after a grant, an allocation or a loss of listed sectors until the
+available count shows it.
 
 Host tracker
 ------------
@@ -203,6 +229,9 @@ assertion fails the run.
      - the sub-block array testbench, with ``formal/sba_bind.sv``
    * - ``jg_sec_props``
      - the sector manager testbench, with ``formal/sec_bind.sv``
+   * - ``jg_sec_harness``
+     - beside the sector manager testbench, with ``formal/sec_bind.sv``, for
+       as long as that testbench runs
    * - ``jg_host_trk_props``
      - ``formal/tb_host_trk.sv``, which drives the host tracker harness with
        random traffic under the harness rules for 20,000 cycles

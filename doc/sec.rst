@@ -143,6 +143,17 @@ taken off ``free_count`` so the count stays exact. A read error is reported as
 ErrListRead with the address of the list sector. Write errors are reported by
 the DRAM master. The lost sectors return only at the next FORMAT.
 
+Implementation
+--------------
+
+At full size the unit has 20,202 cells and 5,378 registers after synthesis
+(``make synth SYN_TOP=jg_sec``), and the worst setup slack at the slow corner
+is 125 ps. The longest paths load ``BUMP`` at a format and update the claim
+count. After layout (``make pnr-jg_sec``) the worst setup slack is 629 ps at
+the slow corner and 1,197 ps at the fast corner, the worst hold slack is 66 ps
+and 21 ps, no net is left unrouted, the router reports no violation, and the
+routed netlist is equivalent to the RTL.
+
 Verification
 ------------
 

@@ -5,7 +5,7 @@ cover
 [options]
 timeout 600
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 19
 cover: mode cover
 cover: depth 26
 
