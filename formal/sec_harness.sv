@@ -344,7 +344,8 @@ module jg_sec_harness
           // the offered sector is listed too until it is struck out or skipped
           if (link_valid[k] && mem_valid_q[link_index[k]][w] &&
               (mem_index_q[link_index[k]][w] == index_t'(s)) &&
-              !(u_sec.x_listed_q && (x_index == link_index[k]) && (int'(u_sec.x_word_q) == w))) begin
+              !(u_sec.x_listed_q && (x_index == link_index[k]) &&
+                (int'(u_sec.x_word_q) == w))) begin
             own_count[s] += 1'b1;
           end
         end

@@ -343,8 +343,8 @@ module jg_sec
   end
 
   // the offer is not loaded while a spill takes sectors, so the spill count stays true
-  assign spilling = (mnt_start && (mnt_op_q == UnitSpill)) || (mnt_state_q == MntSpill) || (mnt_state_q == MntSpillWait) ||
-                    list_spill || spill_left;
+  assign spilling = (mnt_start && (mnt_op_q == UnitSpill)) || (mnt_state_q == MntSpill) ||
+                    (mnt_state_q == MntSpillWait) || list_spill || spill_left;
   assign dropping = (mnt_state_q == MntDropWait) || (mnt_state_q == MntDropSize) ||
                     (mnt_state_q == MntDropCount) || (mnt_state_q == MntDropSet);
 

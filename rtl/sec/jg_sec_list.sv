@@ -446,7 +446,8 @@ module jg_sec_list
   cp_refill_read_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mr_ready_q && !mr_valid_i);
   cp_refill_pool_stall :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StRefillWords) && !sink_ready_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StRefillWords) && !sink_ready_i);
   cp_write_error_drop :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == StIdle) && !drop_i && write_err_q && !writes_pending_o);
