@@ -23,7 +23,9 @@ the harness's own properties run in the simulator with spills and refills. The R
 ``sh formal/run.sh BUILD`` runs every task of every ``.sby`` file, two at a
 time, and exits non-zero unless every task passes. A failed, errored, timed-out
 or undecided task counts as a failure. Each task has a limit of 420 seconds,
-except the sector manager's, which have 600.
+except those of the sub-block pool and the sector manager, which have 900. The
+pool's proof took 9 minutes and the sector manager's bounded check 4 minutes
+on a machine loaded eight times over.
 
 Sub-block pool
 --------------

@@ -3,7 +3,7 @@ bmc
 cover
 
 [options]
-timeout 600
+timeout 900
 bmc: mode bmc
 bmc: depth 19
 cover: mode cover
