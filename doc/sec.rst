@@ -79,6 +79,8 @@ next head, and its place in the pool is taken by the list sector itself. Every
 valid word of words 1 to 63 is pushed into the allocation pool, one per cycle,
 and invalid words are skipped, so a partly filled list sector hands out only the
 sectors it names. A refill waits until every list write has its B response.
+It also stalls while the allocation pool is full, which at full size never
+happens, because a refill starts with the pool empty.
 
 Counters
 --------
