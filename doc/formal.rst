@@ -24,8 +24,10 @@ the harness's own properties run in the simulator with spills and refills. The R
 time, and exits non-zero unless every task passes. A failed, errored, timed-out
 or undecided task counts as a failure. Each task has a limit of 420 seconds,
 except those of the sub-block pool and the sector manager, which have 900. The
-pool's proof took 9 minutes and the sector manager's bounded check 4 minutes
-on a machine loaded eight times over.
+pool's proof takes about 2 minutes of processor time and the sector manager's
+bounded check about 3, but on a machine loaded six to eight times over they
+took up to 14 and 4 minutes. The whole of ``make formal`` took 19 minutes
+there.
 
 Sub-block pool
 --------------
@@ -127,8 +129,7 @@ client. Returned sectors are given as an index into the region.
        and refills included
      - not reached at 19 cycles, holds in simulation
 
-The engine is ``smtbmc`` with yices, and the check reaches 19 cycles in about
-4 minutes. The cover task reaches the list write of a spill at cycle 16, and
+The engine is ``smtbmc`` with yices, and the check reaches 19 cycles. The cover task reaches the list write of a spill at cycle 16, and
 at cycle 24 an allocation after the refill of that list sector. A depth of 19
 therefore covers a spill of the full return buffer and the ownership check
 after it, but not a refill. Each cycle past 17 took about twice as long as the
