@@ -149,6 +149,32 @@ module tb_cmp #(
     add("edge", g);
   endfunction
 
+  // shapes that load the packer: long closing literals, many short matches, long literal runs
+  function automatic void add_shapes();
+    granule_t g;
+    for (int length = 100; length <= 760; length += 55) begin
+      g = make_random();
+      for (int i = 0; i < GranuleBytes - length; i++) g[8*i+:8] = 8'h00;
+      add("shape", g);
+    end
+    for (int gap = 1; gap <= 12; gap += 1) begin
+      g = make_random();
+      for (int i = 0; i < GranuleBytes; i++) begin
+        if ((i % (4 + gap)) < 4 && i >= 64) g[8*i+:8] = g[8*(i-64)+:8];
+      end
+      add("shape", g);
+    end
+    for (int run = 16; run <= 240; run += 56) begin
+      g = make_random();
+      for (int i = 0; i < GranuleBytes; i++) begin
+        if ((i % (2 * run)) >= run) g[8*i+:8] = 8'h00;
+      end
+      add("shape", g);
+    end
+    add("shape", make_trivial(8'h00, 1'b0));
+    add("shape", make_trivial(8'h33, 1'b1));
+  endfunction
+
   function automatic bit load_corpus(string path);
     int fd;
     string line;
@@ -245,9 +271,10 @@ module tb_cmp #(
 
   // jobs in flight, indexed by buffer entry
   typedef struct {
-    bit         busy;
-    int         index;
-    jg_wb_job_t job;
+    bit              busy;
+    int              index;
+    jg_wb_job_t      job;
+    longint unsigned offered;
   } slot_t;
 
   slot_t           slots             [Entries];
@@ -262,7 +289,7 @@ module tb_cmp #(
   longint unsigned last_insert_cycle;
   int unsigned     raw_count;
   int unsigned     raw_bound_misses;
-  bit              sink_busy;
+  bit              checking;
   int unsigned     lz4_count;
 
   function automatic void fail(string why);
@@ -312,6 +339,35 @@ module tb_cmp #(
         gbuf_rsp_valid <= 1'b0;
         gbuf_rsp       <= 'x;
       end
+    end
+  end
+
+  // cycles per granule: the gap since the previous insert of the same engine, counted only when
+  // the granule's job was already offered at that insert, so the engine had a job waiting
+  longint unsigned eng_last_insert[Engines];
+  bit              eng_seen       [Engines];
+  longint unsigned worst_gap;
+  int              worst_index;
+  int unsigned     gap_count;
+  int unsigned     gaps_over;
+  bit              measure_gaps;
+
+  always @(posedge clk) begin
+    if (rst_n && ins_valid && ins_ready && ins.eng < Engines &&
+        slots[ins.entry].job.kind == WbCompress) begin
+      if (measure_gaps && eng_seen[ins.eng] &&
+          slots[ins.entry].offered <= eng_last_insert[ins.eng]) begin
+        longint unsigned gap;
+        gap = cycle - eng_last_insert[ins.eng];
+        gap_count++;
+        if (gap > RateLimit) gaps_over++;
+        if (gap > worst_gap) begin
+          worst_gap   = gap;
+          worst_index = slots[ins.entry].index;
+        end
+      end
+      eng_seen[ins.eng]        = 1'b1;
+      eng_last_insert[ins.eng] = cycle;
     end
   end
 
@@ -435,39 +491,47 @@ module tb_cmp #(
     checked++;
   endtask
 
+  // insert sink: takes inserts whenever its random ready allows, and checks them in order, each
+  // by reading its output buffer and then releasing it
+  jg_ins_req_t ins_queue[$];
+
   initial begin
-    ins_ready     = 1'b0;
+    ins_ready = 1'b0;
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      ins_ready = ($urandom_range(99) < ins_ready_pct);
+      #(Settle);
+      if (ins_valid && ins_ready) begin
+        ins_queue.push_back(ins);
+        last_insert_cycle = cycle;
+      end
+    end
+  end
+
+  initial begin
     obuf_rd_valid = 1'b0;
     obuf_rd       = '0;
     release_valid = 1'b0;
     release_eng   = '0;
-    wait (rst_n);
     forever begin
       jg_ins_req_t req;
-      bit fire;
       int delay;
+      while (ins_queue.size() == 0) @(negedge clk);
+      checking = 1'b1;
+      req = ins_queue.pop_front();
       @(negedge clk);
-      ins_ready = ($urandom_range(99) < ins_ready_pct);
-      #(Settle);
-      fire = ins_valid && ins_ready;
-      req  = ins;
-      if (fire) begin
-        sink_busy = 1'b1;
+      check_insert(req);
+      if (req.fmt == FmtLz4 || req.fmt == FmtRaw) begin
+        delay = $urandom_range(release_delay_max);
+        repeat (delay) @(negedge clk);
+        release_valid = 1'b1;
+        release_eng   = req.eng;
         @(negedge clk);
-        ins_ready = 1'b0;
-        last_insert_cycle = cycle;
-        check_insert(req);
-        if (req.fmt == FmtLz4 || req.fmt == FmtRaw) begin
-          delay = $urandom_range(release_delay_max);
-          repeat (delay) @(negedge clk);
-          release_valid = 1'b1;
-          release_eng   = req.eng;
-          @(negedge clk);
-          release_valid = 1'b0;
-        end
-        slots[req.entry].busy = 1'b0;
-        sink_busy = 1'b0;
+        release_valid = 1'b0;
       end
+      slots[req.entry].busy = 1'b0;
+      checking = 1'b0;
     end
   end
 
@@ -497,8 +561,9 @@ module tb_cmp #(
     slots[entry].index = index;
     slots[entry].job   = j;
     @(negedge clk);
-    job_valid = 1'b1;
-    job       = j;
+    slots[entry].offered = cycle;
+    job_valid            = 1'b1;
+    job                  = j;
     do begin
       #(Settle);
       accepted = job_ready;
@@ -551,10 +616,19 @@ module tb_cmp #(
     longint unsigned start;
     set_traffic(1'b0);
     @(negedge clk);
+    foreach (eng_seen[e]) eng_seen[e] = 1'b0;
     start = cycle;
     for (int i = first; i < first + count; i++) send(i, WbCompress);
     drain("stream");
     per_granule = real'(last_insert_cycle - start) * Engines / count;
+  endtask
+
+  task automatic stream_list(int order[$]);
+    set_traffic(1'b0);
+    @(negedge clk);
+    foreach (eng_seen[e]) eng_seen[e] = 1'b0;
+    foreach (order[i]) send(order[i], WbCompress);
+    drain("stream");
   endtask
 
   task automatic test_backpressure(string name);
@@ -578,35 +652,55 @@ module tb_cmp #(
   task automatic test_rate(string name);
     int unsigned errors_before = errors;
     real per_granule;
-    real worst;
+    real class_figure;
     string worst_class;
     int first;
+    worst_gap    = 0;
+    worst_index  = -1;
+    gap_count    = 0;
+    gaps_over    = 0;
+    measure_gaps = 1'b1;
     stream(0, corpus.size(), per_granule);
-    if (per_granule > RateLimit)
-      fail($sformatf("%0.1f cycles per granule per engine", per_granule));
 
-    // each class on its own, for information
-    worst = 0.0;
+    // each class on its own, so short runs of one class follow each other
     first = 0;
     while (first < corpus.size()) begin
-      int  count = 1;
-      real figure;
+      int count = 1;
       while (first + count < corpus.size() && corpus_class[first+count] == corpus_class[first])
       count++;
-      stream(first, count, figure);
-      $display("class %s cycles_per_granule_per_engine=%0.1f", corpus_class[first], figure);
-      if (figure > worst) begin
-        worst = figure;
-        worst_class = corpus_class[first];
-      end
+      stream(first, count, class_figure);
+      $display("class %s run_average=%0.1f", corpus_class[first], class_figure);
       first += count;
     end
+
+    // the corpus backwards and shuffled, so each granule also follows other shapes
+    begin
+      int order[$];
+      for (int i = corpus.size() - 1; i >= 0; i--) order.push_back(i);
+      stream_list(order);
+      order.shuffle();
+      stream_list(order);
+    end
+    measure_gaps = 1'b0;
+    worst_class  = (worst_index < 0) ? "none" : corpus_class[worst_index];
+    if (gap_count == 0) fail("no granule measured with a job waiting");
+    if (gaps_over != 0)
+      fail($sformatf(
+           "%0d granules over %0d cycles, worst %0d (granule %0d, %s)",
+           gaps_over,
+           RateLimit,
+           worst_gap,
+           worst_index,
+           worst_class
+           ));
     report(name, $sformatf(
-           "cycles_per_granule_per_engine=%0.1f granules=%0d worst_class=%s:%0.1f",
-           per_granule,
-           corpus.size(),
+           "worst_cycles_per_granule=%0d worst_granule=%0d:%s measured=%0d over=%0d corpus_average=%0.1f",
+           worst_gap,
+           worst_index,
            worst_class,
-           worst
+           gap_count,
+           gaps_over,
+           per_granule
            ), errors_before);
   endtask
 
@@ -647,6 +741,30 @@ module tb_cmp #(
            ), errors_before);
   endtask
 
+  // slow line reads under a raw copy, and inserts held off long enough that finished granules
+  // wait in the engines
+  task automatic test_stalls(string name);
+    int unsigned errors_before = errors;
+    int unsigned checked_before = checked;
+    rd_ready_pct      = 15;
+    rsp_delay_max     = 30;
+    ins_ready_pct     = 0;
+    release_delay_max = 40;
+    fork
+      begin
+        repeat (3000) @(posedge clk);
+        ins_ready_pct = 3;
+      end
+    join_none
+    for (int i = 0; i < corpus.size(); i++) begin
+      if (corpus_class[i] inside {"zero", "trivial", "random", "limit", "edge"}) begin
+        send(i, WbCompress);
+      end
+    end
+    drain(name);
+    report(name, $sformatf("granules=%0d", checked - checked_before), errors_before);
+  endtask
+
   // reset with jobs, reads and inserts in flight, then a job in the first cycle after it
   task automatic test_reset(string name);
     int unsigned errors_before = errors;
@@ -655,7 +773,7 @@ module tb_cmp #(
     for (int i = 0; i < 24; i++) send_mixed(i % corpus.size());
     ins_ready_pct = 0;
     repeat (2) @(negedge clk);
-    while (sink_busy) @(negedge clk);
+    while (ins_queue.size() != 0 || checking) @(negedge clk);
     repeat ($urandom_range(30)) @(negedge clk);
     rst_n     = 1'b0;
     job_valid = 1'b1;
@@ -688,8 +806,9 @@ module tb_cmp #(
     job          = '0;
     errors       = 0;
     checked      = 0;
-    sink_busy    = 1'b0;
+    checking     = 1'b0;
     count_stored = 1'b0;
+    measure_gaps = 1'b0;
     foreach (slots[e]) slots[e].busy = 1'b0;
     tag = $sformatf("e%0d", Engines);
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -700,6 +819,7 @@ module tb_cmp #(
       $fatal(1);
     end
     add_edge_cases();
+    add_shapes();
     $display("corpus: %0d granules, %0d engines", corpus.size(), Engines);
 
     repeat (5) @(negedge clk);
@@ -712,12 +832,14 @@ module tb_cmp #(
       "cmp_ratio": test_ratio(test);
       "cmp_raw_bound": test_raw_bound(test);
       "cmp_reset": test_reset(test);
+      "cmp_stalls": test_stalls(test);
       "all": begin
         test_backpressure("cmp_backpressure");
         test_rate("cmp_rate");
         test_ratio("cmp_ratio");
         test_raw_bound("cmp_raw_bound");
         test_reset("cmp_reset");
+        test_stalls("cmp_stalls");
       end
       default: begin
         $display("FAIL %s unknown test", test);

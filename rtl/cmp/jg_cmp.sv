@@ -40,6 +40,8 @@ module jg_cmp #(
   localparam int unsigned SrcW = $clog2(NumEng + 1);
   localparam int unsigned OrderDepth = 1 << $clog2(4 * NumEng + 4);
   localparam int unsigned PassSrc = NumEng;
+  localparam int unsigned JobDepth = 2;
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
 
   // per-engine handshakes
   logic             [ NumEng-1:0] eng_job_valid;
@@ -57,6 +59,8 @@ module jg_cmp #(
   logic             [ NumEng-1:0] eng_release;
   logic             [ NumEng-1:0] eng_busy;
   logic             [ NumEng-1:0] eng_clk;
+  logic             [ NumEng-1:0] clk_en;
+  logic             [ NumEng-1:0] clk_en_q;
 
   // job dispatch
   logic                           order_push_ready;
@@ -71,24 +75,11 @@ module jg_cmp #(
   ins_t                           pass_ins;
   logic                           compress;
   logic             [ NumEng-1:0] eng_pick;
-  logic             [EngIdxW-1:0] eng_pick_idx;
-  logic                           job_fire;
-
-  assign compress = (job_i.kind == jg_pkg::WbCompress);
-
-  jg_rr_arb #(
-      .N(NumEng)
-  ) u_job_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (eng_job_ready),
-      .advance_i(job_fire && compress),
-      .gnt_o    (eng_pick),
-      .gnt_idx_o(eng_pick_idx)
-  );
+  logic             [EngIdxW-1:0] next_eng_q;
+  logic                           job_take;
 
   // no transfer is accepted while the unit is in reset or in the cycle it leaves it
-  logic active_q;
+  logic                           active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,22 +89,75 @@ module jg_cmp #(
     end
   end
 
-  assign job_ready_o = active_q && order_push_ready &&
-      (compress ? (eng_job_ready != '0) : pass_push_ready);
-  assign job_fire = job_valid_i && job_ready_o;
-  assign eng_job_valid = (job_valid_i && active_q && order_push_ready && compress) ? eng_pick : '0;
-  assign order_push = job_fire;
-  assign order_src = compress ? SrcW'(eng_pick_idx) : SrcW'(PassSrc);
+  // job input register with a registered ready
+  logic                 job_ready_q;
+  logic                 job_push;
+  logic                 job_valid;
+  job_t                 job;
+  logic [JobCountW-1:0] job_count;
+  logic [JobCountW-1:0] job_count_next;
+
+  assign job_ready_o = job_ready_q;
+  assign job_push = job_valid_i && job_ready_q;
+  assign job_count_next = job_count + JobCountW'(job_push) - JobCountW'(job_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_ready_q <= 1'b0;
+    end else begin
+      job_ready_q <= active_q && (job_count_next < JobCountW'(JobDepth));
+    end
+  end
+
+  // the registered ready keeps pushes within the room, so the push ready pin stays open
+  /* verilator lint_off PINCONNECTEMPTY */
+  jg_fifo #(
+      .T    (job_t),
+      .Depth(JobDepth)
+  ) u_job (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(job_push),
+      .push_ready_o(),
+      .push_data_i (job_i),
+      .pop_valid_o (job_valid),
+      .pop_ready_i (job_take),
+      .pop_data_o  (job),
+      .count_o     (job_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // compress jobs go to the engines in turn, so that inserts in job order never wait long for
+  // an engine that fell behind
+  assign compress = (job.kind == jg_pkg::WbCompress);
+
+  for (genvar e = 0; e < NumEng; e++) begin : g_pick
+    assign eng_pick[e] = (next_eng_q == EngIdxW'(e));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_eng_q <= '0;
+    end else if (job_take && compress) begin
+      next_eng_q <= (next_eng_q == EngIdxW'(NumEng - 1)) ? '0 : next_eng_q + 1'b1;
+    end
+  end
+
+  assign job_take = job_valid && order_push_ready &&
+      (compress ? ((eng_job_ready & eng_pick) != '0) : pass_push_ready);
+  assign eng_job_valid = (job_valid && order_push_ready && compress) ? eng_pick : '0;
+  assign order_push = job_take;
+  assign order_src = compress ? SrcW'(next_eng_q) : SrcW'(PassSrc);
 
   always_comb begin
     pass_ins         = '0;
-    pass_ins.entry   = job_i.entry;
-    pass_ins.granule = job_i.granule;
-    pass_ins.fmt     = (job_i.kind == jg_pkg::WbZero) ? jg_pkg::FmtZero : jg_pkg::FmtTrivial;
-    pass_ins.length  = (job_i.kind == jg_pkg::WbZero) ? '0 : jg_pkg::jg_len_t'(14);
-    pass_ins.triv    = job_i.triv;
-    pass_ins.poison  = job_i.poison;
-    pass_ins.claim   = job_i.claim;
+    pass_ins.entry   = job.entry;
+    pass_ins.granule = job.granule;
+    pass_ins.fmt     = (job.kind == jg_pkg::WbZero) ? jg_pkg::FmtZero : jg_pkg::FmtTrivial;
+    pass_ins.length  = (job.kind == jg_pkg::WbZero) ? '0 : jg_pkg::jg_len_t'(14);
+    pass_ins.triv    = job.triv;
+    pass_ins.poison  = job.poison;
+    pass_ins.claim   = job.claim;
   end
 
   // inserts leave in job order, so two write-backs of one granule cannot swap
@@ -140,7 +184,7 @@ module jg_cmp #(
   ) u_pass (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(job_fire && !compress),
+      .push_valid_i(job_take && !compress),
       .push_ready_o(pass_push_ready),
       .push_data_i (pass_ins),
       .pop_valid_o (pass_valid),
@@ -268,30 +312,59 @@ module jg_cmp #(
     assign obuf_pending[e] = obuf_v1_q && (obuf_eng1_q == EngIdxW'(e));
   end
 
+  // the response is registered after the engine select and the length mask
+  logic                                          obuf_v3_q;
+  jg_pkg::jg_data_t                              obuf_data3_q;
+  logic             [jg_pkg::LineBytes-1:0][7:0] obuf_bytes;
+
   always_comb begin
-    logic [jg_pkg::LineBytes-1:0][7:0] bytes;
-    logic [       jg_pkg::LenW:0]      limit;
-    bytes = eng_obuf_data[obuf_eng2_q];
+    logic [jg_pkg::LenW:0] limit;
+    obuf_bytes = eng_obuf_data[obuf_eng2_q];
     limit = {1'b0, obuf_len2_q} - {1'b0, obuf_word2_q, 6'b000000};
     for (int b = 0; b < jg_pkg::LineBytes; b++) begin
       if (limit[jg_pkg::LenW] || (limit <= (jg_pkg::LenW + 1)'(b))) begin
-        bytes[b] = 8'h00;
+        obuf_bytes[b] = 8'h00;
       end
     end
-    obuf_rsp_data_o = bytes;
   end
 
-  assign obuf_rsp_valid_o = obuf_v2_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obuf_v3_q <= 1'b0;
+    end else begin
+      obuf_v3_q <= obuf_v2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (obuf_v2_q) begin
+      obuf_data3_q <= obuf_bytes;
+    end
+  end
+
+  assign obuf_rsp_valid_o = obuf_v3_q;
+  assign obuf_rsp_data_o  = obuf_data3_q;
+
+  // the enables leave the unit as status, one cycle after the gates see them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= '1;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
 
   // engines, each on its own gated clock
   for (genvar e = 0; e < NumEng; e++) begin : g_eng
     // the engines are also clocked in reset, so that checks in flight see the reset at an edge
-    assign clk_en_o[e] = eng_busy[e] || eng_job_valid[e] || eng_obuf_rd[e] || obuf_pending[e] ||
+    assign clk_en[e] = eng_busy[e] || eng_job_valid[e] || eng_obuf_rd[e] || obuf_pending[e] ||
         !active_q || cg_force_i;
 
     jg_clk_gate u_clk_gate (
         .clk_i    (clk_i),
-        .en_i     (clk_en_o[e]),
+        .en_i     (clk_en[e]),
         .test_en_i(1'b0),
         .clk_o    (eng_clk[e])
     );
@@ -307,7 +380,7 @@ module jg_cmp #(
         .rst_ni         (rst_ni),
         .job_valid_i    (eng_job_valid[e]),
         .job_ready_o    (eng_job_ready[e]),
-        .job_i          (job_i),
+        .job_i          (job),
         .rd_valid_o     (eng_rd_valid[e]),
         .rd_ready_i     (eng_rd_ready[e]),
         .rd_o           (eng_rd[e]),
@@ -356,6 +429,25 @@ module jg_cmp #(
   a_order_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     order_head_valid && (order_head != SrcW'(PassSrc)) |-> 32'(order_head) < NumEng);
+
+  a_job_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_push |-> job_count < JobCountW'(JobDepth));
+
+  // job kinds and port stalls
+  cp_pass_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) job_take && (job.kind == jg_pkg::WbZero));
+  cp_pass_trivial :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_take && (job.kind == jg_pkg::WbTrivial));
+  cp_engine_busy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid && compress && ((eng_job_ready & eng_pick) == '0));
+  cp_insert_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ins_valid_o && !ins_ready_i);
+  cp_insert_order_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    order_head_valid && !ins_in_valid && (eng_ins_valid != '0));
 `endif
 
 endmodule

@@ -28,9 +28,10 @@ module jg_cmp_eng
     output logic                                     busy_o
 );
 
-  localparam int unsigned InfoDepth = 8;
-  localparam int unsigned RecDepth = 4;
+  localparam int unsigned InfoDepth = 16;
+  localparam int unsigned RecDepth = 16;
   localparam int unsigned TrivTailFirst = jg_pkg::LineBytes - LastLiterals;
+  localparam int unsigned HoldW = $clog2(HoldCycles + 1);
 
   // input buffers and their jobs
   inbuf_t                                 inbuf_q;
@@ -145,7 +146,7 @@ module jg_cmp_eng
   logic [             ChunkW-1:0] hash_chunk_q;
   logic [              Slots-1:0] hashed_q;
   logic [              Slots-1:0] abort_q;
-  logic [                    1:0] inflight;
+  logic [          InflightW-1:0] inflight;
   logic [$clog2(InfoDepth+1)-1:0] info_count;
   logic [               PosW-1:0] need_byte;
   logic [         LineCountW-1:0] need_lines;
@@ -329,8 +330,15 @@ module jg_cmp_eng
       .holding_o   (holding)
   );
 
-  // insert requests leave in completion order
-  ins_t                   done_ins;
+  // insert requests leave in completion order, each a fixed time after its last chunk was issued
+  typedef struct packed {
+    logic slot;
+    ins_t ins;
+  } done_t;
+
+  done_t                  done_entry;
+  done_t                  ins_head;
+  logic                   ins_head_valid;
   logic             [1:0] ins_count;
   jg_pkg::jg_triv_t       found_triv;
 
@@ -338,33 +346,55 @@ module jg_cmp_eng
   assign found_triv = '{tail: tail_q[done_slot], fill: fill_q[done_slot]};
 
   always_comb begin
-    done_ins         = '0;
-    done_ins.entry   = job_q[done_slot].entry;
-    done_ins.granule = job_q[done_slot].granule;
-    done_ins.fmt     = done_fmt;
-    done_ins.length  = done_len;
-    done_ins.triv    = (done_fmt == jg_pkg::FmtTrivial) ? found_triv : job_q[done_slot].triv;
-    done_ins.poison  = job_q[done_slot].poison;
-    done_ins.claim   = job_q[done_slot].claim;
-    done_ins.eng     = jg_pkg::CmpEngIdW'(EngId);
+    done_entry             = '0;
+    done_entry.slot        = done_slot;
+    done_entry.ins.entry   = job_q[done_slot].entry;
+    done_entry.ins.granule = job_q[done_slot].granule;
+    done_entry.ins.fmt     = done_fmt;
+    done_entry.ins.length  = done_len;
+    done_entry.ins.triv    = (done_fmt == jg_pkg::FmtTrivial) ? found_triv : job_q[done_slot].triv;
+    done_entry.ins.poison  = job_q[done_slot].poison;
+    done_entry.ins.claim   = job_q[done_slot].claim;
+    done_entry.ins.eng     = jg_pkg::CmpEngIdW'(EngId);
   end
 
   jg_fifo #(
-      .T    (ins_t),
+      .T    (done_t),
       .Depth(2)
   ) u_ins_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(done_valid),
       .push_ready_o(done_ready),
-      .push_data_i (done_ins),
-      .pop_valid_o (ins_valid_o),
-      .pop_ready_i (ins_ready_i),
-      .pop_data_o  (ins_o),
+      .push_data_i (done_entry),
+      .pop_valid_o (ins_head_valid),
+      .pop_ready_i (ins_ready_i && ins_valid_o),
+      .pop_data_o  (ins_head),
       .count_o     (ins_count)
   );
 
-  assign busy_o = (busy_q != '0) || holding || (ins_count != '0);
+  // the hold evens out the packer's tail, so granules leave the engine at the pace of the hash
+  // stage; a granule waits here only when its packer finished early
+  logic [Slots-1:0][HoldW-1:0] hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        if ((issue || skip) && (hash_chunk_q == ChunkW'(LastChunk)) && (hash_slot_q == 1'(s))) begin
+          hold_q[s] <= HoldW'(HoldCycles);
+        end else if (hold_q[s] != '0) begin
+          hold_q[s] <= hold_q[s] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ins_valid_o = ins_head_valid && (hold_q[ins_head.slot] == '0);
+  assign ins_o       = ins_head.ins;
+
+  assign busy_o      = (busy_q != '0) || holding || (ins_count != '0);
 
 `ifndef SYNTHESIS
   a_rd_stable :
@@ -382,6 +412,16 @@ module jg_cmp_eng
   a_rsp_engine :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_i |-> rsp_i.eng == jg_pkg::CmpEngIdW'(EngId));
+
+  // insert pacing and hash stalls
+  cp_insert_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ins_head_valid && (hold_q[ins_head.slot] != '0));
+  cp_hash_credit_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_q[hash_slot_q] && !hashed_q[hash_slot_q] && have_lines && !skip && !issue);
+  cp_skip_to_last :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skip);
 `endif
 
 endmodule

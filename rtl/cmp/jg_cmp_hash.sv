@@ -1,15 +1,15 @@
 module jg_cmp_hash
   import jg_cmp_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  inbuf_t                   inbuf_i,
-    input  logic                     issue_i,
-    input  logic                     issue_slot_i,
-    input  logic        [ChunkW-1:0] issue_chunk_i,
-    output logic        [       1:0] inflight_o,
-    output logic                     info_valid_o,
-    output chunk_info_t              info_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  inbuf_t                      inbuf_i,
+    input  logic                        issue_i,
+    input  logic                        issue_slot_i,
+    input  logic        [   ChunkW-1:0] issue_chunk_i,
+    output logic        [InflightW-1:0] inflight_o,
+    output logic                        info_valid_o,
+    output chunk_info_t                 info_o
 );
 
   localparam int unsigned WindowBytes = 2 * WordBytes;
@@ -43,29 +43,74 @@ module jg_cmp_hash
     return count;
   endfunction
 
-  // issue stage: window, hashes, bank arbitration
-  window_t                            window;
-  logic    [WordBytes-1:0][HashW-1:0] hash;
-  logic    [WordBytes-1:0]            insert_ok;
-  logic    [WordBytes-1:0][ OffW-1:0] position;
+  // window stage: the chunk and the word after it, read at issue
+  logic                 win_valid_q;
+  logic                 win_slot_q;
+  logic    [ChunkW-1:0] win_chunk_q;
+  window_t              win_window_q;
+  window_t              window;
 
   assign window[WordBytes-1:0] = inbuf_i[issue_slot_i][issue_chunk_i];
   assign window[WindowBytes-1:WordBytes] =
       (issue_chunk_i == ChunkW'(LastChunk)) ? '0 : inbuf_i[issue_slot_i][issue_chunk_i+1'b1];
 
-  for (genvar j = 0; j < WordBytes; j++) begin : g_hash
-    assign hash[j] = hash4(window[j+:4]);
-    assign position[j] = {issue_chunk_i, 3'(j)};
-    assign insert_ok[j] = (position[j] <= OffW'(MatchStartMax));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+    end else begin
+      win_valid_q <= issue_i;
+    end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (issue_i) begin
+      win_slot_q   <= issue_slot_i;
+      win_chunk_q  <= issue_chunk_i;
+      win_window_q <= window;
+    end
+  end
+
+  // hash stage
+  logic    [WordBytes-1:0][HashW-1:0] hash;
+  logic    [WordBytes-1:0]            insert_ok;
+  logic                               hash_valid_q;
+  logic                               hash_slot_q;
+  logic    [   ChunkW-1:0]            hash_chunk_q;
+  window_t                            hash_window_q;
+  logic    [WordBytes-1:0][HashW-1:0] hash_q;
+  logic    [WordBytes-1:0]            insert_ok_q;
+
+  for (genvar j = 0; j < WordBytes; j++) begin : g_hash
+    assign hash[j] = hash4(win_window_q[j+:4]);
+    assign insert_ok[j] = ({win_chunk_q, 3'(j)} <= OffW'(MatchStartMax));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hash_valid_q <= 1'b0;
+    end else begin
+      hash_valid_q <= win_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_valid_q) begin
+      hash_slot_q   <= win_slot_q;
+      hash_chunk_q  <= win_chunk_q;
+      hash_window_q <= win_window_q;
+      hash_q        <= hash;
+      insert_ok_q   <= insert_ok;
+    end
+  end
+
+  // bank stage: the lowest position reads a bank, the highest position writes it, and
+  // positions with the same hash share the read
   logic [HashBanks-1:0]      bank_rd;
   logic [HashBanks-1:0][2:0] bank_rd_sel;
   logic [HashBanks-1:0]      bank_wr;
   logic [HashBanks-1:0][2:0] bank_wr_sel;
   logic [WordBytes-1:0]      granted;
 
-  // lowest position reads a bank, highest position writes it; positions with the same hash share the read
   always_comb begin
     bank_rd     = '0;
     bank_rd_sel = '0;
@@ -73,41 +118,82 @@ module jg_cmp_hash
     bank_wr_sel = '0;
     for (int b = 0; b < HashBanks; b++) begin
       for (int j = WordBytes - 1; j >= 0; j--) begin
-        if (insert_ok[j] && (hash[j][BankW-1:0] == BankW'(b))) begin
+        if (insert_ok_q[j] && (hash_q[j][BankW-1:0] == BankW'(b))) begin
           bank_rd[b]     = 1'b1;
           bank_rd_sel[b] = 3'(j);
         end
       end
       for (int j = 0; j < WordBytes; j++) begin
-        if (insert_ok[j] && (hash[j][BankW-1:0] == BankW'(b))) begin
+        if (insert_ok_q[j] && (hash_q[j][BankW-1:0] == BankW'(b))) begin
           bank_wr[b]     = 1'b1;
           bank_wr_sel[b] = 3'(j);
         end
       end
     end
     for (int j = 0; j < WordBytes; j++) begin
-      granted[j] = insert_ok[j] && (hash[bank_rd_sel[hash[j][BankW-1:0]]] == hash[j]);
+      granted[j] = insert_ok_q[j] && (hash_q[bank_rd_sel[hash_q[j][BankW-1:0]]] == hash_q[j]);
     end
   end
 
-  // rows written in this granule; cleared by the first chunk instead of walking the banks
-  logic [HashBanks-1:0][HashRows-1:0] seen_q;
-  logic [WordBytes-1:0]               seen;
-
-  for (genvar j = 0; j < WordBytes; j++) begin : g_seen
-    assign seen[j] = (issue_chunk_i != '0) && seen_q[hash[j][BankW-1:0]][hash[j][HashW-1:BankW]];
-  end
+  logic                                port_valid_q;
+  logic                                port_slot_q;
+  logic    [   ChunkW-1:0]             port_chunk_q;
+  window_t                             port_window_q;
+  logic    [WordBytes-1:0][ HashW-1:0] port_hash_q;
+  logic    [WordBytes-1:0]             port_granted_q;
+  logic    [HashBanks-1:0]             port_re_q;
+  logic    [HashBanks-1:0][  RowW-1:0] port_raddr_q;
+  logic    [HashBanks-1:0]             port_we_q;
+  logic    [HashBanks-1:0][  RowW-1:0] port_waddr_q;
+  logic    [HashBanks-1:0][EntryW-1:0] port_wdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seen_q <= '0;
-    end else if (issue_i) begin
+      port_valid_q <= 1'b0;
+      port_re_q    <= '0;
+      port_we_q    <= '0;
+    end else begin
+      port_valid_q <= hash_valid_q;
+      port_re_q    <= hash_valid_q ? bank_rd : '0;
+      port_we_q    <= hash_valid_q ? bank_wr : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hash_valid_q) begin
+      port_slot_q    <= hash_slot_q;
+      port_chunk_q   <= hash_chunk_q;
+      port_window_q  <= hash_window_q;
+      port_hash_q    <= hash_q;
+      port_granted_q <= granted;
       for (int b = 0; b < HashBanks; b++) begin
+        port_raddr_q[b] <= hash_q[bank_rd_sel[b]][HashW-1:BankW];
+        port_waddr_q[b] <= hash_q[bank_wr_sel[b]][HashW-1:BankW];
+        port_wdata_q[b] <= {
+          {hash_chunk_q, bank_wr_sel[b]}, hash_window_q[bank_wr_sel[b]+:KeyBytes]
+        };
+      end
+    end
+  end
+
+  // rows written in this granule, one flag beside each bank row; the first chunk of a granule
+  // clears them, so the table itself is never cleared
+  logic [HashBanks-1:0][HashRows-1:0] seen_q;
+  logic [HashBanks-1:0]               bank_seen;
+  logic                               fresh;
+
+  assign fresh = (port_chunk_q == '0);
+
+  for (genvar b = 0; b < HashBanks; b++) begin : g_seen
+    assign bank_seen[b] = !fresh && seen_q[b][port_raddr_q[b]];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seen_q[b] <= '0;
+      end else if (port_valid_q) begin
         for (int r = 0; r < HashRows; r++) begin
-          seen_q[b][r] <= seen_q[b][r] && (issue_chunk_i != '0);
-        end
-        if (bank_wr[b]) begin
-          seen_q[b][hash[bank_wr_sel[b]][HashW-1:BankW]] <= 1'b1;
+          seen_q[b][r] <= (seen_q[b][r] && !fresh) ||
+              (port_we_q[b] && (port_waddr_q[b] == RowW'(r)));
         end
       end
     end
@@ -116,21 +202,17 @@ module jg_cmp_hash
   logic [HashBanks-1:0][EntryW-1:0] bank_rdata;
 
   for (genvar b = 0; b < HashBanks; b++) begin : g_bank
-    logic [2:0] rd_sel;
-    logic [2:0] wr_sel;
-    assign rd_sel = bank_rd_sel[b];
-    assign wr_sel = bank_wr_sel[b];
     jg_ram_1r1w #(
         .Depth(HashRows),
         .Width(EntryW)
     ) u_bank (
         .clk_i  (clk_i),
-        .re_i   (issue_i && bank_rd[b]),
-        .raddr_i(hash[rd_sel][HashW-1:BankW]),
+        .re_i   (port_re_q[b]),
+        .raddr_i(port_raddr_q[b]),
         .rdata_o(bank_rdata[b]),
-        .we_i   (issue_i && bank_wr[b]),
-        .waddr_i(hash[wr_sel][HashW-1:BankW]),
-        .wdata_i({position[wr_sel], window[wr_sel+:KeyBytes]})
+        .we_i   (port_we_q[b]),
+        .waddr_i(port_waddr_q[b]),
+        .wdata_i(port_wdata_q[b])
     );
   end
 
@@ -141,33 +223,33 @@ module jg_cmp_hash
   window_t                            s1_window_q;
   logic    [WordBytes-1:0][HashW-1:0] s1_hash_q;
   logic    [WordBytes-1:0]            s1_granted_q;
-  logic    [WordBytes-1:0]            s1_seen_q;
+  logic    [HashBanks-1:0]            s1_seen_q;
   logic                               s2_valid_q;
   logic                               s2_slot_q;
   logic    [   ChunkW-1:0]            s2_chunk_q;
   window_t                            s2_window_q;
   logic    [WordBytes-1:0][HashW-1:0] s2_hash_q;
   logic    [WordBytes-1:0]            s2_granted_q;
-  logic    [WordBytes-1:0]            s2_seen_q;
+  logic    [HashBanks-1:0]            s2_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= issue_i;
+      s1_valid_q <= port_valid_q;
       s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_i) begin
-      s1_slot_q    <= issue_slot_i;
-      s1_chunk_q   <= issue_chunk_i;
-      s1_window_q  <= window;
-      s1_hash_q    <= hash;
-      s1_granted_q <= granted;
-      s1_seen_q    <= seen;
+    if (port_valid_q) begin
+      s1_slot_q    <= port_slot_q;
+      s1_chunk_q   <= port_chunk_q;
+      s1_window_q  <= port_window_q;
+      s1_hash_q    <= port_hash_q;
+      s1_granted_q <= port_granted_q;
+      s1_seen_q    <= bank_seen;
     end
     if (s1_valid_q) begin
       s2_slot_q    <= s1_slot_q;
@@ -201,7 +283,7 @@ module jg_cmp_hash
       current   = s2_window_q[j+:KeyBytes];
       entry     = bank_rdata[s2_hash_q[j][BankW-1:0]];
       table_pos = entry[EntryW-1-:OffW];
-      table_ok  = s2_granted_q[j] && s2_seen_q[j] && (table_pos < here);
+      table_ok  = s2_granted_q[j] && s2_seen_q[s2_hash_q[j][BankW-1:0]] && (table_pos < here);
       table_len = leading_equal(entry[8*KeyBytes-1:0], current);
 
       // every earlier position of this chunk is compared directly, longest then nearest wins
@@ -259,7 +341,8 @@ module jg_cmp_hash
   end
 
   assign info_valid_o = out_valid_q;
-  assign inflight_o   = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(out_valid_q);
+  assign inflight_o = InflightW'(win_valid_q) + InflightW'(hash_valid_q) + InflightW'(port_valid_q) +
+      InflightW'(s1_valid_q) + InflightW'(s2_valid_q) + InflightW'(out_valid_q);
 
 `ifndef SYNTHESIS
   a_match_in_rules :

@@ -95,20 +95,12 @@ module jg_cmp_pack
   logic                        lits_done;
   logic [       ExtMax:0][7:0] head;
   logic [     ExtMax+1:0][7:0] tail;
-  logic [LitPerCycle-1:0][7:0] literals;
-  logic [3*WordBytes-1:0][7:0] literal_pair;
-  logic [     ChunkW-1:0]      lit_word;
   logic [ PieceBytes-1:0][7:0] piece;
   logic [PieceCountW-1:0]      piece_len;
 
   assign lit_len_eff = in_seq_q ? lit_rem_q : seq.lit_len;
   assign lit_ptr_eff = in_seq_q ? lit_ptr_q : seq.lit_start;
   assign match_code = seq.match_len - PosW'(MinMatch);
-  assign lit_word = lit_ptr_eff[PosW-2:3];
-  assign literal_pair[WordBytes-1:0] = inbuf_i[slot_q][lit_word];
-  assign literal_pair[2*WordBytes-1:WordBytes] = inbuf_i[slot_q][lit_word+ChunkW'(1)];
-  assign literal_pair[3*WordBytes-1:2*WordBytes] = inbuf_i[slot_q][lit_word+ChunkW'(2)];
-  assign literals = literal_pair[lit_ptr_eff[2:0]+:LitPerCycle];
   assign lit_take = (lit_len_eff > PosW'(LitPerCycle)) ? 5'(LitPerCycle) : lit_len_eff[4:0];
   assign lits_done = (lit_len_eff <= PosW'(LitPerCycle));
 
@@ -128,92 +120,247 @@ module jg_cmp_pack
     tail_len         = (lits_done && seq.has_match) ? 3'd2 + ext_count(match_code) : 3'd0;
   end
 
-  // the next sequence of the record goes into the same cycle when its literals fit
-  seq_t                        seq_b;
-  logic                        next_valid;
-  logic                        after_next_valid;
-  logic                        take_b;
-  logic [       PosW-1:0]      match_code_b;
-  logic [            2:0]      tail_len_b;
-  logic [            3:0]      lit_take_b;
-  logic [     ExtMax+1:0][7:0] tail_b;
-  logic [  WordBytes-1:0][7:0] literals_b;
-  logic [2*WordBytes-1:0][7:0] literal_pair_b;
-  logic [     ChunkW-1:0]      lit_word_b;
+  // the next sequence of the record goes into the same cycle when its literals fit, and up to two
+  // more after it when they are bare matches of three bytes (no literals, no length bytes)
+  seq_t                   seq_b;
+  // bare matches have no literals, so their literal start is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_t                   seq_c;
+  seq_t                   seq_d;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [       3:0]      follow_valid;
+  logic                   next_valid;
+  logic                   take_b;
+  logic                   take_c;
+  logic                   take_d;
+  logic [       2:0]      taken;
+  logic [  PosW-1:0]      match_code_b;
+  logic [       2:0]      tail_len_b;
+  logic                   lit_ext_b;
+  logic [       4:0]      lit_take_b;
+  logic [ExtMax+1:0][7:0] tail_b;
+
 
   always_comb begin
-    seq_b            = '0;
-    after_next_valid = 1'b0;
+    seq_b        = '0;
+    seq_c        = '0;
+    seq_d        = '0;
+    follow_valid = '0;
     for (int s = 1; s < SeqPerRec; s++) begin
       if (seq_sel == 2'(s - 1)) begin
-        seq_b = rec_i.seq[s];
+        seq_b           = rec_i.seq[s];
+        follow_valid[1] = rec_i.seq[s].valid;
       end
       if ((s >= 2) && (seq_sel == 2'(s - 2))) begin
-        after_next_valid = rec_i.seq[s].valid;
+        seq_c           = rec_i.seq[s];
+        follow_valid[2] = rec_i.seq[s].valid;
+      end
+      if ((s >= 3) && (seq_sel == 2'(s - 3))) begin
+        seq_d           = rec_i.seq[s];
+        follow_valid[3] = rec_i.seq[s].valid;
       end
     end
   end
 
   assign next_valid = seq_b.valid;
-  assign take_b = lits_done && next_valid && (seq_b.lit_len <= PosW'(WordBytes));
+  assign take_b = lits_done && next_valid && (seq_b.lit_len <= PosW'(LitPerCycle));
+  assign take_c = take_b && seq_c.valid && seq_c.has_match && (seq_c.lit_len == '0) &&
+      (seq_c.match_len < PosW'(MinMatch + 15));
+  assign take_d = take_c && seq_d.valid && seq_d.has_match && (seq_d.lit_len == '0) &&
+      (seq_d.match_len < PosW'(MinMatch + 15));
+  assign taken = 3'd1 + 3'(take_b) + 3'(take_c) + 3'(take_d);
   assign match_code_b = seq_b.match_len - PosW'(MinMatch);
-  assign lit_word_b = seq_b.lit_start[PosW-2:3];
-  assign literal_pair_b[WordBytes-1:0] = inbuf_i[slot_q][lit_word_b];
-  assign literal_pair_b[2*WordBytes-1:WordBytes] = inbuf_i[slot_q][lit_word_b+1'b1];
-  assign literals_b = literal_pair_b[seq_b.lit_start[2:0]+:WordBytes];
-  assign lit_take_b = seq_b.lit_len[3:0];
+  assign lit_take_b = seq_b.lit_len[4:0];
+  assign lit_ext_b = (seq_b.lit_len >= PosW'(15));
   assign tail_b[0] = seq_b.off[7:0];
   assign tail_b[1] = 8'(seq_b.off >> 8);
   assign tail_b[ExtMax+1:2] = ext_bytes(match_code_b);
   assign tail_len_b = seq_b.has_match ? 3'd2 + ext_count(match_code_b) : 3'd0;
 
+  logic [3:0] lit_nibble_b;
   logic [3:0] match_nibble_b;
 
+  assign lit_nibble_b = lit_ext_b ? 4'hf : seq_b.lit_len[3:0];
   assign match_nibble_b = !seq_b.has_match ? 4'h0 :
       (match_code_b >= PosW'(15)) ? 4'hf : match_code_b[3:0];
 
+  assign piece_len = PieceCountW'(head_len) + PieceCountW'(lit_take) + PieceCountW'(tail_len) +
+      (take_b ? PieceCountW'(1) + PieceCountW'(lit_ext_b) + PieceCountW'(lit_take_b) +
+      PieceCountW'(tail_len_b) : '0) + (take_c ? PieceCountW'(3) : '0) +
+      (take_d ? PieceCountW'(3) : '0);
+
+  // everything the piece is built from is registered first, so that the sequence choice and the
+  // byte placement fall into separate cycles
+  typedef struct packed {
+    logic [ExtMax:0][7:0]   head;
+    logic [2:0]             head_len;
+    logic [PosW-1:0]        lit_ptr;
+    logic [4:0]             lit_take;
+    logic [ExtMax+1:0][7:0] tail;
+    logic [2:0]             tail_len;
+    logic                   take_b;
+    logic [7:0]             token_b;
+    logic                   lit_ext_b;
+    logic [7:0]             ext_b;
+    logic [PosW-1:0]        lit_ptr_b;
+    logic [4:0]             lit_take_b;
+    logic [ExtMax+1:0][7:0] tail_b;
+    logic [2:0]             tail_len_b;
+    logic                   take_c;
+    logic [2:0][7:0]        bare_c;
+    logic                   take_d;
+    logic [2:0][7:0]        bare_d;
+  } plan_t;
+
+  plan_t plan;
+  plan_t plan_q;
+  logic  plan_valid_q;
+
+  always_comb begin
+    plan = '0;
+    plan.head = head;
+    plan.head_len = head_len;
+    plan.lit_ptr = lit_ptr_eff;
+    plan.lit_take = lit_take;
+    plan.tail = tail;
+    plan.tail_len = tail_len;
+    plan.take_b = take_b;
+    plan.token_b = {lit_nibble_b, match_nibble_b};
+    plan.lit_ext_b = lit_ext_b;
+    plan.ext_b = 8'(seq_b.lit_len - PosW'(15));
+    plan.lit_ptr_b = seq_b.lit_start;
+    plan.lit_take_b = lit_take_b;
+    plan.tail_b = tail_b;
+    plan.tail_len_b = tail_len_b;
+    plan.take_c = take_c;
+    plan.bare_c = {8'(seq_c.off >> 8), seq_c.off[7:0], 4'h0, 4'(seq_c.match_len - PosW'(MinMatch))};
+    plan.take_d = take_d;
+    plan.bare_d = {8'(seq_d.off >> 8), seq_d.off[7:0], 4'h0, 4'(seq_d.match_len - PosW'(MinMatch))};
+  end
+
+  // second stage: the literals are fetched and each of the two halves of the piece is built
+  localparam int unsigned PartABytes = 2 * ExtMax + 3 + LitPerCycle;
+  localparam int unsigned PartBBytes = PieceBytes - PartABytes;
+  localparam int unsigned PartACountW = $clog2(PartABytes + 1);
+  localparam int unsigned PartBCountW = $clog2(PartBBytes + 1);
+
+  logic [3*WordBytes-1:0][7:0] window;
+  logic [3*WordBytes-1:0][7:0] window_b;
+  logic [LitPerCycle-1:0][7:0] literals;
+  logic [LitPerCycle-1:0][7:0] literals_b;
+  logic [ PartABytes-1:0][7:0] part_a;
+  logic [ PartBBytes-1:0][7:0] part_b;
+  logic [PartACountW-1:0]      part_a_len;
+  logic [PartBCountW-1:0]      part_b_len;
+
+  for (genvar w = 0; w < 3; w++) begin : g_window
+    assign window[w*WordBytes+:WordBytes] = inbuf_i[slot_q][plan_q.lit_ptr[PosW-2:3]+ChunkW'(w)];
+    assign window_b[w*WordBytes+:WordBytes] =
+        inbuf_i[slot_q][plan_q.lit_ptr_b[PosW-2:3]+ChunkW'(w)];
+  end
+
+  assign literals   = window[plan_q.lit_ptr[2:0]+:LitPerCycle];
+  assign literals_b = window_b[plan_q.lit_ptr_b[2:0]+:LitPerCycle];
+
   always_comb begin
     int unsigned index;
-    piece = '0;
-    index = 0;
+    part_a = '0;
+    index  = 0;
     for (int h = 0; h <= ExtMax; h++) begin
-      if (3'(h) < head_len) begin
-        piece[index] = head[h];
-        index        = index + 1;
+      if (3'(h) < plan_q.head_len) begin
+        part_a[index] = plan_q.head[h];
+        index         = index + 1;
       end
     end
     for (int l = 0; l < LitPerCycle; l++) begin
-      if (5'(l) < lit_take) begin
-        piece[index] = literals[l];
-        index        = index + 1;
+      if (5'(l) < plan_q.lit_take) begin
+        part_a[index] = literals[l];
+        index         = index + 1;
       end
     end
     for (int t = 0; t <= ExtMax + 1; t++) begin
-      if (3'(t) < tail_len) begin
-        piece[index] = tail[t];
-        index        = index + 1;
+      if (3'(t) < plan_q.tail_len) begin
+        part_a[index] = plan_q.tail[t];
+        index         = index + 1;
       end
     end
-    if (take_b) begin
-      piece[index] = {lit_take_b, match_nibble_b};
-      index = index + 1;
-      for (int l = 0; l < WordBytes; l++) begin
-        if (4'(l) < lit_take_b) begin
-          piece[index] = literals_b[l];
-          index        = index + 1;
+    part_a_len = PartACountW'(index);
+  end
+
+  always_comb begin
+    int unsigned index;
+    part_b = '0;
+    index  = 0;
+    if (plan_q.take_b) begin
+      part_b[index] = plan_q.token_b;
+      index         = index + 1;
+      if (plan_q.lit_ext_b) begin
+        part_b[index] = plan_q.ext_b;
+        index         = index + 1;
+      end
+      for (int l = 0; l < LitPerCycle; l++) begin
+        if (5'(l) < plan_q.lit_take_b) begin
+          part_b[index] = literals_b[l];
+          index         = index + 1;
         end
       end
       for (int t = 0; t <= ExtMax + 1; t++) begin
-        if (3'(t) < tail_len_b) begin
-          piece[index] = tail_b[t];
-          index        = index + 1;
+        if (3'(t) < plan_q.tail_len_b) begin
+          part_b[index] = plan_q.tail_b[t];
+          index         = index + 1;
         end
       end
     end
+    if (plan_q.take_c) begin
+      for (int k = 0; k < 3; k++) begin
+        part_b[index+k] = plan_q.bare_c[k];
+      end
+      index = index + 3;
+    end
+    if (plan_q.take_d) begin
+      for (int k = 0; k < 3; k++) begin
+        part_b[index+k] = plan_q.bare_d[k];
+      end
+      index = index + 3;
+    end
+    part_b_len = PartBCountW'(index);
   end
 
-  assign piece_len = PieceCountW'(head_len) + PieceCountW'(lit_take) + PieceCountW'(tail_len) +
-      (take_b ? PieceCountW'(1) + PieceCountW'(lit_take_b) + PieceCountW'(tail_len_b) : '0);
+  logic                        part_valid_q;
+  logic [ PartABytes-1:0][7:0] part_a_q;
+  logic [ PartBBytes-1:0][7:0] part_b_q;
+  logic [PartACountW-1:0]      part_a_len_q;
+  logic [PartBCountW-1:0]      part_b_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= 1'b0;
+    end else begin
+      part_valid_q <= plan_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plan_valid_q) begin
+      part_a_q     <= part_a;
+      part_b_q     <= part_b;
+      part_a_len_q <= part_a_len;
+      part_b_len_q <= part_b_len;
+    end
+  end
+
+  // third stage: the second half is placed behind the first
+  always_comb begin
+    piece = '0;
+    for (int i = 0; i < PartABytes; i++) begin
+      piece[i] = part_a_q[i];
+    end
+    for (int i = 0; i < PartBBytes; i++) begin
+      if (PartBCountW'(i) < part_b_len_q) begin
+        piece[int'(part_a_len_q)+i] = part_b_q[i];
+      end
+    end
+  end
 
   logic emit;
   logic drop;
@@ -221,7 +368,7 @@ module jg_cmp_pack
   assign drop = (state_q == PackSeq) && rec_valid_i && !rec_i.raw && abort_i[slot_q];
   assign emit = (state_q == PackSeq) && rec_valid_i && !rec_i.raw && !abort_i[slot_q];
 
-  // the piece is registered, then appended to the staging bytes; a full line goes to the buffer
+  // the piece is registered, then appended to the staging bytes, and a full line goes to the buffer
   logic                        piece_valid_q;
   logic [ PieceBytes-1:0][7:0] piece_q;
   logic [PieceCountW-1:0]      piece_len_q;
@@ -231,16 +378,21 @@ module jg_cmp_pack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      plan_valid_q  <= 1'b0;
       piece_valid_q <= 1'b0;
     end else begin
-      piece_valid_q <= emit;
+      plan_valid_q  <= emit;
+      piece_valid_q <= part_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
+      plan_q <= plan;
+    end
+    if (part_valid_q) begin
       piece_q     <= piece;
-      piece_len_q <= piece_len;
+      piece_len_q <= PieceCountW'(part_a_len_q) + PieceCountW'(part_b_len_q);
     end
   end
 
@@ -260,7 +412,7 @@ module jg_cmp_pack
   logic rec_end;
 
   assign seq_end = lits_done;
-  assign rec_end = seq_end && (take_b ? !after_next_valid : !next_valid);
+  assign rec_end = seq_end && ((taken == 3'd4) || !follow_valid[taken[1:0]]);
 
   // raw copy of the input lines
   logic raw_write;
@@ -277,7 +429,8 @@ module jg_cmp_pack
   // the raw copy wins over a last piece of the same granule, which it overwrites anyway
   logic                         flush_write;
 
-  assign flush_write = (state_q == PackFlush) && !piece_valid_q && (fill_q != '0);
+  assign flush_write = (state_q == PackFlush) && !plan_valid_q && !part_valid_q && !piece_valid_q &&
+      (fill_q != '0);
 
   always_comb begin
     obuf_we    = 1'b0;
@@ -375,7 +528,7 @@ module jg_cmp_pack
             total_q <= total_q + TotalW'(piece_len);
             if (seq_end) begin
               in_seq_q  <= 1'b0;
-              seq_idx_q <= rec_end ? '0 : seq_idx_q + (take_b ? 2'd2 : 2'd1);
+              seq_idx_q <= rec_end ? '0 : seq_idx_q + taken[1:0];
               if (rec_end && rec_i.last) begin
                 state_q <= PackFlush;
               end
@@ -395,7 +548,7 @@ module jg_cmp_pack
           end
         end
         PackFlush: begin
-          if (!piece_valid_q) begin
+          if (!plan_valid_q && !part_valid_q && !piece_valid_q) begin
             state_q <= PackDone;
           end
         end
@@ -477,6 +630,32 @@ module jg_cmp_pack
   ) && $stable(
       done_len_o
   ));
+
+  // results and stalls
+  cp_result_lz4 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && (done_fmt_o == jg_pkg::FmtLz4));
+  cp_result_raw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && (done_fmt_o == jg_pkg::FmtRaw));
+  cp_result_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) finish && (done_fmt_o == jg_pkg::FmtZero));
+  cp_result_trivial :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    finish && (done_fmt_o == jg_pkg::FmtTrivial));
+  cp_lz4_near_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    finish && (done_fmt_o == jg_pkg::FmtLz4) && (total_q > TotalW'(jg_pkg::MaxLz4Stored - 16)));
+  cp_raw_after_sequences :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PackSeq) && rec_valid_i && rec_i.raw && (total_q != '0));
+  cp_raw_write_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (state_q == PackRaw) && !raw_write);
+  cp_finish_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o && !done_ready_i);
+  cp_four_sequences :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) emit && take_d);
+  cp_no_free_buffer :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == PackIdle) && rec_valid_i && !any_free);
 `endif
 
 endmodule

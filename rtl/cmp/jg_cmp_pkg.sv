@@ -29,12 +29,23 @@ package jg_cmp_pkg;
   localparam int unsigned KeyBytes = 8;
   localparam int unsigned EntryW = OffW + 8 * KeyBytes;
 
-  // output packing: per cycle one sequence with up to 16 literals, and one with up to 8 after it
+  // chunks between issue and the info fifo: window, hash, bank, two read stages and the result
+  localparam int unsigned HashStages = 6;
+  localparam int unsigned InflightW = $clog2(HashStages + 1);
+
+  // cycles from the issue of a granule's last chunk to its insert, at the least
+  localparam int unsigned HoldCycles = 80;
+
+  // output packing: per cycle one sequence with up to 16 literals, the next one when its literals
+  // fit in 16 as well, and up to two bare matches after that;
+  // a chunk closes at most three sequences, and a record holds the sequences of several chunks
   localparam int unsigned LitPerCycle = 16;
   localparam int unsigned ExtMax = 4;
-  localparam int unsigned PieceBytes = 42;
+  localparam int unsigned PieceBytes = 57;
   localparam int unsigned StageBytes = jg_pkg::LineBytes + PieceBytes;
-  localparam int unsigned SeqPerRec = 3;
+  localparam int unsigned ChunkSeqs = 3;
+  localparam int unsigned SeqPerRec = 4;
+  localparam int unsigned RecCountW = $clog2(SeqPerRec + 1);
 
   typedef logic [Slots-1:0][GranuleWords-1:0][WordW-1:0] inbuf_t;
 

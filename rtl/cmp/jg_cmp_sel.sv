@@ -90,6 +90,28 @@ module jg_cmp_sel
   assign back_bytes = back_pair[back_pos[2:0]+:WordBytes];
   assign here_bytes = inbuf_i[info_i.slot][info_i.chunk];
 
+  // where the greedy walk lands from each start in the chunk; this needs only the candidates, so
+  // it is worked out beside the state and the walk itself is two lookups
+  localparam int unsigned Starts = 2 * WordBytes;
+
+  logic [Starts-1:0][3:0] first_from;
+  logic [WordBytes-1:0][3:0] first_after;
+
+  always_comb begin
+    for (int start = 0; start < Starts; start++) begin
+      first_from[start] = 4'(WordBytes);
+      for (int j = WordBytes - 1; j >= start; j--) begin
+        if (info_i.cand[j].valid) begin
+          first_from[start] = 4'(j);
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < WordBytes; j++) begin : g_after
+    assign first_after[j] = first_from[4'(j)+info_i.cand[j].len];
+  end
+
   // extension of the long match, then greedy choice of new matches
   logic                 long_continues;
   logic [     PosW-1:0] lit_start_n;
@@ -97,13 +119,15 @@ module jg_cmp_sel
   logic                 long_n;
   logic [     PosW-1:0] long_start_n;
   logic [     OffW-1:0] long_off_n;
-  seq_t [SeqPerRec-1:0] seq;
+  seq_t [ChunkSeqs-1:0] seq;
 
   always_comb begin
     logic        [3:0] cursor;
     logic        [3:0] from;
     logic              found;
     logic        [2:0] stop_at;
+    logic        [3:0] pick;
+    logic              open;
     int unsigned       count;
 
     seq            = '0;
@@ -148,22 +172,27 @@ module jg_cmp_sel
       cursor = 4'(covered - base);
     end
 
-    for (int j = 0; j < WordBytes; j++) begin
-      if (!long_n && (4'(j) >= cursor) && info_i.cand[j].valid) begin
-        if (info_i.cand[j].len == 4'(KeyBytes)) begin
+    // at most two new matches fit in a chunk, the second starting at position 4 or later
+    pick = long_continues ? 4'(WordBytes) : first_from[cursor];
+    open = 1'b1;
+    for (int step = 0; step < 2; step++) begin
+      if (open && !pick[3]) begin
+        if (info_i.cand[pick[2:0]].len == 4'(KeyBytes)) begin
           long_n       = 1'b1;
-          long_start_n = base + PosW'(j);
-          long_off_n   = info_i.cand[j].off;
+          long_start_n = base + PosW'(pick[2:0]);
+          long_off_n   = info_i.cand[pick[2:0]].off;
+          open         = 1'b0;
         end else begin
           seq[count].valid     = 1'b1;
           seq[count].has_match = 1'b1;
           seq[count].lit_start = lit_start_n;
-          seq[count].lit_len   = base + PosW'(j) - lit_start_n;
-          seq[count].off       = info_i.cand[j].off;
-          seq[count].match_len = PosW'(info_i.cand[j].len);
+          seq[count].lit_len   = base + PosW'(pick[2:0]) - lit_start_n;
+          seq[count].off       = info_i.cand[pick[2:0]].off;
+          seq[count].match_len = PosW'(info_i.cand[pick[2:0]].len);
           count                = count + 1;
-          lit_start_n          = base + PosW'(j) + PosW'(info_i.cand[j].len);
-          cursor               = 4'(j) + info_i.cand[j].len;
+          lit_start_n          = base + PosW'(pick[2:0]) + PosW'(info_i.cand[pick[2:0]].len);
+          cursor               = {1'b0, pick[2:0]} + info_i.cand[pick[2:0]].len;
+          pick                 = first_after[pick[2:0]];
         end
       end
     end
@@ -182,106 +211,154 @@ module jg_cmp_sel
   logic [PosW-1:0] long_next_n;
   assign long_next_n = long_continues ? base + PosW'(WordBytes) : long_start_n + PosW'(KeyBytes);
 
-  // second stage: block size so far and the raw decision
-  logic                 counted_valid_q;
-  logic                 counted_slot_q;
-  logic                 counted_first_q;
-  logic                 counted_last_q;
-  seq_t [SeqPerRec-1:0] counted_seq_q;
-  logic [     PosW-1:0] counted_lit_q;
-  logic                 counted_long_q;
-  logic [     PosW-1:0] counted_long_start_q;
-  logic [     PosW-1:0] counted_end_q;
-  logic [   CountW-1:0] bytes_q;
-  logic                 aborted_q;
-  logic                 advance;
+  // the chunk's sequences pass two skid registers, so that the ready of the parse comes from a
+  // flop and the byte sums get a cycle of their own
+  typedef struct packed {
+    logic                 slot;
+    logic                 first;
+    logic                 last;
+    seq_t [ChunkSeqs-1:0] seq;
+    logic [PosW-1:0]      lit;
+    logic                 long_match;
+    logic [PosW-1:0]      long_start;
+    logic [PosW-1:0]      chunk_end;
+  } parsed_t;
 
-  assign info_ready_o = !counted_valid_q || advance;
-  assign take         = info_valid_i && info_ready_o;
+  typedef struct packed {
+    logic                 slot;
+    logic                 first;
+    logic                 last;
+    seq_t [ChunkSeqs-1:0] seq;
+    logic [CountW-1:0]    chunk_bytes;
+    logic [CountW-1:0]    pending;
+  } counted_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counted_valid_q <= 1'b0;
-    end else if (info_ready_o) begin
-      counted_valid_q <= info_valid_i;
+  parsed_t               parsed_in;
+  parsed_t               parsed;
+  logic                  parsed_valid;
+  logic                  parsed_ready;
+  counted_t              counted_in;
+  counted_t              counted;
+  logic                  counted_valid;
+  logic     [CountW-1:0] bytes_q;
+  logic                  aborted_q;
+  logic                  advance;
+
+  always_comb begin
+    parsed_in            = '0;
+    parsed_in.slot       = info_i.slot;
+    parsed_in.first      = first;
+    parsed_in.last       = last;
+    parsed_in.seq        = seq;
+    parsed_in.lit        = lit_start_n;
+    parsed_in.long_match = long_n;
+    parsed_in.long_start = long_start_n;
+    parsed_in.chunk_end  = chunk_end;
+  end
+
+  jg_skid #(
+      .T(parsed_t)
+  ) u_parsed (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (info_valid_i),
+      .in_ready_o (info_ready_o),
+      .in_data_i  (parsed_in),
+      .out_valid_o(parsed_valid),
+      .out_ready_i(parsed_ready),
+      .out_data_o (parsed)
+  );
+
+  assign take = info_valid_i && info_ready_o;
+
+  // bytes the chunk's sequences add, and literals not yet in a sequence, which will be stored
+  // whatever follows
+  always_comb begin
+    counted_in       = '0;
+    counted_in.slot  = parsed.slot;
+    counted_in.first = parsed.first;
+    counted_in.last  = parsed.last;
+    counted_in.seq   = parsed.seq;
+    for (int s = 0; s < ChunkSeqs; s++) begin
+      if (parsed.seq[s].valid) begin
+        counted_in.chunk_bytes = counted_in.chunk_bytes +
+            seq_bytes(parsed.seq[s].has_match, parsed.seq[s].lit_len, parsed.seq[s].match_len);
+      end
+    end
+    if (parsed.long_match) begin
+      counted_in.pending = CountW'(PosW'(parsed.long_start - parsed.lit));
+    end else if (!parsed.last && (parsed.chunk_end > parsed.lit)) begin
+      counted_in.pending = CountW'(PosW'(parsed.chunk_end - parsed.lit));
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      counted_slot_q       <= info_i.slot;
-      counted_first_q      <= first;
-      counted_last_q       <= last;
-      counted_seq_q        <= seq;
-      counted_lit_q        <= lit_start_n;
-      counted_long_q       <= long_n;
-      counted_long_start_q <= long_start_n;
-      counted_end_q        <= chunk_end;
-    end
-  end
+  jg_skid #(
+      .T(counted_t)
+  ) u_counted (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (parsed_valid),
+      .in_ready_o (parsed_ready),
+      .in_data_i  (counted_in),
+      .out_valid_o(counted_valid),
+      .out_ready_i(advance),
+      .out_data_o (counted)
+  );
 
   logic [CountW-1:0] bytes_done;
   logic [CountW-1:0] bytes_n;
-  logic [CountW-1:0] pending;
   logic              aborted;
   logic              over;
 
-  assign bytes_done = counted_first_q ? '0 : bytes_q;
-  assign aborted    = counted_first_q ? 1'b0 : aborted_q;
+  assign bytes_done = counted.first ? '0 : bytes_q;
+  assign aborted    = counted.first ? 1'b0 : aborted_q;
 
-  always_comb begin
-    bytes_n = bytes_done;
-    for (int s = 0; s < SeqPerRec; s++) begin
-      if (counted_seq_q[s].valid) begin
-        bytes_n = bytes_n + seq_bytes(counted_seq_q[s].has_match, counted_seq_q[s].lit_len,
-                                      counted_seq_q[s].match_len);
-      end
-    end
+  assign bytes_n = bytes_done + counted.chunk_bytes;
+  assign over    = (bytes_n + counted.pending) > CountW'(jg_pkg::MaxLz4Stored);
 
-    // literals not yet in a sequence will be stored whatever follows
-    if (counted_long_q) begin
-      pending = CountW'(PosW'(counted_long_start_q - counted_lit_q));
-    end else if (!counted_last_q && (counted_end_q > counted_lit_q)) begin
-      pending = CountW'(PosW'(counted_end_q - counted_lit_q));
-    end else begin
-      pending = '0;
-    end
-    over = (bytes_n + pending) > CountW'(jg_pkg::MaxLz4Stored);
-  end
+  // records wait in an output register and take the sequences of later chunks until they are full,
+  // so that a fifo entry carries as much work as it can. A record with a long literal run is
+  // offered at once instead, because the packer can start on it.
+  logic                 new_valid;
+  rec_t                 new_rec;
+  logic [RecCountW-1:0] new_count;
+  logic                 out_valid_q;
+  rec_t                 out_q;
+  logic [RecCountW-1:0] out_count_q;
+  logic                 push;
+  logic                 can_merge;
+  logic                 merge;
+  logic                 hold;
+  logic                 new_wide;
+  logic                 out_wide_q;
 
-  // records wait in an output register; while the fifo is full the next one is merged into it,
-  // so the packer sees two sequences of separate chunks together
-  logic       new_valid;
-  rec_t       new_rec;
-  logic [1:0] new_count;
-  logic       out_valid_q;
-  rec_t       out_q;
-  logic [1:0] out_count_q;
-  logic       push;
-  logic       merge;
-
-  assign new_valid = counted_valid_q && !aborted && (counted_seq_q[0].valid || over || counted_last_q);
+  assign new_valid = counted_valid && !aborted && (counted.seq[0].valid || over || counted.last);
 
   always_comb begin
     new_rec      = '0;
-    new_rec.slot = counted_slot_q;
+    new_rec.slot = counted.slot;
     new_rec.raw  = over;
-    new_rec.last = counted_last_q;
+    new_rec.last = counted.last;
     new_count    = '0;
+    new_wide     = 1'b0;
     if (!over) begin
-      new_rec.seq = counted_seq_q;
-      for (int s = 0; s < SeqPerRec; s++) begin
-        if (counted_seq_q[s].valid) begin
-          new_count = new_count + 2'd1;
+      for (int s = 0; s < ChunkSeqs; s++) begin
+        new_rec.seq[s] = counted.seq[s];
+        if (counted.seq[s].valid) begin
+          new_count = new_count + 1'b1;
+          new_wide  = new_wide || (counted.seq[s].lit_len > PosW'(LitPerCycle));
         end
       end
     end
   end
 
-  assign push = out_valid_q && rec_ready_i;
-  assign merge = out_valid_q && !rec_ready_i && !out_q.raw && !out_q.last && !new_rec.raw &&
-      (3'(out_count_q) + 3'(new_count) <= 3'(SeqPerRec));
-  assign advance = counted_valid_q && (!new_valid || !out_valid_q || push || merge);
+  assign can_merge = out_valid_q && !out_q.raw && !out_q.last && !new_rec.raw &&
+      (out_count_q + new_count <= RecCountW'(SeqPerRec));
+  assign hold = (out_count_q < RecCountW'(SeqPerRec)) && !out_wide_q && !out_q.raw && !out_q.last &&
+      !(counted_valid && new_valid && !can_merge);
+  assign push = out_valid_q && rec_ready_i && !hold;
+  assign merge = can_merge && !push;
+  assign advance = counted_valid && (!new_valid || !out_valid_q || push || merge);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,7 +374,7 @@ module jg_cmp_sel
     if (advance && new_valid) begin
       if (merge) begin
         for (int s = 0; s < SeqPerRec; s++) begin
-          for (int t = 0; t < SeqPerRec; t++) begin
+          for (int t = 0; t < ChunkSeqs; t++) begin
             if ((s == int'(out_count_q) + t) && (t < int'(new_count))) begin
               out_q.seq[s] <= new_rec.seq[t];
             end
@@ -305,19 +382,21 @@ module jg_cmp_sel
         end
         out_q.last  <= new_rec.last;
         out_count_q <= out_count_q + new_count;
+        out_wide_q  <= out_wide_q || new_wide;
       end else begin
         out_q       <= new_rec;
         out_count_q <= new_count;
+        out_wide_q  <= new_wide;
       end
     end
   end
 
   // offered only while the fifo has room, so a merge never changes an offered record
-  assign rec_valid_o  = out_valid_q && rec_ready_i;
+  assign rec_valid_o  = push;
   assign rec_o        = out_q;
 
   assign abort_o      = advance && !aborted && over;
-  assign abort_slot_o = counted_slot_q;
+  assign abort_slot_o = counted.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,6 +438,17 @@ module jg_cmp_sel
     rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_o
   ));
+
+  // record merging and the raw decision
+  cp_record_merge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) advance && new_valid && merge);
+  cp_record_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_q && !rec_ready_i && (out_count_q == RecCountW'(SeqPerRec)));
+  cp_raw_decision :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_o);
+  cp_long_match_to_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take && last && long_match && !long_n);
 `endif
 
 endmodule
