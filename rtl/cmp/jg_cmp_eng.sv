@@ -155,6 +155,8 @@ module jg_cmp_eng
   logic                           skip;
   logic                           abort;
   logic                           abort_slot;
+  logic                           skipped_q;
+  logic                           hash_restart;
 
   assign need_byte = {1'b0, hash_chunk_q, 3'b000} + PosW'(2 * WordBytes - 1);
   assign need_lines = LineCountW'(need_byte >> $clog2(jg_pkg::LineBytes)) + 1'b1;
@@ -164,6 +166,19 @@ module jg_cmp_eng
       (hash_chunk_q != ChunkW'(LastChunk));
   assign issue      = busy_q[hash_slot_q] && !hashed_q[hash_slot_q] && have_lines && !skip &&
       ((32'(info_count) + 32'(inflight)) < InfoDepth);
+
+  // the parse starts afresh on the first chunk and on the last chunk after a skip
+  assign hash_restart = (hash_chunk_q == '0) || skipped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skipped_q <= 1'b0;
+    end else if (skip) begin
+      skipped_q <= 1'b1;
+    end else if (issue) begin
+      skipped_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,15 +216,16 @@ module jg_cmp_eng
   chunk_info_t info_sel;
 
   jg_cmp_hash u_hash (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .inbuf_i      (inbuf_q),
-      .issue_i      (issue),
-      .issue_slot_i (hash_slot_q),
-      .issue_chunk_i(hash_chunk_q),
-      .inflight_o   (inflight),
-      .info_valid_o (info_valid),
-      .info_o       (info)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .inbuf_i        (inbuf_q),
+      .issue_i        (issue),
+      .issue_slot_i   (hash_slot_q),
+      .issue_restart_i(hash_restart),
+      .issue_chunk_i  (hash_chunk_q),
+      .inflight_o     (inflight),
+      .info_valid_o   (info_valid),
+      .info_o         (info)
   );
 
   // the issue credit keeps this fifo from filling, so its push ready is not needed

@@ -6,6 +6,7 @@ module jg_cmp_hash
     input  inbuf_t                      inbuf_i,
     input  logic                        issue_i,
     input  logic                        issue_slot_i,
+    input  logic                        issue_restart_i,
     input  logic        [   ChunkW-1:0] issue_chunk_i,
     output logic        [InflightW-1:0] inflight_o,
     output logic                        info_valid_o,
@@ -46,6 +47,7 @@ module jg_cmp_hash
   // window stage: the chunk and the word after it, read at issue
   logic                 win_valid_q;
   logic                 win_slot_q;
+  logic                 win_restart_q;
   logic    [ChunkW-1:0] win_chunk_q;
   window_t              win_window_q;
   window_t              window;
@@ -64,9 +66,10 @@ module jg_cmp_hash
 
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
-      win_slot_q   <= issue_slot_i;
-      win_chunk_q  <= issue_chunk_i;
-      win_window_q <= window;
+      win_slot_q    <= issue_slot_i;
+      win_restart_q <= issue_restart_i;
+      win_chunk_q   <= issue_chunk_i;
+      win_window_q  <= window;
     end
   end
 
@@ -75,6 +78,7 @@ module jg_cmp_hash
   logic    [WordBytes-1:0]            insert_ok;
   logic                               hash_valid_q;
   logic                               hash_slot_q;
+  logic                               hash_restart_q;
   logic    [   ChunkW-1:0]            hash_chunk_q;
   window_t                            hash_window_q;
   logic    [WordBytes-1:0][HashW-1:0] hash_q;
@@ -95,11 +99,12 @@ module jg_cmp_hash
 
   always_ff @(posedge clk_i) begin
     if (win_valid_q) begin
-      hash_slot_q   <= win_slot_q;
-      hash_chunk_q  <= win_chunk_q;
-      hash_window_q <= win_window_q;
-      hash_q        <= hash;
-      insert_ok_q   <= insert_ok;
+      hash_slot_q    <= win_slot_q;
+      hash_restart_q <= win_restart_q;
+      hash_chunk_q   <= win_chunk_q;
+      hash_window_q  <= win_window_q;
+      hash_q         <= hash;
+      insert_ok_q    <= insert_ok;
     end
   end
 
@@ -137,6 +142,7 @@ module jg_cmp_hash
 
   logic                                port_valid_q;
   logic                                port_slot_q;
+  logic                                port_restart_q;
   logic    [   ChunkW-1:0]             port_chunk_q;
   window_t                             port_window_q;
   logic    [WordBytes-1:0][ HashW-1:0] port_hash_q;
@@ -162,6 +168,7 @@ module jg_cmp_hash
   always_ff @(posedge clk_i) begin
     if (hash_valid_q) begin
       port_slot_q    <= hash_slot_q;
+      port_restart_q <= hash_restart_q;
       port_chunk_q   <= hash_chunk_q;
       port_window_q  <= hash_window_q;
       port_hash_q    <= hash_q;
@@ -219,6 +226,7 @@ module jg_cmp_hash
   // two stages while the banks read
   logic                               s1_valid_q;
   logic                               s1_slot_q;
+  logic                               s1_restart_q;
   logic    [   ChunkW-1:0]            s1_chunk_q;
   window_t                            s1_window_q;
   logic    [WordBytes-1:0][HashW-1:0] s1_hash_q;
@@ -226,6 +234,7 @@ module jg_cmp_hash
   logic    [HashBanks-1:0]            s1_seen_q;
   logic                               s2_valid_q;
   logic                               s2_slot_q;
+  logic                               s2_restart_q;
   logic    [   ChunkW-1:0]            s2_chunk_q;
   window_t                            s2_window_q;
   logic    [WordBytes-1:0][HashW-1:0] s2_hash_q;
@@ -245,6 +254,7 @@ module jg_cmp_hash
   always_ff @(posedge clk_i) begin
     if (port_valid_q) begin
       s1_slot_q    <= port_slot_q;
+      s1_restart_q <= port_restart_q;
       s1_chunk_q   <= port_chunk_q;
       s1_window_q  <= port_window_q;
       s1_hash_q    <= port_hash_q;
@@ -253,6 +263,7 @@ module jg_cmp_hash
     end
     if (s1_valid_q) begin
       s2_slot_q    <= s1_slot_q;
+      s2_restart_q <= s1_restart_q;
       s2_chunk_q   <= s1_chunk_q;
       s2_window_q  <= s1_window_q;
       s2_hash_q    <= s1_hash_q;
@@ -334,9 +345,10 @@ module jg_cmp_hash
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      info_o.slot  <= s2_slot_q;
-      info_o.chunk <= s2_chunk_q;
-      info_o.cand  <= cand;
+      info_o.slot    <= s2_slot_q;
+      info_o.restart <= s2_restart_q;
+      info_o.chunk   <= s2_chunk_q;
+      info_o.cand    <= cand;
     end
   end
 

@@ -57,6 +57,7 @@ package jg_cmp_pkg;
 
   typedef struct packed {
     logic                  slot;
+    logic                  restart;
     logic [ChunkW-1:0]     chunk;
     cand_t [WordBytes-1:0] cand;
   } chunk_info_t;
@@ -97,23 +98,32 @@ package jg_cmp_pkg;
     return total;
   endfunction
 
-  // the extra length bytes themselves: 255 for every full step, then the remainder
+  // the extra length bytes themselves: 255 for every full step, then the remainder; the steps
+  // are counted by parallel compares rather than by repeated subtraction
   function automatic logic [ExtMax-1:0][7:0] ext_bytes(logic [PosW-1:0] value);
     logic [ExtMax-1:0][7:0] bytes;
     logic [PosW-1:0] rest;
-    logic done;
+    logic [7:0] tail;
+    int unsigned steps;
     rest  = value - PosW'(15);
+    steps = 0;
+    for (int i = 1; i < ExtMax; i++) begin
+      if (rest >= PosW'(255 * i)) begin
+        steps = i;
+      end
+    end
+    tail = rest[7:0];
+    for (int i = 1; i < ExtMax; i++) begin
+      if (steps == i) begin
+        tail = 8'(rest - PosW'(255 * i));
+      end
+    end
     bytes = '0;
-    done  = 1'b0;
     for (int i = 0; i < ExtMax; i++) begin
-      if (!done) begin
-        if (rest >= PosW'(255)) begin
-          bytes[i] = 8'hff;
-          rest     = rest - PosW'(255);
-        end else begin
-          bytes[i] = rest[7:0];
-          done     = 1'b1;
-        end
+      if (i < steps) begin
+        bytes[i] = 8'hff;
+      end else if (i == steps) begin
+        bytes[i] = tail;
       end
     end
     return bytes;

@@ -37,18 +37,9 @@ module jg_cmp_sel
   assign chunk_end = base + PosW'(WordBytes);
 
   // a granule cut short by the raw decision jumps to its last chunk, which starts afresh
-  logic [ChunkW-1:0] prev_chunk_q;
-  logic              restart;
+  logic restart;
 
-  assign restart = first || (info_i.chunk != prev_chunk_q + 1'b1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_chunk_q <= '1;
-    end else if (take) begin
-      prev_chunk_q <= info_i.chunk;
-    end
-  end
+  assign restart = info_i.restart;
 
   // state as seen by this chunk
   logic [PosW-1:0] lit_start;
@@ -83,7 +74,7 @@ module jg_cmp_sel
   logic [WordBytes-1:0][7:0] back_bytes;
   logic [WordBytes-1:0][7:0] here_bytes;
 
-  assign back_pos = base[OffW-1:0] - long_off;
+  assign back_pos = base[OffW-1:0] - long_off_q;
   assign back_word = back_pos[OffW-1:3];
   assign back_pair[WordBytes-1:0] = inbuf_i[info_i.slot][back_word];
   assign back_pair[2*WordBytes-1:WordBytes] = inbuf_i[info_i.slot][back_word+1'b1];
@@ -143,7 +134,7 @@ module jg_cmp_sel
     cursor         = '0;
 
     if (long_match) begin
-      from    = 4'(long_next - base);
+      from    = 4'(long_next_q - base);
       found   = 1'b0;
       stop_at = '0;
       for (int j = WordBytes - 1; j >= 0; j--) begin
