@@ -272,6 +272,58 @@ module jg_cmp_hash
     end
   end
 
+  // matches against earlier positions of the same chunk, and the room left before the block end,
+  // are worked out while the banks read
+  logic [WordBytes-1:0]      near_ok;
+  logic [WordBytes-1:0][2:0] near_dist;
+  logic [WordBytes-1:0][3:0] near_len;
+  logic [WordBytes-1:0][3:0] room;
+  logic [WordBytes-1:0]      start_ok;
+  logic [WordBytes-1:0]      s2_near_ok_q;
+  logic [WordBytes-1:0][2:0] s2_near_dist_q;
+  logic [WordBytes-1:0][3:0] s2_near_len_q;
+  logic [WordBytes-1:0][3:0] s2_room_q;
+  logic [WordBytes-1:0]      s2_start_ok_q;
+
+  always_comb begin
+    for (int j = 0; j < WordBytes; j++) begin
+      logic [OffW-1:0] here;
+      logic [OffW-1:0] left;
+      key_t            current;
+
+      here         = {s1_chunk_q, 3'(j)};
+      current      = s1_window_q[j+:KeyBytes];
+
+      // every earlier position of this chunk is compared directly, longest then nearest wins
+      near_ok[j]   = 1'b0;
+      near_dist[j] = '0;
+      near_len[j]  = '0;
+      for (int i = 0; i < j; i++) begin
+        logic [3:0] length;
+        length = leading_equal(s1_window_q[i+:KeyBytes], current);
+        if (length >= near_len[j]) begin
+          near_ok[j]   = 1'b1;
+          near_dist[j] = 3'(j - i);
+          near_len[j]  = length;
+        end
+      end
+
+      start_ok[j] = (here <= OffW'(MatchStartMax));
+      left        = OffW'(MatchEndMax) - here;
+      room[j]     = (left > OffW'(KeyBytes)) ? 4'(KeyBytes) : left[3:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_near_ok_q   <= near_ok;
+      s2_near_dist_q <= near_dist;
+      s2_near_len_q  <= near_len;
+      s2_room_q      <= room;
+      s2_start_ok_q  <= start_ok;
+    end
+  end
+
   // candidate choice and match length up to the key size
   cand_t [WordBytes-1:0] cand;
 
@@ -282,52 +334,31 @@ module jg_cmp_hash
       logic [  OffW-1:0] table_pos;
       logic [       3:0] table_len;
       logic              table_ok;
-      logic [       3:0] near_len;
-      logic [       2:0] near_dist;
-      logic              near_ok;
       logic [       3:0] best_len;
       logic [  OffW-1:0] best_off;
-      logic [  OffW-1:0] room;
-      key_t              current;
 
       here      = {s2_chunk_q, 3'(j)};
-      current   = s2_window_q[j+:KeyBytes];
       entry     = bank_rdata[s2_hash_q[j][BankW-1:0]];
       table_pos = entry[EntryW-1-:OffW];
       table_ok  = s2_granted_q[j] && s2_seen_q[s2_hash_q[j][BankW-1:0]] && (table_pos < here);
-      table_len = leading_equal(entry[8*KeyBytes-1:0], current);
+      table_len = leading_equal(entry[8*KeyBytes-1:0], s2_window_q[j+:KeyBytes]);
 
-      // every earlier position of this chunk is compared directly, longest then nearest wins
-      near_ok   = 1'b0;
-      near_dist = '0;
-      near_len  = '0;
-      for (int i = 0; i < j; i++) begin
-        logic [3:0] length;
-        length = leading_equal(s2_window_q[i+:KeyBytes], current);
-        if (length >= near_len) begin
-          near_ok   = 1'b1;
-          near_dist = 3'(j - i);
-          near_len  = length;
-        end
-      end
-
-      best_len = '0;
-      best_off = '0;
+      best_len  = '0;
+      best_off  = '0;
       if (table_ok) begin
         best_len = table_len;
         best_off = here - table_pos;
       end
-      if (near_ok && (near_len >= best_len)) begin
-        best_len = near_len;
-        best_off = OffW'(near_dist);
+      if (s2_near_ok_q[j] && (s2_near_len_q[j] >= best_len)) begin
+        best_len = s2_near_len_q[j];
+        best_off = OffW'(s2_near_dist_q[j]);
       end
 
-      room = OffW'(MatchEndMax) - here;
-      if ((here <= OffW'(MatchStartMax)) && (room < OffW'(best_len))) begin
-        best_len = room[3:0];
+      if (s2_start_ok_q[j] && (s2_room_q[j] < best_len)) begin
+        best_len = s2_room_q[j];
       end
 
-      cand[j].valid = (here <= OffW'(MatchStartMax)) && (best_len >= 4'(MinMatch));
+      cand[j].valid = s2_start_ok_q[j] && (best_len >= 4'(MinMatch));
       cand[j].len   = best_len;
       cand[j].off   = best_off;
     end

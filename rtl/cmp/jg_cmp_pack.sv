@@ -194,22 +194,25 @@ module jg_cmp_pack
   typedef struct packed {
     logic [ExtMax:0][7:0]   head;
     logic [2:0]             head_len;
-    logic [PosW-1:0]        lit_ptr;
-    logic [4:0]             lit_take;
+    logic [ChunkW-1:0]      lit_word;
     logic [ExtMax+1:0][7:0] tail;
-    logic [2:0]             tail_len;
     logic                   take_b;
     logic [7:0]             token_b;
     logic                   lit_ext_b;
     logic [7:0]             ext_b;
-    logic [PosW-1:0]        lit_ptr_b;
-    logic [4:0]             lit_take_b;
+    logic [ChunkW-1:0]      lit_word_b;
     logic [ExtMax+1:0][7:0] tail_b;
-    logic [2:0]             tail_len_b;
-    logic                   take_c;
     logic [2:0][7:0]        bare_c;
-    logic                   take_d;
     logic [2:0][7:0]        bare_d;
+    logic [4:0]             a_tail_at;
+    logic [4:0]             a_len;
+    logic [3:0]             a_shift;
+    logic [1:0]             b_lit_at;
+    logic [4:0]             b_tail_at;
+    logic [4:0]             b_c_at;
+    logic [4:0]             b_d_at;
+    logic [4:0]             b_len;
+    logic [3:0]             b_shift;
   } plan_t;
 
   plan_t plan;
@@ -217,25 +220,36 @@ module jg_cmp_pack
   logic  plan_valid_q;
 
   always_comb begin
+    logic [4:0] take_b_lits;
+    logic [2:0] take_b_tail;
+
+    take_b_lits = take_b ? lit_take_b : '0;
+    take_b_tail = take_b ? tail_len_b : '0;
+
     plan = '0;
     plan.head = head;
     plan.head_len = head_len;
-    plan.lit_ptr = lit_ptr_eff;
-    plan.lit_take = lit_take;
+    plan.lit_word = lit_ptr_eff[PosW-2:3];
     plan.tail = tail;
-    plan.tail_len = tail_len;
     plan.take_b = take_b;
     plan.token_b = {lit_nibble_b, match_nibble_b};
     plan.lit_ext_b = lit_ext_b;
     plan.ext_b = 8'(seq_b.lit_len - PosW'(15));
-    plan.lit_ptr_b = seq_b.lit_start;
-    plan.lit_take_b = lit_take_b;
+    plan.lit_word_b = seq_b.lit_start[PosW-2:3];
     plan.tail_b = tail_b;
-    plan.tail_len_b = tail_len_b;
-    plan.take_c = take_c;
     plan.bare_c = {8'(seq_c.off >> 8), seq_c.off[7:0], 4'h0, 4'(seq_c.match_len - PosW'(MinMatch))};
-    plan.take_d = take_d;
     plan.bare_d = {8'(seq_d.off >> 8), seq_d.off[7:0], 4'h0, 4'(seq_d.match_len - PosW'(MinMatch))};
+
+    // byte positions inside the two halves, so that the next stage only selects
+    plan.a_tail_at = 5'(head_len) + lit_take;
+    plan.a_len = plan.a_tail_at + 5'(tail_len);
+    plan.a_shift = 4'(lit_ptr_eff[2:0]) - 4'(head_len) + 4'd8;
+    plan.b_lit_at = take_b ? 2'd1 + 2'(lit_ext_b) : 2'd0;
+    plan.b_tail_at = 5'(plan.b_lit_at) + take_b_lits;
+    plan.b_c_at = plan.b_tail_at + 5'(take_b_tail);
+    plan.b_d_at = plan.b_c_at + (take_c ? 5'd3 : 5'd0);
+    plan.b_len = plan.b_d_at + (take_d ? 5'd3 : 5'd0);
+    plan.b_shift = 4'(seq_b.lit_start[2:0]) - 4'(plan.b_lit_at) + 4'd2;
   end
 
   // second stage: the literals are fetched and each of the two halves of the piece is built
@@ -244,87 +258,69 @@ module jg_cmp_pack
   localparam int unsigned PartACountW = $clog2(PartABytes + 1);
   localparam int unsigned PartBCountW = $clog2(PartBBytes + 1);
 
-  logic [3*WordBytes-1:0][7:0] window;
-  logic [3*WordBytes-1:0][7:0] window_b;
-  logic [LitPerCycle-1:0][7:0] literals;
-  logic [LitPerCycle-1:0][7:0] literals_b;
+  // the byte selects below use 5-bit and 3-bit positions, so every source is padded with zeros to
+  // a power of two and no select can run past its end
+  logic [4*WordBytes-1:0][7:0] window;
+  logic [4*WordBytes-1:0][7:0] window_b;
+  logic [            7:0][7:0] tail_a_pad;
+  logic [            7:0][7:0] tail_b_pad;
+  logic [            3:0][7:0] bare_c_pad;
+  logic [            3:0][7:0] bare_d_pad;
   logic [ PartABytes-1:0][7:0] part_a;
   logic [ PartBBytes-1:0][7:0] part_b;
   logic [PartACountW-1:0]      part_a_len;
   logic [PartBCountW-1:0]      part_b_len;
 
   for (genvar w = 0; w < 3; w++) begin : g_window
-    assign window[w*WordBytes+:WordBytes] = inbuf_i[slot_q][plan_q.lit_ptr[PosW-2:3]+ChunkW'(w)];
-    assign window_b[w*WordBytes+:WordBytes] =
-        inbuf_i[slot_q][plan_q.lit_ptr_b[PosW-2:3]+ChunkW'(w)];
+    assign window[w*WordBytes+:WordBytes]   = inbuf_i[slot_q][plan_q.lit_word+ChunkW'(w)];
+    assign window_b[w*WordBytes+:WordBytes] = inbuf_i[slot_q][plan_q.lit_word_b+ChunkW'(w)];
   end
 
-  assign literals   = window[plan_q.lit_ptr[2:0]+:LitPerCycle];
-  assign literals_b = window_b[plan_q.lit_ptr_b[2:0]+:LitPerCycle];
+  assign window[4*WordBytes-1:3*WordBytes] = '0;
+  assign window_b[4*WordBytes-1:3*WordBytes] = '0;
+  assign tail_a_pad = 64'(plan_q.tail);
+  assign tail_b_pad = 64'(plan_q.tail_b);
+  assign bare_c_pad = 32'(plan_q.bare_c);
+  assign bare_d_pad = 32'(plan_q.bare_d);
 
   always_comb begin
-    int unsigned index;
-    part_a = '0;
-    index  = 0;
-    for (int h = 0; h <= ExtMax; h++) begin
-      if (3'(h) < plan_q.head_len) begin
-        part_a[index] = plan_q.head[h];
-        index         = index + 1;
+    for (int i = 0; i < PartABytes; i++) begin
+      if (5'(i) < 5'(plan_q.head_len)) begin
+        part_a[i] = plan_q.head[(i<=ExtMax)?i : 0];
+      end else if (5'(i) < plan_q.a_tail_at) begin
+        part_a[i] = window[5'(i)+5'(plan_q.a_shift)-5'd8];
+      end else if (5'(i) < plan_q.a_len) begin
+        part_a[i] = tail_a_pad[3'(5'(i)-plan_q.a_tail_at)];
+      end else begin
+        part_a[i] = '0;
       end
     end
-    for (int l = 0; l < LitPerCycle; l++) begin
-      if (5'(l) < plan_q.lit_take) begin
-        part_a[index] = literals[l];
-        index         = index + 1;
-      end
-    end
-    for (int t = 0; t <= ExtMax + 1; t++) begin
-      if (3'(t) < plan_q.tail_len) begin
-        part_a[index] = plan_q.tail[t];
-        index         = index + 1;
-      end
-    end
-    part_a_len = PartACountW'(index);
   end
 
   always_comb begin
-    int unsigned index;
-    part_b = '0;
-    index  = 0;
-    if (plan_q.take_b) begin
-      part_b[index] = plan_q.token_b;
-      index         = index + 1;
-      if (plan_q.lit_ext_b) begin
-        part_b[index] = plan_q.ext_b;
-        index         = index + 1;
-      end
-      for (int l = 0; l < LitPerCycle; l++) begin
-        if (5'(l) < plan_q.lit_take_b) begin
-          part_b[index] = literals_b[l];
-          index         = index + 1;
-        end
-      end
-      for (int t = 0; t <= ExtMax + 1; t++) begin
-        if (3'(t) < plan_q.tail_len_b) begin
-          part_b[index] = plan_q.tail_b[t];
-          index         = index + 1;
-        end
+    for (int i = 0; i < PartBBytes; i++) begin
+      if ((i == 0) && plan_q.take_b) begin
+        part_b[i] = plan_q.token_b;
+      end else if ((i == 1) && plan_q.lit_ext_b) begin
+        part_b[i] = plan_q.ext_b;
+      end else if (5'(i) < 5'(plan_q.b_lit_at)) begin
+        part_b[i] = '0;
+      end else if (5'(i) < plan_q.b_tail_at) begin
+        part_b[i] = window_b[5'(i)+5'(plan_q.b_shift)-5'd2];
+      end else if (5'(i) < plan_q.b_c_at) begin
+        part_b[i] = tail_b_pad[3'(5'(i)-plan_q.b_tail_at)];
+      end else if (5'(i) < plan_q.b_d_at) begin
+        part_b[i] = bare_c_pad[2'(5'(i)-plan_q.b_c_at)];
+      end else if (5'(i) < plan_q.b_len) begin
+        part_b[i] = bare_d_pad[2'(5'(i)-plan_q.b_d_at)];
+      end else begin
+        part_b[i] = '0;
       end
     end
-    if (plan_q.take_c) begin
-      for (int k = 0; k < 3; k++) begin
-        part_b[index+k] = plan_q.bare_c[k];
-      end
-      index = index + 3;
-    end
-    if (plan_q.take_d) begin
-      for (int k = 0; k < 3; k++) begin
-        part_b[index+k] = plan_q.bare_d[k];
-      end
-      index = index + 3;
-    end
-    part_b_len = PartBCountW'(index);
   end
+
+  assign part_a_len = PartACountW'(plan_q.a_len);
+  assign part_b_len = PartBCountW'(plan_q.b_len);
 
   logic                        part_valid_q;
   logic [ PartABytes-1:0][7:0] part_a_q;

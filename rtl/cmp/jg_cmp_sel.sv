@@ -23,6 +23,7 @@ module jg_cmp_sel
   logic [PosW-1:0] long_start_q;
   logic [PosW-1:0] long_next_q;
   logic [OffW-1:0] long_off_q;
+  logic [OffW-1:0] back_pos_q;
 
   logic [PosW-1:0] base;
   logic            first;
@@ -74,7 +75,8 @@ module jg_cmp_sel
   logic [WordBytes-1:0][7:0] back_bytes;
   logic [WordBytes-1:0][7:0] here_bytes;
 
-  assign back_pos = base[OffW-1:0] - long_off_q;
+  // the position behind the next chunk is kept in a register, so the fetch starts from a flop
+  assign back_pos = back_pos_q;
   assign back_word = back_pos[OffW-1:3];
   assign back_pair[WordBytes-1:0] = inbuf_i[info_i.slot][back_word];
   assign back_pair[2*WordBytes-1:WordBytes] = inbuf_i[info_i.slot][back_word+1'b1];
@@ -99,8 +101,11 @@ module jg_cmp_sel
     end
   end
 
+  logic [WordBytes-1:0][OffW-1:0] next_back;
+
   for (genvar j = 0; j < WordBytes; j++) begin : g_after
     assign first_after[j] = first_from[4'(j)+info_i.cand[j].len];
+    assign next_back[j]   = chunk_end[OffW-1:0] - info_i.cand[j].off;
   end
 
   // extension of the long match, then greedy choice of new matches
@@ -110,6 +115,7 @@ module jg_cmp_sel
   logic                 long_n;
   logic [     PosW-1:0] long_start_n;
   logic [     OffW-1:0] long_off_n;
+  logic [     OffW-1:0] back_pos_n;
   seq_t [ChunkSeqs-1:0] seq;
 
   always_comb begin
@@ -130,6 +136,7 @@ module jg_cmp_sel
     long_n         = long_match;
     long_start_n   = long_start;
     long_off_n     = long_off;
+    back_pos_n     = back_pos_q + OffW'(WordBytes);
     long_continues = 1'b0;
     cursor         = '0;
 
@@ -172,6 +179,7 @@ module jg_cmp_sel
           long_n       = 1'b1;
           long_start_n = base + PosW'(pick[2:0]);
           long_off_n   = info_i.cand[pick[2:0]].off;
+          back_pos_n   = next_back[pick[2:0]];
           open         = 1'b0;
         end else begin
           seq[count].valid     = 1'b1;
@@ -397,6 +405,7 @@ module jg_cmp_sel
       long_start_q <= '0;
       long_next_q  <= '0;
       long_off_q   <= '0;
+      back_pos_q   <= '0;
       bytes_q      <= '0;
       aborted_q    <= 1'b0;
     end else begin
@@ -407,6 +416,7 @@ module jg_cmp_sel
         long_start_q <= long_start_n;
         long_next_q  <= long_next_n;
         long_off_q   <= long_off_n;
+        back_pos_q   <= back_pos_n;
       end
       if (advance) begin
         bytes_q   <= bytes_n;
