@@ -17,18 +17,19 @@ module jg_cmp_sel
   localparam int unsigned CountW = PosW + 2;
 
   // parse state carried from chunk to chunk
-  logic [PosW-1:0] lit_start_q;
-  logic [PosW-1:0] covered_q;
-  logic            long_q;
-  logic [PosW-1:0] long_start_q;
-  logic [PosW-1:0] long_next_q;
-  logic [OffW-1:0] long_off_q;
-  logic [OffW-1:0] back_pos_q;
+  logic [  PosW-1:0] lit_start_q;
+  logic [  PosW-1:0] covered_q;
+  logic              long_q;
+  logic [  PosW-1:0] long_start_q;
+  logic [  PosW-1:0] long_next_q;
+  logic [  OffW-1:0] long_off_q;
+  logic [  OffW-1:0] back_pos_q;
+  logic [ChunkW-1:0] back_next_q;
 
-  logic [PosW-1:0] base;
-  logic            first;
-  logic            last;
-  logic            take;
+  logic [  PosW-1:0] base;
+  logic              first;
+  logic              last;
+  logic              take;
 
   assign base  = {1'b0, info_i.chunk, 3'b000};
   assign first = (info_i.chunk == '0);
@@ -79,7 +80,7 @@ module jg_cmp_sel
   assign back_pos = back_pos_q;
   assign back_word = back_pos[OffW-1:3];
   assign back_pair[WordBytes-1:0] = inbuf_i[info_i.slot][back_word];
-  assign back_pair[2*WordBytes-1:WordBytes] = inbuf_i[info_i.slot][back_word+1'b1];
+  assign back_pair[2*WordBytes-1:WordBytes] = inbuf_i[info_i.slot][back_next_q];
   assign back_bytes = back_pair[back_pos[2:0]+:WordBytes];
   assign here_bytes = inbuf_i[info_i.slot][info_i.chunk];
 
@@ -101,11 +102,15 @@ module jg_cmp_sel
     end
   end
 
-  logic [WordBytes-1:0][OffW-1:0] next_back;
+  logic [WordBytes-1:0][  OffW-1:0] next_back;
+  logic [WordBytes-1:0][ChunkW-1:0] next_back_next;
+  logic [WordBytes-1:0][  PosW-1:0] open_len;
 
   for (genvar j = 0; j < WordBytes; j++) begin : g_after
     assign first_after[j] = first_from[4'(j)+info_i.cand[j].len];
-    assign next_back[j]   = chunk_end[OffW-1:0] - info_i.cand[j].off;
+    assign next_back[j] = chunk_end[OffW-1:0] - info_i.cand[j].off;
+    assign next_back_next[j] = next_back[j][OffW-1:3] + 1'b1;
+    assign open_len[j] = base + PosW'(j) - lit_start;
   end
 
   // extension of the long match, then greedy choice of new matches
@@ -116,6 +121,7 @@ module jg_cmp_sel
   logic [     PosW-1:0] long_start_n;
   logic [     OffW-1:0] long_off_n;
   logic [     OffW-1:0] back_pos_n;
+  logic [   ChunkW-1:0] back_next_n;
   seq_t [ChunkSeqs-1:0] seq;
 
   always_comb begin
@@ -137,6 +143,7 @@ module jg_cmp_sel
     long_start_n   = long_start;
     long_off_n     = long_off;
     back_pos_n     = back_pos_q + OffW'(WordBytes);
+    back_next_n    = back_next_q + 1'b1;
     long_continues = 1'b0;
     cursor         = '0;
 
@@ -170,7 +177,8 @@ module jg_cmp_sel
       cursor = 4'(covered - base);
     end
 
-    // at most two new matches fit in a chunk, the second starting at position 4 or later
+    // at most two new matches fit in a chunk, the second starting at position 4 or later; the
+    // literal count of the first comes from a table when the literals began before this chunk
     pick = long_continues ? 4'(WordBytes) : first_from[cursor];
     open = 1'b1;
     for (int step = 0; step < 2; step++) begin
@@ -180,18 +188,20 @@ module jg_cmp_sel
           long_start_n = base + PosW'(pick[2:0]);
           long_off_n   = info_i.cand[pick[2:0]].off;
           back_pos_n   = next_back[pick[2:0]];
+          back_next_n  = next_back_next[pick[2:0]];
           open         = 1'b0;
         end else begin
-          seq[count].valid     = 1'b1;
+          seq[count].valid = 1'b1;
           seq[count].has_match = 1'b1;
           seq[count].lit_start = lit_start_n;
-          seq[count].lit_len   = base + PosW'(pick[2:0]) - lit_start_n;
-          seq[count].off       = info_i.cand[pick[2:0]].off;
+          seq[count].lit_len   = ((step == 0) && !found) ? open_len[pick[2:0]] :
+              PosW'(pick[2:0] - cursor[2:0]);
+          seq[count].off = info_i.cand[pick[2:0]].off;
           seq[count].match_len = PosW'(info_i.cand[pick[2:0]].len);
-          count                = count + 1;
-          lit_start_n          = base + PosW'(pick[2:0]) + PosW'(info_i.cand[pick[2:0]].len);
-          cursor               = {1'b0, pick[2:0]} + info_i.cand[pick[2:0]].len;
-          pick                 = first_after[pick[2:0]];
+          count = count + 1;
+          lit_start_n = base + PosW'(pick[2:0]) + PosW'(info_i.cand[pick[2:0]].len);
+          cursor = {1'b0, pick[2:0]} + info_i.cand[pick[2:0]].len;
+          pick = first_after[pick[2:0]];
         end
       end
     end
@@ -406,6 +416,7 @@ module jg_cmp_sel
       long_next_q  <= '0;
       long_off_q   <= '0;
       back_pos_q   <= '0;
+      back_next_q  <= '0;
       bytes_q      <= '0;
       aborted_q    <= 1'b0;
     end else begin
@@ -417,6 +428,7 @@ module jg_cmp_sel
         long_next_q  <= long_next_n;
         long_off_q   <= long_off_n;
         back_pos_q   <= back_pos_n;
+        back_next_q  <= back_next_n;
       end
       if (advance) begin
         bytes_q   <= bytes_n;
