@@ -5,57 +5,88 @@ Design
 ------
 
 jg_cmp takes write-back jobs from the granule buffer and returns one insert
-request per job to the tag unit. Jobs of kind ``WbZero`` and ``WbTrivial`` need
-no encoder and become inserts directly (format ``FmtZero`` with length 0, or
-``FmtTrivial`` with length 14, with ``triv``, ``poison`` and ``claim`` copied).
-Jobs of kind ``WbCompress`` go round robin to an encoder engine with a free
-input buffer. There are ``Cfg.NumCmp`` engines, two in the full build, and the
-dispatch works for any count from one to four.
+request per job to the tag unit. Jobs enter through a two-entry input register
+whose ready is a flop. Jobs of kind ``WbZero`` and ``WbTrivial`` need no encoder
+and become inserts directly (format ``FmtZero`` with length 0, or ``FmtTrivial``
+with length 14, with ``triv``, ``poison`` and ``claim`` copied). Jobs of kind
+``WbCompress`` go to the encoder engines strictly in turn, and a job waits for
+its engine to free an input buffer. There are ``Cfg.NumCmp`` engines, two in the
+full build, and the dispatch works for any count from one to four.
 
 Inserts leave the unit in job order, whichever engine finishes first, so two
-write-backs of one granule can never reach the tag unit swapped.
+write-backs of one granule can never reach the tag unit swapped. Because the
+engines take jobs in turn and every engine delivers at the same pace, an insert
+seldom waits for the other engine.
 
-Each engine runs on its own clock through ``jg_clk_gate``. The enable
-(``clk_en_o``) is high while the engine holds a job, an insert not yet taken or
-an output buffer not yet released, while a job or an output-buffer read is
-addressed to it, in reset and in the cycle after it, and while ``cg_force_i`` is
-high.
+Each engine runs on its own clock through ``jg_clk_gate``. The gate enable is
+high while the engine holds a job, an insert not yet taken or an output buffer
+not yet released, while a job or an output-buffer read is addressed to it, in
+reset and in the cycle after it, and while ``cg_force_i`` is high. ``clk_en_o``
+is a registered copy of these enables, one cycle later.
+
+Every output of the unit comes from a flop: the job ready, the read and insert
+channels (``jg_skid``), the output-buffer ready and the output-buffer response,
+which is registered after the engine select and the length mask.
 
 Engine pipeline
 ---------------
 
 An engine reads the 16 lines of a granule into one of two 1-KB input buffers and
-encodes it as the lines arrive. The granule stays in its input buffer until the
+encodes it as the lines arrive. The granule stays in its input buffer until its
 block is complete. With two input buffers the load of the next granule overlaps
-the encoding of the current one, and the encoder handles one 8-byte chunk per
-cycle, so a granule takes 128 cycles when the reads and the insert port keep up.
+the encoding of the current one. The hash stage issues one 8-byte chunk per
+cycle and moves to the next granule in the cycle after the last chunk, so an
+engine takes 128 cycles per granule when jobs are waiting.
 
 The match search follows the parallel LZSS compressor described in *A
 Compressed Memory Hierarchy using an Indirect Index Cache*, section 3.2: the
 work per input byte is done by parallel hardware, eight byte positions per
 cycle. The pipeline has the following stages.
 
-1. Hash. Every position of the chunk is hashed from its next 4 bytes. The hash
-   table has 16 banks of 64 entries, each entry holding a position and the 8
-   bytes that follow it. The lowest position that maps to a bank reads it, and
-   positions with the same hash share the result. The highest position that
-   maps to a bank writes it. Any other position gets no table candidate and is
-   not entered.
-2. Compare. Each position compares its next 8 bytes with the table entry and
+1. Window. The chunk and the word after it are read from the input buffer and
+   registered.
+2. Hash. Every position of the chunk is hashed from its next 4 bytes.
+3. Bank. The hash table has 16 banks of 64 entries, each entry holding a
+   position and the 8 bytes that follow it. The lowest position that maps to a
+   bank reads it, and positions with the same hash share the result. The
+   highest position that maps to a bank writes it. Any other position gets no
+   table candidate and is not entered. The bank addresses, enables and write
+   data are registered.
+4. Table. The banks are read and written from these registers. One flag beside
+   each bank row marks the rows written in the current granule. The first chunk
+   of a granule clears the flags, so the table itself is never cleared and
+   stale entries are never used. The bank output passes the RAM's two
+   registers.
+5. Compare. Each position compares its next 8 bytes with the table entry and
    with every earlier position of the same chunk, and keeps the longest match
-   (the nearest on a tie). A flop bitmap marks the entries written in the
-   current granule and is cleared by the first chunk, so the table itself is
-   never cleared and stale entries are never used.
-3. Select. Matches are taken greedily in position order, up to two new matches
-   per chunk. A match of 8 bytes or more stays open and is extended 8 bytes per
-   cycle by comparing the input with the bytes at its offset.
-4. Count. The bytes of the block are counted as sequences close, and the raw
-   decision is taken (below). While the record queue is full, the sequences of
-   the next chunk are merged into the waiting record.
-5. Pack. Each cycle one sequence with up to 16 literals is packed, followed by
-   the next sequence of the record when it has 8 literals or fewer. The packed
-   bytes are registered and then appended to a staging register, which writes
-   the output buffer one 64-byte word at a time.
+   (the nearest on a tie). The comparisons within the chunk and the room left
+   before the block end are worked out while the banks read.
+6. Select. Matches are taken greedily in position order, at most two new
+   matches per chunk. The landing point of the walk from each start is worked
+   out from the candidates alone, so the state-dependent part is two lookups. A
+   match of 8 bytes or more stays open and is extended 8 bytes per cycle by
+   comparing the input with the bytes at its offset. The position of those
+   bytes for the next chunk is kept in a register. The hash stage marks the
+   first chunk of a granule and the chunk after a skip, where the parse starts
+   afresh.
+7. Count. The bytes that the chunk's sequences add and the literals still
+   pending are summed in a cycle of their own. The next cycle adds them to the
+   block size and takes the raw decision (below).
+8. Records. Sequences of successive chunks are gathered into records of up to
+   four. A record is offered when it is full, when it holds a sequence of more
+   than 16 literals, at the end of the granule, or when the next chunk does not
+   fit. The record queue holds 16 records.
+9. Pack. Each cycle one sequence with up to 16 literals is packed, followed by
+   the next sequence of the record when its literals fit in 16, and by up to
+   two more that are bare matches of three bytes (no literals, no length bytes).
+   The choice is registered, then the literals are fetched and the two halves
+   of the piece are built, then the halves are joined. The piece is appended
+   to a staging register, which writes the output buffer one 64-byte word at a
+   time.
+10. Hold. A finished granule waits in a two-entry queue until 80 cycles
+    (``HoldCycles``) have passed since its last chunk was issued. The packer
+    then already works on the next granule. The hold evens out the packer's
+    tail, so granules leave the engine at the pace of the hash stage.
 
 The end-of-block rules of the LZ4 block format are applied in the select stage.
 A match starts at byte 1,012 or earlier and ends at byte 1,018 or earlier, so
@@ -98,7 +129,7 @@ Interfaces
      - Description
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in, out, in
-     - Write-back job (``jg_wb_job_t``)
+     - Write-back job (``jg_wb_job_t``), ready from a flop
    * - ``gbuf_rd_valid_o``, ``gbuf_rd_ready_i``, ``gbuf_rd_o``
      - out, in, out
      - Line read with entry, line and engine
@@ -113,7 +144,7 @@ Interfaces
      - Output-buffer word read, ready whenever the unit is out of reset
    * - ``obuf_rsp_valid_o``, ``obuf_rsp_data_o``
      - out
-     - Read data, exactly two cycles after the request
+     - Read data, exactly three cycles after the request
    * - ``release_valid_i``, ``release_eng_i``
      - in
      - Release of the oldest unreleased output buffer of an engine
@@ -129,15 +160,22 @@ Verification
 
 The unit testbench is in ``dv/cmp`` and runs under ``make test``, with one and
 with two engines. It reads the shared corpus (``corpus_granules.hex`` in the
-test cases) and adds its own edge cases: random prefixes around the 768-byte
-limit, near-trivial granules, and matches that run into the block end. A granule
-buffer model with random ready and read latency and an insert sink with random
-ready and release delay surround the unit.
+test cases) and adds its own cases: random prefixes around the 768-byte limit,
+near-trivial granules, matches that run into the block end, and shapes that load
+the packer (long closing literal runs, many short matches, alternating literal
+and zero runs). A granule buffer model with random ready and read latency and an
+insert sink with random ready and release delay surround the unit. The sink
+takes inserts whenever its ready is high and reads and releases the output
+buffers in the background.
 
 Every LZ4 block is decoded by the lz4 library and by the testbench's own parser,
 which also checks the end-of-block rules. RAW results are compared byte for
 byte. Zero and trivial decisions and the copied fields are checked against the
 job.
+
+The cycles of a granule are the cycles from the previous insert of the same
+engine to its own insert. A granule counts only when its job had been offered
+before that previous insert, so the engine had a job waiting.
 
 .. list-table::
    :header-rows: 1
@@ -147,18 +185,57 @@ job.
    * - ``cmp_backpressure``
      - every granule with random job kinds, latencies and backpressure, then the clock enables low when idle and high when forced
    * - ``cmp_rate``
-     - cycles per granule per engine over the corpus, back to back, at most 128
+     - every granule at most 128 cycles, with jobs back to back and every port ready, over the corpus in order, each class on its own, backwards and shuffled
    * - ``cmp_ratio``
      - stored bytes over the library's, at most 1.10
    * - ``cmp_raw_bound``
      - no granule stored RAW where the library needs fewer than 698 bytes (768 / 1.10)
    * - ``cmp_reset``
      - reset with jobs, reads and inserts in flight, no port active in reset, a job in the first cycle after it, then traffic
+   * - ``cmp_stalls``
+     - slow line reads under a raw copy, and inserts held off until finished granules wait in the engines
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties sit at the end of the module that holds their signals.
+All are hit by the tests above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover property
+     - Module
+     - Test plan cover point
+   * - ``cp_result_lz4``, ``cp_result_raw``
+     - ``jg_cmp_pack``
+     - every corpus class
+   * - ``cp_raw_decision``, ``cp_raw_after_sequences``, ``cp_skip_to_last``
+     - ``jg_cmp_sel``, ``jg_cmp_pack``, ``jg_cmp_eng``
+     - RAW above 768 bytes
+   * - ``cp_lz4_near_limit``
+     - ``jg_cmp_pack``
+     - LZ4 close to 768 bytes
+   * - ``cp_result_zero``, ``cp_result_trivial``, ``cp_pass_zero``, ``cp_pass_trivial``
+     - ``jg_cmp_pack``, ``jg_cmp``
+     - TRIVIAL and ZERO decisions
+   * - ``cp_long_match_to_end``
+     - ``jg_cmp_sel``
+     - end-of-block rules
+   * - ``cp_raw_write_stall``, ``cp_finish_stall``, ``cp_no_free_buffer``
+     - ``jg_cmp_pack``
+     - stalls of the packer
+   * - ``cp_record_merge``, ``cp_record_full``, ``cp_four_sequences``, ``cp_hash_credit_stall``
+     - ``jg_cmp_sel``, ``jg_cmp_pack``, ``jg_cmp_eng``
+     - packer under load
+   * - ``cp_insert_stall``, ``cp_insert_held``, ``cp_insert_order_wait``, ``cp_engine_busy``
+     - ``jg_cmp``, ``jg_cmp_eng``
+     - insert and job port stalls
 
 Measured results
 ----------------
 
-Fixed seeds 1 to 5, each giving the same figures, in both simulators:
+Seed 1, in the simulator (``make sim SUITE=cmp_e2`` and ``SUITE=cmp_e1``):
 
 .. list-table::
    :header-rows: 1
@@ -167,62 +244,57 @@ Fixed seeds 1 to 5, each giving the same figures, in both simulators:
      - Target
      - One engine
      - Two engines
-   * - Cycles per granule per engine, back to back
+   * - Cycles per granule per engine, worst granule
      - 128 or less
-     - 121.3
-     - 121.9
-   * - Stored bytes over the library's
+     - 128
+     - 128
+   * - Stored bytes over the library's (corpus and the testbench's cases)
      - 1.10 or less
-     - 1.021
-     - 1.021
+     - 1.019
+     - 1.019
    * - Granules stored RAW where the library needs fewer than 698 bytes
      - none
      - 0
      - 0
 
-By class, with two engines:
+At the top level the corpus alone is stored at 1.023 times the library's
+(``make sim SUITE=top_full TEST=uc2_corpus``).
+
+Synthesis of the two-engine unit at the slow corner (``make synth SYN_TOP=jg_cmp``):
 
 .. list-table::
    :header-rows: 1
 
-   * - Class
-     - Stored bytes
-     - Library bytes
-     - Cycles per granule per engine
-   * - smallint
-     - 29,696
-     - 29,312
-     - 121.4
-   * - pointer
-     - 19,131
-     - 17,999
-     - 130.2
-   * - text
-     - 32,768
-     - 31,723
-     - 128.1
-   * - float
-     - 31,105
-     - 30,588
-     - 116.6
-   * - limit
-     - 11,515
-     - 11,524
-     - 130.4
+   * - Figure
+     - Value
+   * - Cells
+     - 472,715
+   * - Registers
+     - 61,473
+   * - Register-file macros
+     - 152
+   * - Area
+     - 76,619 µm²
+   * - Worst setup slack at 2.5 ns
+     - 0 ps (enable of an engine clock gate, from ``obuf_rd_valid_i``)
+   * - Worst setup slack between registers
+     - 59 ps (parse stage, from the back-reference position to the parse skid register)
+   * - Slack on the synthesis estimate of the layout
+     - 118 ps
 
-The per-class rate includes about 24 cycles of pipeline fill in each run, which
-weighs on the short runs. Granules that are not cut short by the raw decision
-take 128 to 129 cycles each.
+The unit has not been laid out, because at this size the layout flow is
+impractical.
 
 Known limitations
 -----------------
 
 * A granule that is not cut short by the raw decision needs exactly 128 cycles
-  in the hash stage, so an engine has no margin on such granules. The target is
-  met on the corpus because RAW granules end early.
-* Pointer granules are stored about 6% larger than by the library.
+  in the hash stage, so an engine has no margin on such granules.
+* The packer handles two sequences per cycle, or four when the last two are
+  bare matches. A granule of more than about 250 sequences, few of them bare,
+  would need more than 128 packer cycles. None of the corpus or testbench
+  granules comes near.
+* The insert hold adds up to 80 cycles to the write-back of a granule whose
+  packer finished early.
 * The input buffers are flops (16,384 per engine) because the hash, select and
-  pack stages read them at unaligned offsets in the same cycle. Synthesis of the
-  two-engine unit at the slow corner gives about 404,000 cells, 48,000 of them
-  registers, and 152 register-file macros, and meets 2.5 ns with about 30 ps to
-  spare before layout.
+  pack stages read them at unaligned offsets in the same cycle.
