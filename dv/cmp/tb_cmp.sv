@@ -149,7 +149,7 @@ module tb_cmp #(
     add("edge", g);
   endfunction
 
-  // shapes that load the packer: long closing literals, many short matches, long literal runs
+  // shapes that load the packer
   function automatic void add_shapes();
     granule_t g;
     for (int length = 100; length <= 760; length += 55) begin
@@ -342,8 +342,8 @@ module tb_cmp #(
     end
   end
 
-  // cycles per granule: the gap since the previous insert of the same engine, counted only when
-  // the granule's job was already offered at that insert, so the engine had a job waiting
+  // a granule counts only when its job was offered before the previous insert of its engine,
+  // which then had a job waiting
   longint unsigned eng_last_insert[Engines];
   bit              eng_seen       [Engines];
   longint unsigned worst_gap;
@@ -491,8 +491,7 @@ module tb_cmp #(
     checked++;
   endtask
 
-  // insert sink: takes inserts whenever its random ready allows, and checks them in order, each
-  // by reading its output buffer and then releasing it
+  // insert sink, with the checks and releases in order in the background
   jg_ins_req_t ins_queue[$];
 
   initial begin
@@ -662,7 +661,7 @@ module tb_cmp #(
     measure_gaps = 1'b1;
     stream(0, corpus.size(), per_granule);
 
-    // each class on its own, so short runs of one class follow each other
+    // each class on its own
     first = 0;
     while (first < corpus.size()) begin
       int count = 1;
@@ -673,7 +672,7 @@ module tb_cmp #(
       first += count;
     end
 
-    // the corpus backwards and shuffled, so each granule also follows other shapes
+    // the corpus backwards and shuffled
     begin
       int order[$];
       for (int i = corpus.size() - 1; i >= 0; i--) order.push_back(i);
@@ -741,8 +740,7 @@ module tb_cmp #(
            ), errors_before);
   endtask
 
-  // slow line reads under a raw copy, and inserts held off long enough that finished granules
-  // wait in the engines
+  // slow line reads and held-off inserts
   task automatic test_stalls(string name);
     int unsigned errors_before = errors;
     int unsigned checked_before = checked;

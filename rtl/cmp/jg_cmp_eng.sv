@@ -389,8 +389,7 @@ module jg_cmp_eng
       .count_o     (ins_count)
   );
 
-  // the hold evens out the packer's tail, so granules leave the engine at the pace of the hash
-  // stage; a granule waits here only when its packer finished early
+  // the hold evens out the packer's tail, and granules leave at the pace of the hash stage
   logic [Slots-1:0][HoldW-1:0] hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -44,7 +44,7 @@ module jg_cmp_hash
     return count;
   endfunction
 
-  // window stage: the chunk and the word after it, read at issue
+  // window stage
   logic                 win_valid_q;
   logic                 win_slot_q;
   logic                 win_restart_q;
@@ -108,8 +108,9 @@ module jg_cmp_hash
     end
   end
 
-  // bank stage: the lowest position reads a bank, the highest position writes it, and
-  // positions with the same hash share the read
+  // bank stage
+  // the lowest position reads a bank and the highest writes it, and positions with the same hash
+  // share the read
   logic [HashBanks-1:0]      bank_rd;
   logic [HashBanks-1:0][2:0] bank_rd_sel;
   logic [HashBanks-1:0]      bank_wr;
@@ -183,8 +184,8 @@ module jg_cmp_hash
     end
   end
 
-  // rows written in this granule, one flag beside each bank row; the first chunk of a granule
-  // clears them, so the table itself is never cleared
+  // one flag per bank row marks the rows written in this granule, and the first chunk of a
+  // granule clears the flags instead of the table
   logic [HashBanks-1:0][HashRows-1:0] seen_q;
   logic [HashBanks-1:0]               bank_seen;
   logic                               fresh;

@@ -258,8 +258,7 @@ module jg_cmp_pack
   localparam int unsigned PartACountW = $clog2(PartABytes + 1);
   localparam int unsigned PartBCountW = $clog2(PartBBytes + 1);
 
-  // the byte selects below use 5-bit and 3-bit positions, so every source is padded with zeros to
-  // a power of two and no select can run past its end
+  // sources are padded with zeros to a power of two, and no 5-bit or 3-bit select runs past the end
   logic [4*WordBytes-1:0][7:0] window;
   logic [4*WordBytes-1:0][7:0] window_b;
   logic [            7:0][7:0] tail_a_pad;

@@ -36,9 +36,8 @@ package jg_cmp_pkg;
   // cycles from the issue of a granule's last chunk to its insert, at the least
   localparam int unsigned HoldCycles = 80;
 
-  // output packing: per cycle one sequence with up to 16 literals, the next one when its literals
-  // fit in 16 as well, and up to two bare matches after that;
-  // a chunk closes at most three sequences, and a record holds the sequences of several chunks
+  // output packing
+  // a chunk closes at most three sequences, and a record holds those of several chunks
   localparam int unsigned LitPerCycle = 16;
   localparam int unsigned ExtMax = 4;
   localparam int unsigned PieceBytes = 57;
@@ -98,8 +97,8 @@ package jg_cmp_pkg;
     return total;
   endfunction
 
-  // the extra length bytes themselves: 255 for every full step, then the remainder; the steps
-  // are counted by parallel compares rather than by repeated subtraction
+  // the extra length bytes themselves, 255 for every full step and then the remainder, with the
+  // steps counted by parallel compares
   function automatic logic [ExtMax-1:0][7:0] ext_bytes(logic [PosW-1:0] value);
     logic [ExtMax-1:0][7:0] bytes;
     logic [PosW-1:0] rest;

@@ -84,8 +84,7 @@ module jg_cmp_sel
   assign back_bytes = back_pair[back_pos[2:0]+:WordBytes];
   assign here_bytes = inbuf_i[info_i.slot][info_i.chunk];
 
-  // where the greedy walk lands from each start in the chunk; this needs only the candidates, so
-  // it is worked out beside the state and the walk itself is two lookups
+  // landing point of the greedy walk from each start, worked out from the candidates alone
   localparam int unsigned Starts = 2 * WordBytes;
 
   logic [Starts-1:0][3:0] first_from;
@@ -177,8 +176,7 @@ module jg_cmp_sel
       cursor = 4'(covered - base);
     end
 
-    // at most two new matches fit in a chunk, the second starting at position 4 or later; the
-    // literal count of the first comes from a table when the literals began before this chunk
+    // at most two new matches fit in a chunk, the second starting at position 4 or later
     pick = long_continues ? 4'(WordBytes) : first_from[cursor];
     open = 1'b1;
     for (int step = 0; step < 2; step++) begin
@@ -325,9 +323,8 @@ module jg_cmp_sel
   assign bytes_n = bytes_done + counted.chunk_bytes;
   assign over    = (bytes_n + counted.pending) > CountW'(jg_pkg::MaxLz4Stored);
 
-  // records wait in an output register and take the sequences of later chunks until they are full,
-  // so that a fifo entry carries as much work as it can. A record with a long literal run is
-  // offered at once instead, because the packer can start on it.
+  // records wait in an output register and take the sequences of later chunks until they are full.
+  // A record with a long literal run is offered at once, because the packer can start on it.
   logic                 new_valid;
   rec_t                 new_rec;
   logic [RecCountW-1:0] new_count;
