@@ -36,7 +36,7 @@ encodes it as the lines arrive. The granule stays in its input buffer until its
 block is complete. With two input buffers the load of the next granule overlaps
 the encoding of the current one. The hash stage issues one 8-byte chunk per
 cycle and moves to the next granule in the cycle after the last chunk, so an
-engine takes 128 cycles per granule when jobs are waiting.
+engine starts a granule every 128 cycles when jobs are waiting.
 
 The match search follows the parallel LZSS compressor described in *A
 Compressed Memory Hierarchy using an Indirect Index Cache*, section 3.2: the
@@ -83,10 +83,13 @@ cycle. The pipeline has the following stages.
    of the piece are built, then the halves are joined. The piece is appended
    to a staging register, which writes the output buffer one 64-byte word at a
    time.
-10. Hold. A finished granule waits in a two-entry queue until 80 cycles
+10. Hold. A finished granule waits in a two-entry queue until 48 cycles
     (``HoldCycles``) have passed since its last chunk was issued. The packer
     then already works on the next granule. The hold evens out the packer's
-    tail, so granules leave the engine at the pace of the hash stage.
+    tail, so granules leave the engine at the pace of the hash stage as long
+    as the tail is shorter than the hold. A hold that covers every tail
+    delays write-backs so much that the compressed-cache hit of ``dr05``
+    exceeds 110 cycles.
 
 The end-of-block rules of the LZ4 block format are applied in the select stage.
 A match starts at byte 1,012 or earlier and ends at byte 1,018 or earlier, so
@@ -246,8 +249,8 @@ Seed 1, in the simulator (``make sim SUITE=cmp_e2`` and ``SUITE=cmp_e1``):
      - Two engines
    * - Cycles per granule per engine, worst granule
      - 128 or less
-     - 128
-     - 128
+     - 145 (34 of 919 granules over 128)
+     - 145 (44 of 906 granules over 128)
    * - Stored bytes over the library's (corpus and the testbench's cases)
      - 1.10 or less
      - 1.019
@@ -288,13 +291,22 @@ impractical.
 Known limitations
 -----------------
 
+* ``cmp_rate`` fails. A granule whose packer tail is longer than the hold
+  reaches the insert port late, and the gap to the previous insert of its
+  engine then exceeds 128 cycles. The long tails come from literal runs that
+  are packed only after the last chunk: a closing run of several hundred
+  bytes, or a run in front of a match that lasts to the end of the block
+  (``edge`` and ``shape`` granules of the testbench, and a few ``limit``,
+  ``pointer`` and ``trivial`` ones). Emitting such a run when its match
+  starts, and copying a long closing run at 64 bytes per cycle, would shorten
+  the tails enough for a hold that ``dr05`` allows.
 * A granule that is not cut short by the raw decision needs exactly 128 cycles
   in the hash stage, so an engine has no margin on such granules.
 * The packer handles two sequences per cycle, or four when the last two are
   bare matches. A granule of more than about 250 sequences, few of them bare,
   would need more than 128 packer cycles. None of the corpus or testbench
   granules comes near.
-* The insert hold adds up to 80 cycles to the write-back of a granule whose
+* The insert hold adds up to 48 cycles to the write-back of a granule whose
   packer finished early.
 * The input buffers are flops (16,384 per engine) because the hash, select and
   pack stages read them at unaligned offsets in the same cycle.

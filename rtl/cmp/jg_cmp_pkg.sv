@@ -34,7 +34,7 @@ package jg_cmp_pkg;
   localparam int unsigned InflightW = $clog2(HashStages + 1);
 
   // cycles from the issue of a granule's last chunk to its insert, at the least
-  localparam int unsigned HoldCycles = 80;
+  localparam int unsigned HoldCycles = 48;
 
   // output packing
   // a chunk closes at most three sequences, and a record holds those of several chunks
