@@ -271,19 +271,19 @@ Synthesis of the two-engine unit at the slow corner (``make synth SYN_TOP=jg_cmp
    * - Figure
      - Value
    * - Cells
-     - 472,715
+     - 470,593
    * - Registers
-     - 61,473
+     - 61,477
    * - Register-file macros
      - 152
    * - Area
-     - 76,619 µm²
+     - 76,366 µm²
    * - Worst setup slack at 2.5 ns
      - 0 ps (enable of an engine clock gate, from ``obuf_rd_valid_i``)
    * - Worst setup slack between registers
-     - 59 ps (parse stage, from the back-reference position to the parse skid register)
+     - 28 ps (parse stage, from the back-reference word to the parse skid register)
    * - Slack on the synthesis estimate of the layout
-     - 118 ps
+     - 41 ps
 
 The unit has not been laid out, because at this size the layout flow is
 impractical.
