@@ -29,12 +29,22 @@ package jg_cmp_pkg;
   localparam int unsigned KeyBytes = 8;
   localparam int unsigned EntryW = OffW + 8 * KeyBytes;
 
-  // output packing: per cycle one sequence with up to 16 literals, and one with up to 8 after it
+  // chunks between issue and the info fifo: window, hash, bank, two read stages and the result
+  localparam int unsigned HashStages = 6;
+  localparam int unsigned InflightW = $clog2(HashStages + 1);
+
+  // cycles from the issue of a granule's last chunk to its insert, at the least
+  localparam int unsigned HoldCycles = 48;
+
+  // output packing
+  // a chunk closes at most three sequences, and a record holds those of several chunks
   localparam int unsigned LitPerCycle = 16;
   localparam int unsigned ExtMax = 4;
-  localparam int unsigned PieceBytes = 42;
+  localparam int unsigned PieceBytes = 57;
   localparam int unsigned StageBytes = jg_pkg::LineBytes + PieceBytes;
-  localparam int unsigned SeqPerRec = 3;
+  localparam int unsigned ChunkSeqs = 3;
+  localparam int unsigned SeqPerRec = 4;
+  localparam int unsigned RecCountW = $clog2(SeqPerRec + 1);
 
   typedef logic [Slots-1:0][GranuleWords-1:0][WordW-1:0] inbuf_t;
 
@@ -46,6 +56,7 @@ package jg_cmp_pkg;
 
   typedef struct packed {
     logic                  slot;
+    logic                  restart;
     logic [ChunkW-1:0]     chunk;
     cand_t [WordBytes-1:0] cand;
   } chunk_info_t;
@@ -86,23 +97,32 @@ package jg_cmp_pkg;
     return total;
   endfunction
 
-  // the extra length bytes themselves: 255 for every full step, then the remainder
+  // the extra length bytes themselves, 255 for every full step and then the remainder, with the
+  // steps counted by parallel compares
   function automatic logic [ExtMax-1:0][7:0] ext_bytes(logic [PosW-1:0] value);
     logic [ExtMax-1:0][7:0] bytes;
     logic [PosW-1:0] rest;
-    logic done;
+    logic [7:0] tail;
+    int unsigned steps;
     rest  = value - PosW'(15);
+    steps = 0;
+    for (int i = 1; i < ExtMax; i++) begin
+      if (rest >= PosW'(255 * i)) begin
+        steps = i;
+      end
+    end
+    tail = rest[7:0];
+    for (int i = 1; i < ExtMax; i++) begin
+      if (steps == i) begin
+        tail = 8'(rest - PosW'(255 * i));
+      end
+    end
     bytes = '0;
-    done  = 1'b0;
     for (int i = 0; i < ExtMax; i++) begin
-      if (!done) begin
-        if (rest >= PosW'(255)) begin
-          bytes[i] = 8'hff;
-          rest     = rest - PosW'(255);
-        end else begin
-          bytes[i] = rest[7:0];
-          done     = 1'b1;
-        end
+      if (i < steps) begin
+        bytes[i] = 8'hff;
+      end else if (i == steps) begin
+        bytes[i] = tail;
       end
     end
     return bytes;
