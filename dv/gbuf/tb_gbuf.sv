@@ -1325,10 +1325,14 @@ module tb;
     end_test();
   endtask
 
-  // the drain of INVALIDATE and FORMAT ends on a held write, which must not be taking its claim
+  // the drain of INVALIDATE and FORMAT ends on a held write, which must not keep a claim
+  // granted while it is shown as held: the claim goes back and the write stays without it
+  logic held_grant_q;
+
   always @(posedge clk) begin
-    if (rst_n && wr_held && claim_ready)
-      fail("write shown as held in the cycle its claim is taken");
+    held_grant_q <= rst_n && wr_held && claim_valid && claim_ready && !dut.claim_own_q;
+    if (rst_n && held_grant_q && dut.claim_own_q)
+      fail("write shown as held kept the claim granted in that cycle");
   end
 
   // selection and direct write to the same entry in one cycle

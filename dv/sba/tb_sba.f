@@ -1,5 +1,6 @@
 ../../rtl/common/jg_pkg.sv
 ../../rtl/common/jg_rr_arb.sv
+../../rtl/common/jg_skid.sv
 ../../rtl/common/jg_ram_tile.sv
 ../../rtl/common/jg_ram_1rw.sv
 ../../dv/models/jg_sim_sram.sv

@@ -4,7 +4,10 @@ module tb;
   localparam jg_cfg_t Cfg = JgCfgSmall;
   localparam int unsigned Rows = 2 * Cfg.SubBlocks;
   localparam int unsigned Cycles = 6000;
-  localparam int unsigned ReadLatencyMax = 2;
+  // a read answers three cycles after the grant and four or more after its handshake
+  localparam int unsigned GrantLatency = 3;
+  localparam int unsigned ReadLatencyMin = 4;
+  localparam int unsigned ReadLatencyMax = 16;
 
   logic                    clk;
   logic                    rst_n;
@@ -103,6 +106,8 @@ module tb;
   jg_data_t    sr_expect       [   $];
   int unsigned dr_due          [   $];
   int unsigned sr_due          [   $];
+  int unsigned dr_sent         [   $];
+  int unsigned sr_sent         [   $];
   int unsigned accesses;
   int unsigned parallel_cycles;
 
@@ -115,24 +120,27 @@ module tb;
     end else begin
       int unsigned granted;
       granted = 0;
-      if (gw_valid && gw_ready) begin
-        model[{gw.addr.ptr, gw.addr.half}] = gw.data;
+      // the ports sit behind skid buffers, so the array order is the order of the grants
+      if (dut.port_valid[0] && dut.port_ready[0]) begin
+        model[{dut.gw.addr.ptr, dut.gw.addr.half}] = dut.gw.data;
         granted++;
       end
-      if (iw_valid && iw_ready) begin
-        model[{iw.addr.ptr, iw.addr.half}] = iw.data;
+      if (dut.port_valid[1] && dut.port_ready[1]) begin
+        model[{dut.iw.addr.ptr, dut.iw.addr.half}] = dut.iw.data;
         granted++;
       end
-      if (dr_valid && dr_ready) begin
-        dr_expect.push_back(model[{dr_addr.ptr, dr_addr.half}]);
-        dr_due.push_back(cycle + ReadLatencyMax);
+      if (dut.port_valid[2] && dut.port_ready[2]) begin
+        dr_expect.push_back(model[{dut.port_addr[2].ptr, dut.port_addr[2].half}]);
+        dr_due.push_back(cycle + GrantLatency);
         granted++;
       end
-      if (sr_valid && sr_ready) begin
-        sr_expect.push_back(model[{sr_addr.ptr, sr_addr.half}]);
-        sr_due.push_back(cycle + ReadLatencyMax);
+      if (dut.port_valid[3] && dut.port_ready[3]) begin
+        sr_expect.push_back(model[{dut.port_addr[3].ptr, dut.port_addr[3].half}]);
+        sr_due.push_back(cycle + GrantLatency);
         granted++;
       end
+      if (dr_valid && dr_ready) dr_sent.push_back(cycle);
+      if (sr_valid && sr_ready) sr_sent.push_back(cycle);
       accesses += granted;
       if (granted > 1) parallel_cycles++;
 
@@ -168,7 +176,11 @@ module tb;
           fail("sba_ports decoder response with no read");
         end else begin
           if (dr_rsp_data !== dr_expect.pop_front()) fail("sba_ports decoder read data");
-          if (dr_due.pop_front() != cycle) fail("sba_ports decoder read latency");
+          int unsigned sent;
+          sent = dr_sent.pop_front();
+          if (dr_due.pop_front() != cycle) fail("sba_ports decoder read latency after grant");
+          if (cycle - sent < ReadLatencyMin || cycle - sent > ReadLatencyMax)
+            fail("sba_ports decoder read latency after handshake");
         end
       end
       if (sr_rsp_valid) begin
@@ -176,7 +188,11 @@ module tb;
           fail("sba_ports scatter response with no read");
         end else begin
           if (sr_rsp_data !== sr_expect.pop_front()) fail("sba_ports scatter read data");
-          if (sr_due.pop_front() != cycle) fail("sba_ports scatter read latency");
+          int unsigned sent;
+          sent = sr_sent.pop_front();
+          if (sr_due.pop_front() != cycle) fail("sba_ports scatter read latency after grant");
+          if (cycle - sent < ReadLatencyMin || cycle - sent > ReadLatencyMax)
+            fail("sba_ports scatter read latency after handshake");
         end
       end
     end

@@ -15,16 +15,22 @@ module jg_fifo #(
     output logic [CountW-1:0] count_o
 );
 
-  T                  mem_q    [Depth];
+  T                  mem_q       [Depth];
+  T                  head_q;
   logic [  PtrW-1:0] wr_ptr_q;
   logic [  PtrW-1:0] rd_ptr_q;
+  logic [  PtrW-1:0] rd_ptr_next;
   logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_next;
+  logic              full_q;
+  logic              empty_q;
   logic              push;
   logic              pop;
 
-  assign push_ready_o = (count_q != CountW'(Depth));
-  assign pop_valid_o  = (count_q != '0);
-  assign pop_data_o   = mem_q[rd_ptr_q];
+  // flags and the head entry come straight from registers
+  assign push_ready_o = !full_q;
+  assign pop_valid_o  = !empty_q;
+  assign pop_data_o   = head_q;
   assign count_o      = count_q;
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
@@ -33,23 +39,32 @@ module jg_fifo #(
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  always_comb begin
+    count_next = count_q;
+    if (push && !pop) begin
+      count_next = count_q + 1'b1;
+    end else if (pop && !push) begin
+      count_next = count_q - 1'b1;
+    end
+  end
+
+  assign rd_ptr_next = pop ? next_ptr(rd_ptr_q) : rd_ptr_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
+      full_q   <= 1'b0;
+      empty_q  <= 1'b1;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
       end
-      if (pop) begin
-        rd_ptr_q <= next_ptr(rd_ptr_q);
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
+      rd_ptr_q <= rd_ptr_next;
+      count_q  <= count_next;
+      full_q   <= (count_next == CountW'(Depth));
+      empty_q  <= (count_next == '0);
     end
   end
 
@@ -60,9 +75,20 @@ module jg_fifo #(
     end
   end
 
+  // the head is the entry at the next read pointer, or the pushed entry when that is the only one
+  always_ff @(posedge clk_i) begin
+    if (push && (count_q == '0 || (pop && count_q == CountW'(1)))) begin
+      head_q <= push_data_i;
+    end else if (pop) begin
+      head_q <= mem_q[rd_ptr_next];
+    end
+  end
+
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountW'(Depth));
+  a_head_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_valid_o |-> pop_data_o == mem_q[rd_ptr_q]);
   a_pop_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(

@@ -72,12 +72,13 @@ module jg_ram_1r1w #(
     localparam int unsigned RowAddrW = $clog2(TileDepth);
     localparam int unsigned RowSelW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PadW = Cols * TileWidth;
+    localparam int unsigned RowSlots = 2 ** RowSelW;
 
     logic [     PadW-1:0] wdata_pad;
     logic [  RowSelW-1:0] rrow_sel;
     logic [  RowSelW-1:0] wrow_sel;
     logic [  RowSelW-1:0] rrow_sel_d1;
-    logic [     PadW-1:0] row_rdata   [Rows];
+    logic [     PadW-1:0] row_rdata   [RowSlots];
     logic [TileAddrW-1:0] tile_raddr;
     logic [TileAddrW-1:0] tile_waddr;
 
@@ -112,6 +113,11 @@ module jg_ram_1r1w #(
         );
         assign row_rdata[row][col*TileWidth+:TileWidth] = tile_rdata[TileWidth-1:0];
       end
+    end
+
+    // the row select can name a slot past the last row, which reads as zero
+    for (genvar slot = Rows; slot < RowSlots; slot++) begin : g_pad_row
+      assign row_rdata[slot] = '0;
     end
 
     always_ff @(posedge clk_i) begin

@@ -73,11 +73,12 @@ module jg_ram_1rw #(
     localparam int unsigned RowAddrW = $clog2(TileDepth);
     localparam int unsigned RowSelW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PadW = Cols * TileWidth;
+    localparam int unsigned RowSlots = 2 ** RowSelW;
 
     logic [   PadW-1:0] wdata_pad;
     logic [ RowSelW-1:0] row_sel;
     logic [ RowSelW-1:0] row_sel_d1;
-    logic [   PadW-1:0] row_rdata[Rows];
+    logic [   PadW-1:0] row_rdata[RowSlots];
     logic [TileAddrW-1:0] tile_addr;
 
     assign wdata_pad = PadW'(wdata_i);
@@ -105,6 +106,11 @@ module jg_ram_1rw #(
         );
         assign row_rdata[row][col*TileWidth+:TileWidth] = tile_rdata[TileWidth-1:0];
       end
+    end
+
+    // the row select can name a slot past the last row, which reads as zero
+    for (genvar slot = Rows; slot < RowSlots; slot++) begin : g_pad_row
+      assign row_rdata[slot] = '0;
     end
 
     always_ff @(posedge clk_i) begin

@@ -167,6 +167,13 @@ module jg_gbuf
   logic                                             fs_expand_q;
   logic                                             fs_last_q;
   logic                                             fs_skip;
+  jg_gbuf_idx_t                                     fs_load_entry;
+  jg_line_idx_t                                     fs_load_line;
+  logic                                             ln_skid_valid_q;
+  line_t                                            ln_skid_q;
+  logic                                             ln_valid;
+  line_t                                            ln;
+  logic                                             ln_take;
   logic                                             fs_done;
   logic                                             fs_store;
   logic                                             fs_load;
@@ -192,18 +199,34 @@ module jg_gbuf
   logic                                             frq_fire;
   entry_vec_t                                       fill_cand;
   entry_vec_t                                       fill_start;
+  logic                                             fill_any;
+  jg_gbuf_idx_t                                     fill_pick;
+  logic                                             fr_valid;
+  logic                                             fr_ready;
+  logic                                             fr_take;
+  fill_rsp_t                                        fr;
   logic                                             fr_fire;
   logic                                             fill_err_fire;
   logic                                             fill_done_fire;
   jg_gbuf_idx_t                                     fr_entry;
 
   // read lookup
+  logic                                             rd_skid_valid_q;
+  rd_req_t                                          rd_skid_q;
+  logic                                             rd_advance;
   logic                                             rd_q_valid;
   rd_req_t                                          rd_q;
   entry_vec_t                                       rd_hit_vec;
   logic                                             rd_hit;
   jg_gbuf_idx_t                                     rd_idx;
   logic                                             rd_line_now;
+  entry_vec_t                                       rd_line_vec;
+  logic                                             rd_poison;
+  entry_vec_t                                       wr_line_vec;
+  entry_vec_t                                       held_line_vec;
+  entry_vec_t                                       held_sel;
+  logic                                             held_poison;
+  logic                                             held_dirty;
   logic                                             rd_park;
   logic                                             rd_park_ready;
   logic                                             rd_park_err;
@@ -281,6 +304,8 @@ module jg_gbuf
   logic                                             claim_req_q;
   logic                                             claim_own_q;
   logic                                             claim_fire;
+  logic                                             claim_keep;
+  logic                                             claim_back;
   logic                                             claim_release;
 
   // allocation
@@ -307,6 +332,9 @@ module jg_gbuf
   logic         [         39:0]                     cm_tail;
 
   // encoder reads
+  logic                                             ei_skid_valid_q;
+  enc_rd_t                                          ei_skid_q;
+  logic                                             ei_advance;
   logic                                             ei_valid_q;
   enc_rd_t                                          ei_q;
   logic                                             ep1_valid_q;
@@ -330,6 +358,8 @@ module jg_gbuf
   logic                                             trig_demand;
   logic                                             trig_victim;
   logic                                             trigger;
+  logic                                             trig_pend_q;
+  jg_gbuf_idx_t                                     trig_idx_q;
 
   // maintenance
   mnt_state_e                                       mnt_state_q;
@@ -338,21 +368,37 @@ module jg_gbuf
   entry_vec_t                                       zero_hit_vec;
   entry_vec_t                                       entry_idle;
   logic                                             all_idle;
+  logic                                             mnt_block;
+  logic                                             drop_idle_q;
+  logic                                             zero_none_q;
+  logic                                             zero_idle_q;
+  logic                                             err_arm_q;
+  logic         [     RelW-1:0]                     rel_in_q;
   logic                                             mnt_drop_fire;
   entry_vec_t                                       drop_mask;
   entry_vec_t                                       mnt_drop_mask;
   logic                                             mnt_done_d;
   logic         [     RelW-1:0]                     rel_q;
   logic         [     RelW-1:0]                     rel_add;
+  logic         [     RelW-1:0]                     rel_next;
+  logic                                             mnt_idle_q;
 
   // status
+  logic                                             busy_d;
   logic                                             err_valid_d;
+  logic                                             err_rd_q;
+  logic                                             err_fill_q;
+  jg_granule_t                                      err_rd_granule_q;
+  jg_granule_t                                      err_fill_granule_q;
   jg_granule_t                                      err_granule_d;
   logic         [ HitPendW-1:0]                     hit_pend_q;
   logic         [          1:0]                     hit_add;
 
-  assign struct_block = fill_err_fire || mnt_drop_fire;
-  assign dirty_count  = count_ones(dirty_q);
+  // Lookups, allocations and commits stop while a failed fill is armed and while a drop
+  // waits, so both are decided from flops and the entries they test cannot change meanwhile.
+  assign mnt_block = (mnt_state_q == MntDropWait) || (mnt_state_q == MntZeroWait);
+  assign struct_block = err_arm_q || mnt_block;
+  assign dirty_count = count_ones(dirty_q);
   assign queued_count = count_ones(wb_want_q & dirty_q & ~flight_q);
 
   always_comb begin
@@ -361,6 +407,9 @@ module jg_gbuf
                        (frq_valid_q && frq_entry_q == jg_gbuf_idx_t'(e));
       lines_ready[e] = (&line_valid_q[e]) || poison_q[e];
       rd_hit_vec[e] = valid_q[e] && (granule_q[e] == rd_q.granule);
+      rd_line_vec[e] = line_valid_q[e][rd_q.line];
+      wr_line_vec[e] = line_valid_q[e][wq.line];
+      held_line_vec[e] = line_valid_q[e][held_q.line];
       wr_hit_vec[e] = valid_q[e] && (granule_q[e] == wq.granule);
       held_hit_vec[e] = valid_q[e] && (granule_q[e] == held_q.granule);
       zero_hit_vec[e] = valid_q[e] && (granule_q[e] == mnt_granule_q);
@@ -383,29 +432,52 @@ module jg_gbuf
       .rdata_o(port_rdata)
   );
 
-  assign port_req[PortFill] = fs_valid_q && !fs_skip;
-  assign port_we[PortFill] = 1'b1;
-  assign port_addr[PortFill] = {fs_entry_q, fs_line_q};
+  assign port_req[PortFill]   = fs_valid_q && !fs_skip;
+  assign port_we[PortFill]    = 1'b1;
+  assign port_addr[PortFill]  = {fs_entry_q, fs_line_q};
   assign port_wdata[PortFill] = fs_data_q;
 
-  assign port_req[PortRead] = ri_valid_q && !ri_err_q && ri_room;
-  assign port_we[PortRead] = 1'b0;
-  assign port_addr[PortRead] = {ri_entry_q, ri_line_q};
+  assign port_req[PortRead]   = ri_valid_q && !ri_err_q && ri_room;
+  assign port_we[PortRead]    = 1'b0;
+  assign port_addr[PortRead]  = {ri_entry_q, ri_line_q};
   assign port_wdata[PortRead] = '0;
 
-  assign port_req[PortEnc] = ei_valid_q;
-  assign port_we[PortEnc] = 1'b0;
-  assign port_addr[PortEnc] = {ei_q.entry, ei_q.line};
-  assign port_wdata[PortEnc] = '0;
+  assign port_req[PortEnc]    = ei_valid_q;
+  assign port_we[PortEnc]     = 1'b0;
+  assign port_addr[PortEnc]   = {ei_q.entry, ei_q.line};
+  assign port_wdata[PortEnc]  = '0;
+
+  // decoded lines, through a skid register so that the ready comes from a flop
+  assign line_ready_o         = !ln_skid_valid_q;
+  assign ln_valid             = ln_skid_valid_q || line_valid_i;
+  assign ln                   = ln_skid_valid_q ? ln_skid_q : line_i;
+  assign ln_take              = !exp_busy && (!fs_valid_q || fs_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ln_skid_valid_q <= 1'b0;
+    end else if (ln_take) begin
+      ln_skid_valid_q <= 1'b0;
+    end else if (line_valid_i && line_ready_o) begin
+      ln_skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!ln_take && line_valid_i && line_ready_o) begin
+      ln_skid_q <= line_i;
+    end
+  end
 
   // fill write stage, fed by the decoder or the expander
-  assign fs_skip = written_q[fs_entry_q][fs_line_q];
   assign fs_store = fs_valid_q && !fs_skip && port_gnt[PortFill];
   assign fs_done = fs_valid_q && (fs_skip || port_gnt[PortFill]);
   assign exp_line_ready = !fs_valid_q || fs_done;
-  assign line_ready_o = !exp_busy && (!fs_valid_q || fs_done);
-  assign fs_load = exp_busy ? (exp_line_valid && exp_line_ready) : (line_valid_i && line_ready_o);
+  assign fs_load = exp_busy ? (exp_line_valid && exp_line_ready) : (ln_valid && ln_take);
+  assign fs_load_entry = exp_busy ? exp_entry : ln.entry;
+  assign fs_load_line = exp_busy ? exp_line : ln.line;
 
+  // the skip bit is looked up as the line is loaded and follows host stores while it waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fs_valid_q <= 1'b0;
@@ -418,19 +490,15 @@ module jg_gbuf
 
   always_ff @(posedge clk_i) begin
     if (fs_load) begin
-      if (exp_busy) begin
-        fs_entry_q  <= exp_entry;
-        fs_line_q   <= exp_line;
-        fs_data_q   <= exp_data;
-        fs_expand_q <= 1'b1;
-        fs_last_q   <= exp_last;
-      end else begin
-        fs_entry_q  <= line_i.entry;
-        fs_line_q   <= line_i.line;
-        fs_data_q   <= line_i.data;
-        fs_expand_q <= 1'b0;
-        fs_last_q   <= 1'b0;
-      end
+      fs_entry_q <= fs_load_entry;
+      fs_line_q <= fs_load_line;
+      fs_skip     <= written_q[fs_load_entry][fs_load_line] ||
+                     (cm_store && cm_entry == fs_load_entry && cm_line == fs_load_line);
+      fs_data_q <= exp_busy ? exp_data : ln.data;
+      fs_expand_q <= exp_busy;
+      fs_last_q <= exp_busy && exp_last;
+    end else if (cm_store && cm_entry == fs_entry_q && cm_line == fs_line_q) begin
+      fs_skip <= 1'b1;
     end
   end
 
@@ -442,15 +510,39 @@ module jg_gbuf
       .tail_o(fs_tail)
   );
 
-  // fill responses
-  assign fr_entry = fill_rsp_i.entry;
-  assign fill_rsp_ready_o = !exp_busy && !(fs_valid_q && fs_entry_q == fr_entry) &&
-                            !(line_valid_i && line_i.entry == fr_entry);
-  assign fr_fire = fill_rsp_valid_i && fill_rsp_ready_o;
-  assign fill_err_fire = fr_fire && (fill_rsp_i.kind == FillError);
-  assign fill_done_fire = fr_fire && (fill_rsp_i.kind == FillDecoded);
-  assign exp_start = fr_fire && (fill_rsp_i.kind == FillZero || fill_rsp_i.kind == FillTrivial);
-  assign exp_triv = (fill_rsp_i.kind == FillTrivial) ? fill_rsp_i.triv : '0;
+  // fill responses, registered at the port
+  jg_skid #(
+      .T(fill_rsp_t)
+  ) u_fill_rsp_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(fill_rsp_valid_i),
+      .in_ready_o(fill_rsp_ready_o),
+      .in_data_i(fill_rsp_i),
+      .out_valid_o(fr_valid),
+      .out_ready_i(fr_take),
+      .out_data_o(fr)
+  );
+
+  assign fr_entry = fr.entry;
+  assign fr_ready = !exp_busy && !(fs_valid_q && fs_entry_q == fr_entry) &&
+                    !(ln_skid_valid_q && ln_skid_q.entry == fr_entry) &&
+                    !(line_valid_i && line_i.entry == fr_entry);
+  assign fr_take = fr_ready && ((fr.kind != FillError) || err_arm_q);
+  assign fr_fire = fr_valid && fr_take;
+
+  // a failed fill is taken only in the cycle after it arms the block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_arm_q <= 1'b0;
+    end else begin
+      err_arm_q <= fr_valid && (fr.kind == FillError) && !fill_err_fire;
+    end
+  end
+  assign fill_err_fire = fr_fire && (fr.kind == FillError) && err_arm_q;
+  assign fill_done_fire = fr_fire && (fr.kind == FillDecoded);
+  assign exp_start = fr_fire && (fr.kind == FillZero || fr.kind == FillTrivial);
+  assign exp_triv = (fr.kind == FillTrivial) ? fr.triv : '0;
 
   jg_gbuf_expand u_expand (
       .clk_i(clk_i),
@@ -473,56 +565,63 @@ module jg_gbuf
   assign fill_req_o.granule = frq_granule_q;
   assign frq_fire           = frq_valid_q && fill_req_ready_i;
 
+  // the port handshake only enables the register, the pick is made without it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frq_valid_q   <= 1'b0;
       frq_entry_q   <= '0;
       frq_granule_q <= '0;
     end else if (!frq_valid_q || frq_fire) begin
-      frq_valid_q <= 1'b0;
-      if (fill_start != '0) begin
-        frq_valid_q   <= 1'b1;
-        frq_entry_q   <= first_index(fill_start);
-        frq_granule_q <= granule_q[first_index(fill_start)];
-      end
+      frq_valid_q   <= fill_any && !drop_mask[fill_pick];
+      frq_entry_q   <= fill_pick;
+      frq_granule_q <= granule_q[fill_pick];
     end
   end
 
-  // a wanted fill is dropped once every line has been written by the host
+  // a wanted fill is dropped once every line has been written by the host, and a pick
+  // dropped in the same cycle sends no request
   always_comb begin
-    fill_cand  = '0;
-    fill_start = '0;
+    fill_cand = '0;
     for (int e = 0; e < Entries; e++) begin
-      fill_cand[e] = fill_want_q[e] && valid_q[e] && !(&written_q[e]) && !drop_mask[e];
-    end
-    if ((!frq_valid_q || frq_fire) && fill_cand != '0) begin
-      fill_start = onehot(first_index(fill_cand));
+      fill_cand[e] = fill_want_q[e] && valid_q[e] && !(&written_q[e]);
     end
   end
 
-  // read lookup
-  assign rd_req_ready_o = !rd_q_valid || rd_done;
+  assign fill_any       = (fill_cand != '0);
+  assign fill_pick      = first_index(fill_cand);
+  assign fill_start     = ((!frq_valid_q || frq_fire) && fill_any) ? onehot(fill_pick) : '0;
+
+  // read lookup, fed straight from the port or from the skid register when the lookup stalls
+  assign rd_req_ready_o = !rd_skid_valid_q;
+  assign rd_advance     = !rd_q_valid || rd_done;
   assign rd_hit         = |rd_hit_vec;
   assign rd_idx         = first_index(rd_hit_vec);
   assign rd_hit_mask    = rd_q_valid ? rd_hit_vec : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_q_valid <= 1'b0;
-    end else if (rd_req_ready_o) begin
-      rd_q_valid <= rd_req_valid_i;
+      rd_q_valid      <= 1'b0;
+      rd_skid_valid_q <= 1'b0;
+    end else if (rd_advance) begin
+      rd_q_valid      <= rd_skid_valid_q || rd_req_valid_i;
+      rd_skid_valid_q <= 1'b0;
+    end else if (rd_req_valid_i && rd_req_ready_o) begin
+      rd_skid_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_req_ready_o && rd_req_valid_i) begin
-      rd_q <= rd_req_i;
+    if (rd_advance) begin
+      rd_q <= rd_skid_valid_q ? rd_skid_q : rd_req_i;
+    end else if (rd_req_valid_i && rd_req_ready_o) begin
+      rd_skid_q <= rd_req_i;
     end
   end
 
   // a line stored by the fill stage this cycle counts as valid already
-  assign rd_line_now = line_valid_q[rd_idx][rd_q.line] ||
-                       (fs_store && fs_entry_q == rd_idx && fs_line_q == rd_q.line);
+  assign rd_line_now = ((rd_hit_vec & rd_line_vec) != '0) ||
+                       (fs_store && rd_hit_vec[fs_entry_q] && fs_line_q == rd_q.line);
+  assign rd_poison = ((rd_hit_vec & poison_q) != '0);
 
   // held writes take the allocation port first, and a read of the granule they allocate waits
   assign rd_starved = rd_q_valid && !rd_hit && !victim_found;
@@ -531,10 +630,10 @@ module jg_gbuf
   assign rd_done = rd_q_valid && !struct_block && (rd_hit || rd_alloc);
   assign rd_park = rd_done;
   assign rd_park_entry = rd_hit ? rd_idx : victim_idx;
-  assign rd_park_ready = rd_hit && (rd_line_now || poison_q[rd_idx]);
-  assign rd_park_err = rd_hit && !rd_line_now && poison_q[rd_idx];
-  assign rd_wants_fill = rd_done && rd_hit && !rd_line_now && !poison_q[rd_idx] &&
-                         !fill_busy[rd_idx];
+  assign rd_park_ready = rd_hit && (rd_line_now || rd_poison);
+  assign rd_park_err = rd_hit && !rd_line_now && rd_poison;
+  assign rd_wants_fill = rd_q_valid && !struct_block && rd_hit && !rd_line_now && !rd_poison &&
+                         ((rd_hit_vec & fill_busy) == '0);
 
   jg_gbuf_rdq #(
       .Cfg(Cfg)
@@ -633,15 +732,15 @@ module jg_gbuf
   assign wr_idx = first_index(wr_hit_vec);
   assign wq_full = &wq.strb;
   assign wq_same_held = held_valid_q && (held_q.granule == wq.granule);
-  assign wq_owned = wr_hit && dirty_q[wr_idx] && !presenting[wr_idx];
-  assign wq_direct = wq_owned && (wq_full || line_valid_q[wr_idx][wq.line] || poison_q[wr_idx]);
+  assign wq_owned = ((wr_hit_vec & dirty_q & ~presenting) != '0);
+  assign wq_direct = wq_owned && (wq_full || ((wr_hit_vec & (wr_line_vec | poison_q)) != '0));
   assign wq_to_cm       = wq_valid_q && !struct_block && !wq_same_held && wq_direct &&
                           cm_free && !held_to_cm;
   assign wq_to_held = wq_valid_q && !struct_block && !wq_same_held && !wq_direct && !held_valid_q;
   assign wq_done = wq_to_cm || wq_to_held;
-  assign wq_new_dirty = wq_valid_q && !wq_same_held && !(wr_hit && dirty_q[wr_idx]);
+  assign wq_new_dirty = wq_valid_q && !wq_same_held && ((wr_hit_vec & dirty_q) == '0);
 
-  assign wq_err = !wq_full && !line_valid_q[wr_idx][wq.line];
+  assign wq_err = !wq_full && ((wr_hit_vec & wr_line_vec) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -662,7 +761,10 @@ module jg_gbuf
   assign held_hit = |held_hit_vec;
   assign held_has = held_bound_q || held_hit;
   assign held_e = held_bound_q ? held_entry_q : first_index(held_hit_vec);
-  assign held_line_ok = held_full || line_valid_q[held_e][held_q.line];
+  assign held_sel = held_bound_q ? onehot(held_entry_q) : held_hit_vec;
+  assign held_line_ok = held_full || ((held_sel & held_line_vec) != '0);
+  assign held_poison = ((held_sel & poison_q) != '0);
+  assign held_dirty = ((held_sel & dirty_q) != '0);
   assign held_active = held_valid_q && !struct_block;
   assign held_mask = held_valid_q ? (held_hit_vec | (held_bound_q ? onehot(
       held_entry_q
@@ -676,13 +778,13 @@ module jg_gbuf
     held_consume     = 1'b0;
     held_wants_fill  = 1'b0;
     held_wants_claim = 1'b0;
-    held_err         = held_err_q || (held_has && !held_line_ok && poison_q[held_e]);
+    held_err         = held_err_q || (held_has && !held_line_ok && held_poison);
     if (held_active && cm_free && held_err) begin
       held_to_cm = 1'b1;
     end
     if (held_active && !held_err_q && held_has && held_line_ok) begin
-      if (dirty_q[held_e]) begin
-        held_to_cm = cm_free && !presenting[held_e];
+      if (held_dirty) begin
+        held_to_cm = cm_free && ((held_sel & presenting) == '0);
       end else if (claim_own_q) begin
         held_consume = cm_free && (dirty_count < CountW'(Cfg.DirtyMax));
         held_to_cm   = held_consume;
@@ -690,13 +792,13 @@ module jg_gbuf
         held_wants_claim = (dirty_count < CountW'(Cfg.DirtyMax));
       end
     end
-    if (held_active && !held_err_q && held_has && !held_line_ok && !poison_q[held_e] &&
-        !fill_busy[held_e]) begin
+    if (held_active && !held_err_q && held_has && !held_line_ok && !held_poison &&
+        ((held_sel & fill_busy) == '0)) begin
       held_wants_fill = 1'b1;
     end
   end
 
-  assign held_new_dirty = held_valid_q && !(held_has && dirty_q[held_e]);
+  assign held_new_dirty = held_valid_q && !(held_has && held_dirty);
   assign held_unbind    = held_bound_q && drop_mask[held_entry_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -741,24 +843,29 @@ module jg_gbuf
   // claims: the request stays up until taken, and a claim left over is released
   assign claim_valid_o = claim_req_q;
   assign claim_fire    = claim_req_q && claim_ready_i;
+  assign claim_keep    = claim_fire && !wr_held_o;
+  assign claim_back    = claim_fire && wr_held_o;
   assign claim_release = claim_own_q && !held_valid_q;
-  assign wr_held_o     = claim_req_q && held_valid_q && !claim_ready_i;
 
+  // wr_held_o follows a refusal by one cycle, so a claim granted while it is high is given
+  // back at once and the request stays up. The drain of INVALIDATE and FORMAT ends on it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_req_q <= 1'b0;
       claim_own_q <= 1'b0;
+      wr_held_o   <= 1'b0;
     end else begin
-      if (claim_fire) begin
+      if (claim_keep) begin
         claim_req_q <= 1'b0;
       end else if (held_wants_claim && !claim_own_q) begin
         claim_req_q <= 1'b1;
       end
-      if (claim_fire) begin
+      if (claim_keep) begin
         claim_own_q <= 1'b1;
       end else if (held_consume || claim_release) begin
         claim_own_q <= 1'b0;
       end
+      wr_held_o <= claim_req_q && held_valid_q && !claim_ready_i;
     end
   end
 
@@ -834,34 +941,43 @@ module jg_gbuf
       .wr_rsp_o(wr_rsp_o)
   );
 
-  // encoder reads, answered in order two cycles after the grant
-  assign enc_rd_ready_o = !ei_valid_q || port_gnt[PortEnc];
+  // encoder reads, answered in order three cycles after the grant from a response register
+  assign enc_rd_ready_o = !ei_skid_valid_q;
+  assign ei_advance     = !ei_valid_q || port_gnt[PortEnc];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ei_valid_q  <= 1'b0;
-      ep1_valid_q <= 1'b0;
-      ep2_valid_q <= 1'b0;
+      ei_valid_q      <= 1'b0;
+      ei_skid_valid_q <= 1'b0;
+      ep1_valid_q     <= 1'b0;
+      ep2_valid_q     <= 1'b0;
+      enc_rsp_valid_o <= 1'b0;
     end else begin
-      if (enc_rd_ready_o) begin
-        ei_valid_q <= enc_rd_valid_i;
+      if (ei_advance) begin
+        ei_valid_q      <= ei_skid_valid_q || enc_rd_valid_i;
+        ei_skid_valid_q <= 1'b0;
+      end else if (enc_rd_valid_i && enc_rd_ready_o) begin
+        ei_skid_valid_q <= 1'b1;
       end
-      ep1_valid_q <= ei_valid_q && port_gnt[PortEnc];
-      ep2_valid_q <= ep1_valid_q;
+      ep1_valid_q     <= ei_valid_q && port_gnt[PortEnc];
+      ep2_valid_q     <= ep1_valid_q;
+      enc_rsp_valid_o <= ep2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (enc_rd_ready_o && enc_rd_valid_i) begin
-      ei_q <= enc_rd_i;
+    if (ei_advance) begin
+      ei_q <= ei_skid_valid_q ? ei_skid_q : enc_rd_i;
+    end else if (enc_rd_valid_i && enc_rd_ready_o) begin
+      ei_skid_q <= enc_rd_i;
     end
     ep1_eng_q <= ei_q.eng;
     ep2_eng_q <= ep1_eng_q;
+    if (ep2_valid_q) begin
+      enc_rsp_o.eng  <= ep2_eng_q;
+      enc_rsp_o.data <= port_rdata[PortEnc];
+    end
   end
-
-  assign enc_rsp_valid_o = ep2_valid_q;
-  assign enc_rsp_o.eng   = ep2_eng_q;
-  assign enc_rsp_o.data  = port_rdata[PortEnc];
 
   // write-back selection
   always_comb begin
@@ -908,11 +1024,22 @@ module jg_gbuf
   assign trig_victim    = (rd_starved || (held_alloc_req && !victim_found)) &&
                           (queued_count == '0) && (flight_q == '0);
   assign trigger        = (trig_cand != '0) && (trig_lookahead || trig_demand || trig_victim) &&
-                          (mnt_state_q != MntDropWait);
+                          (mnt_state_q != MntDropWait) && !trig_pend_q;
+
+  // the trigger takes effect a cycle later, and no new one is decided in that cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_pend_q <= 1'b0;
+      trig_idx_q  <= '0;
+    end else begin
+      trig_pend_q <= trigger;
+      trig_idx_q  <= first_index(trig_oldest);
+    end
+  end
 
   // maintenance
-  assign mnt_ready_o = (mnt_state_q == MntIdle);
-  assign mnt_accept = mnt_valid_i && mnt_ready_o;
+  assign mnt_ready_o = mnt_idle_q;
+  assign mnt_accept  = mnt_valid_i && mnt_ready_o;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -926,6 +1053,20 @@ module jg_gbuf
 
   assign all_idle = (entry_idle == '1);
 
+  // idle is sampled in a blocked cycle and used in the next, in which nothing new has started
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_idle_q <= 1'b0;
+      zero_none_q <= 1'b0;
+      zero_idle_q <= 1'b0;
+    end else begin
+      drop_idle_q <= (mnt_state_q == MntDropWait) && !mnt_done_d && all_idle;
+      zero_none_q <= (mnt_state_q == MntZeroWait) && !mnt_done_d && (zero_hit_vec == '0);
+      zero_idle_q <= (mnt_state_q == MntZeroWait) && !mnt_done_d &&
+                     ((zero_hit_vec & ~entry_idle) == '0);
+    end
+  end
+
   always_comb begin
     mnt_drop_fire = 1'b0;
     mnt_drop_mask = '0;
@@ -935,16 +1076,16 @@ module jg_gbuf
         mnt_done_d = (fire_wait_q == '0) && (ins_wait_q == '0);
       end
       MntDropWait: begin
-        if (all_idle) begin
+        if (drop_idle_q) begin
           mnt_drop_fire = 1'b1;
           mnt_drop_mask = valid_q;
           mnt_done_d    = 1'b1;
         end
       end
       MntZeroWait: begin
-        if (zero_hit_vec == '0) begin
+        if (zero_none_q) begin
           mnt_done_d = 1'b1;
-        end else if ((zero_hit_vec & ~entry_idle) == '0) begin
+        end else if (zero_idle_q) begin
           mnt_drop_fire = 1'b1;
           mnt_drop_mask = zero_hit_vec;
           mnt_done_d    = 1'b1;
@@ -967,6 +1108,7 @@ module jg_gbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mnt_state_q   <= MntIdle;
+      mnt_idle_q    <= 1'b1;
       mnt_granule_q <= '0;
       mnt_done_o    <= 1'b0;
     end else begin
@@ -979,21 +1121,29 @@ module jg_gbuf
           UnitZero:  mnt_state_q <= MntZeroWait;
           default:   mnt_state_q <= MntIdle;
         endcase
+        mnt_idle_q <= !(mnt_i.op inside {UnitFlush, UnitDrop, UnitZero});
       end else if (mnt_done_d) begin
         mnt_state_q <= MntIdle;
+        mnt_idle_q  <= 1'b1;
       end
     end
   end
 
   // claim releases leave one per cycle
-  assign rel_add     = RelW'(count_ones(dirty_q & mnt_drop_mask)) + RelW'(claim_release);
-  assign claim_rel_o = (rel_q != '0);
+  assign rel_add = RelW'(count_ones(
+      dirty_q & mnt_drop_mask
+  )) + RelW'(claim_release) + RelW'(claim_back);
+  assign rel_next = rel_q + rel_in_q - RelW'(claim_rel_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rel_q <= '0;
+      rel_in_q    <= '0;
+      rel_q       <= '0;
+      claim_rel_o <= 1'b0;
     end else begin
-      rel_q <= rel_q + rel_add - RelW'(claim_rel_o);
+      rel_in_q    <= rel_add;
+      rel_q       <= rel_next;
+      claim_rel_o <= (rel_next != '0);
     end
   end
 
@@ -1022,8 +1172,10 @@ module jg_gbuf
       if (frq_fire) begin
         fill_run_q[frq_entry_q] <= 1'b1;
       end
-      if (rd_wants_fill) begin
-        fill_want_q[rd_idx] <= 1'b1;
+      for (int e = 0; e < Entries; e++) begin
+        if (rd_wants_fill && rd_hit_vec[e]) begin
+          fill_want_q[e] <= 1'b1;
+        end
       end
       if (held_wants_fill) begin
         fill_want_q[held_e] <= 1'b1;
@@ -1058,8 +1210,8 @@ module jg_gbuf
       end
 
       // write-back
-      if (trigger) begin
-        wb_want_q[first_index(trig_oldest)] <= 1'b1;
+      if (trig_pend_q) begin
+        wb_want_q[trig_idx_q] <= 1'b1;
       end
       if (held_consume) begin
         dirty_q[held_e] <= 1'b1;
@@ -1127,13 +1279,24 @@ module jg_gbuf
   end
 
   // status
-  assign dirty_count_o = dirty_count;
-  assign busy_o = (fill_busy != '0) || (flight_q != '0) || ((wb_want_q & dirty_q) != '0) ||
-                  !wb_idle || rd_q_valid || !rdq_empty ||
+  assign busy_d = (fill_busy != '0) || (flight_q != '0) || ((wb_want_q & dirty_q) != '0) ||
+                  !wb_idle || rd_q_valid || rd_skid_valid_q || !rdq_empty ||
                   ri_valid_q || rp1_valid_q || rp2_valid_q || rd_rsp_valid_o || wq_valid_q ||
                   held_valid_q || cm_valid || wr_rsp_valid_o || fs_valid_q || exp_busy ||
                   ei_valid_q || ep1_valid_q || ep2_valid_q || claim_req_q || claim_own_q ||
-                  (rel_q != '0) || (mnt_state_q != MntIdle);
+                  (rel_q != '0) || (mnt_state_q != MntIdle) || ln_skid_valid_q || fr_valid ||
+                  (rel_in_q != '0) ||
+                  ei_skid_valid_q || enc_rsp_valid_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_count_o <= '0;
+      busy_o        <= 1'b0;
+    end else begin
+      dirty_count_o <= dirty_count;
+      busy_o        <= busy_d;
+    end
+  end
 
   assign hit_add = 2'(rd_done && rd_hit) + 2'(wq_done && wr_hit);
 
@@ -1148,16 +1311,24 @@ module jg_gbuf
     end
   end
 
-  always_comb begin
-    err_valid_d   = 1'b0;
-    err_granule_d = rd_q.granule;
-    if (rd_done && rd_park_err) begin
-      err_valid_d = 1'b1;
-    end else if (fill_err_fire && rdq_pending[fr_entry]) begin
-      err_valid_d   = 1'b1;
-      err_granule_d = granule_q[fr_entry];
+  // error candidates are captured as they are, and the event leaves a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_rd_q   <= 1'b0;
+      err_fill_q <= 1'b0;
+    end else begin
+      err_rd_q   <= rd_done && rd_park_err;
+      err_fill_q <= fill_err_fire && rdq_pending[fr_entry];
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    err_rd_granule_q   <= rd_q.granule;
+    err_fill_granule_q <= granule_q[fr_entry];
+  end
+
+  assign err_valid_d   = err_rd_q || err_fill_q;
+  assign err_granule_d = err_rd_q ? err_rd_granule_q : err_fill_granule_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1197,7 +1368,8 @@ module jg_gbuf
   // every claim is held by a dirty entry, the held write or a pending release
   a_claims_balance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    claims_q == (RelW + 2)'(dirty_count) + (RelW + 2)'(claim_own_q) + (RelW + 2)'(rel_q));
+    claims_q == (RelW + 2)'(dirty_count) + (RelW + 2)'(claim_own_q) + (RelW + 2)'(rel_q) +
+    (RelW + 2)'(rel_in_q));
 
   a_dirty_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dirty_count <= CountW'(Cfg.DirtyMax));

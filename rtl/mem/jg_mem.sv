@@ -226,6 +226,40 @@ module jg_mem
   logic                         scatter_busy;
   logic                         b_err;
 
+  // jobs enter through skid buffers, so their readies come from flops
+  logic                         gather_job_valid;
+  logic                         gather_job_ready;
+  xfer_req_t                    gather_job;
+  logic                         scatter_job_valid;
+  logic                         scatter_job_ready;
+  xfer_req_t                    scatter_job;
+
+  jg_skid #(
+      .T(xfer_req_t)
+  ) u_gather_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(gather_valid_i),
+      .in_ready_o(gather_ready_o),
+      .in_data_i(gather_i),
+      .out_valid_o(gather_job_valid),
+      .out_ready_i(gather_job_ready),
+      .out_data_o(gather_job)
+  );
+
+  jg_skid #(
+      .T(xfer_req_t)
+  ) u_scatter_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(scatter_valid_i),
+      .in_ready_o(scatter_ready_o),
+      .in_data_i(scatter_i),
+      .out_valid_o(scatter_job_valid),
+      .out_ready_i(scatter_job_ready),
+      .out_data_o(scatter_job)
+  );
+
   jg_mem_gather #(
       .NumJobs(GatherJobs),
       .BufDepth(8),
@@ -235,9 +269,9 @@ module jg_mem
   ) u_gather (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .gather_valid_i(gather_valid_i),
-      .gather_ready_o(gather_ready_o),
-      .gather_i(gather_i),
+      .gather_valid_i(gather_job_valid),
+      .gather_ready_o(gather_job_ready),
+      .gather_i(gather_job),
       .done_valid_o(gather_done_valid_o),
       .done_o(gather_done_o),
       .burst_valid_o(gather_burst_valid),
@@ -267,9 +301,9 @@ module jg_mem
   ) u_scatter (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .scatter_valid_i(scatter_valid_i),
-      .scatter_ready_o(scatter_ready_o),
-      .scatter_i(scatter_i),
+      .scatter_valid_i(scatter_job_valid),
+      .scatter_ready_o(scatter_job_ready),
+      .scatter_i(scatter_job),
       .done_valid_o(scatter_done_valid_o),
       .done_o(scatter_done_o),
       .sba_sr_valid_o(sba_sr_valid_o),
@@ -507,12 +541,23 @@ module jg_mem
       .busy_o(wr_busy)
   );
 
-  assign stt_mb_valid_o      = wr_track_pop[0];
-  assign stt_mb_err_o        = b_err;
-  assign lst_mb_valid_o      = wr_track_pop[1];
-  assign lst_mb_err_o        = b_err;
   assign scatter_bresp_valid = wr_track_pop[2];
-  assign scatter_bresp_job   = scatter_head_job;
+
+  // write responses to the clients leave from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stt_mb_valid_o <= 1'b0;
+      stt_mb_err_o   <= 1'b0;
+      lst_mb_valid_o <= 1'b0;
+      lst_mb_err_o   <= 1'b0;
+    end else begin
+      stt_mb_valid_o <= wr_track_pop[0];
+      stt_mb_err_o   <= b_err;
+      lst_mb_valid_o <= wr_track_pop[1];
+      lst_mb_err_o   <= b_err;
+    end
+  end
+  assign scatter_bresp_job = scatter_head_job;
 
   // write errors are reported here, read errors by the client that asked
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -534,15 +579,22 @@ module jg_mem
   logic unused_bits;
   assign unused_bits = ^{stt_q_head.we, lst_q_head.we};
 
-  always_comb begin
-    stat_o              = '0;
-    stat_o.dram_rd_beat = r_fire;
-    stat_o.dram_wr_beat = w_fire;
+  // status from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_o <= '0;
+      busy_o <= 1'b0;
+    end else begin
+      stat_o <= '0;
+      stat_o.dram_rd_beat <= r_fire;
+      stat_o.dram_wr_beat <= w_fire;
+      busy_o              <= stt_q_valid || lst_q_valid || stt_wbuf_valid || lst_wbuf_valid ||
+                             stt_mr_valid_o || lst_mr_valid_o || rd_busy || wr_busy ||
+                             m_arvalid_o || m_awvalid_o || gather_busy || scatter_busy ||
+                             gather_job_valid || scatter_job_valid || stt_mb_valid_o ||
+                             lst_mb_valid_o || gather_valid_i || scatter_valid_i;
+    end
   end
-
-  assign busy_o = stt_q_valid || lst_q_valid || stt_wbuf_valid || lst_wbuf_valid ||
-                  stt_mr_valid_o || lst_mr_valid_o || rd_busy || wr_busy ||
-                  m_arvalid_o || m_awvalid_o || gather_busy || scatter_busy;
 
 `ifndef SYNTHESIS
   a_no_rd_wr_overlap :

@@ -48,33 +48,46 @@ module jg_mem_gather
   } beat_t;
 
   // job table, completed in order because gathers share one read ID
-  xfer_req_t                  job_q             [NumJobs];
-  logic      [BeatCountW-1:0] remaining_q       [NumJobs];
-  logic      [   NumJobs-1:0] err_q;
-  logic      [      JobW-1:0] alloc_q;
-  logic      [      JobW-1:0] split_q;
-  logic      [      JobW-1:0] done_ptr_q;
-  logic      [    CountW-1:0] count_q;
-  logic      [    CountW-1:0] unsplit_q;
-  logic      [           1:0] sector_idx_q;
-  logic                       accept;
-  logic                       retire;
+  xfer_req_t                   job_q             [NumJobs];
+  logic       [BeatCountW-1:0] remaining_q       [NumJobs];
+  logic       [   NumJobs-1:0] err_q;
+  logic       [      JobW-1:0] alloc_q;
+  logic       [      JobW-1:0] split_q;
+  logic       [      JobW-1:0] done_ptr_q;
+  logic       [    CountW-1:0] count_q;
+  logic       [    CountW-1:0] unsplit_q;
+  logic       [           1:0] sector_idx_q;
+  logic                        accept;
+  logic                        retire;
 
   // beat buffer
-  logic                       buf_push_ready;
-  logic                       buf_valid;
-  logic                       buf_pop;
-  beat_t                      buf_push;
-  beat_t                      buf_head;
-  logic      [ BufCountW-1:0] buf_count;
-  logic                       data_push_ready;
-  logic                       data_valid;
-  jg_data_t                   data_head;
-  logic      [ BufCountW-1:0] unused_data_count;
-  logic                       ready_q;
+  logic                        buf_push_ready;
+  logic                        buf_valid;
+  logic                        buf_pop;
+  beat_t                       buf_push;
+  beat_t                       buf_head;
+  logic       [ BufCountW-1:0] buf_count;
+  logic                        data_push_ready;
+  logic                        data_valid;
+  jg_data_t                    data_head;
+  logic       [ BufCountW-1:0] unused_data_count;
+  logic                        ready_q;
 
-  logic                       done_valid_q;
-  xfer_rsp_t                  done_q;
+  logic                        done_valid_q;
+  xfer_rsp_t                   done_q;
+
+  // sub-block write register
+  logic                        out_valid_q;
+  logic                        out_write_q;
+  logic       [      JobW-1:0] out_job_q;
+  logic                        out_err_q;
+  sba_wr_t                     out_q;
+  logic                        out_done;
+
+  // burst sector, kept in a register beside the split pointers
+  jg_sector_t                  burst_sector_q;
+  logic       [      JobW-1:0] split_next;
+  logic       [           1:0] sector_idx_next;
 
   assign gather_ready_o = (count_q != CountW'(NumJobs));
   assign accept         = gather_valid_i && gather_ready_o;
@@ -90,7 +103,7 @@ module jg_mem_gather
   assign split_left       = split_beats - split_first;
   assign split_last       = (split_left <= BeatCountW'(4));
   assign burst_valid_o    = (unsplit_q != '0);
-  assign burst_sector_o   = job_q[split_q].sector[sector_idx_q];
+  assign burst_sector_o   = burst_sector_q;
   assign burst_beats_m1_o = split_last ? 2'(split_left - 1'b1) : 2'd3;
   assign burst_job_o      = split_q;
   assign burst_first_o    = 4'(split_first);
@@ -140,15 +153,46 @@ module jg_mem_gather
     end
   end
 
-  assign buf_ready_o        = ready_q;
+  assign buf_ready_o    = ready_q;
 
-  // sub-block write, errored beats are dropped
-  assign sba_gw_valid_o     = buf_valid && !buf_head.err;
-  assign sba_gw_o.addr.ptr  = job_q[buf_head.job].ptr[buf_head.beat[3:1]];
-  assign sba_gw_o.addr.half = buf_head.beat[0];
-  assign sba_gw_o.data      = data_head;
-  assign buf_pop            = buf_valid && (buf_head.err || sba_gw_ready_i);
-  assign retire             = buf_pop && (remaining_q[buf_head.job] == BeatCountW'(1));
+  // sub-block write from a register, errored beats pass it without a write
+  assign sba_gw_valid_o = out_write_q;
+  assign sba_gw_o       = out_q;
+  assign out_done       = out_valid_q && (!out_write_q || sba_gw_ready_i);
+  assign buf_pop        = buf_valid && (!out_valid_q || out_done);
+  assign retire         = out_done && (remaining_q[out_job_q] == BeatCountW'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_write_q <= 1'b0;
+    end else if (!out_valid_q || out_done) begin
+      out_valid_q <= buf_valid;
+      out_write_q <= buf_valid && !buf_head.err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_pop) begin
+      out_job_q       <= buf_head.job;
+      out_err_q       <= buf_head.err;
+      out_q.addr.ptr  <= job_q[buf_head.job].ptr[buf_head.beat[3:1]];
+      out_q.addr.half <= buf_head.beat[0];
+      out_q.data      <= data_head;
+    end
+  end
+
+  // the sector of the next burst, taken from the incoming job when it lands in that slot
+  assign split_next = (burst_issue_i && split_last) ? split_q + 1'b1 : split_q;
+  assign sector_idx_next = burst_issue_i ? (split_last ? 2'd0 : sector_idx_q + 1'b1) : sector_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept && alloc_q == split_next) begin
+      burst_sector_q <= gather_i.sector[sector_idx_next];
+    end else begin
+      burst_sector_q <= job_q[split_next].sector[sector_idx_next];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,15 +229,15 @@ module jg_mem_gather
       end
 
 
-      if (buf_pop) begin
-        remaining_q[buf_head.job] <= remaining_q[buf_head.job] - 1'b1;
-        err_q[buf_head.job]       <= err_q[buf_head.job] || buf_head.err;
+      if (out_done) begin
+        remaining_q[out_job_q] <= remaining_q[out_job_q] - 1'b1;
+        err_q[out_job_q]       <= err_q[out_job_q] || out_err_q;
       end
       if (retire) begin
         done_ptr_q   <= done_ptr_q + 1'b1;
         done_valid_q <= 1'b1;
-        done_q.tag   <= job_q[buf_head.job].tag;
-        done_q.err   <= err_q[buf_head.job] || buf_head.err;
+        done_q.tag   <= job_q[out_job_q].tag;
+        done_q.err   <= err_q[out_job_q] || out_err_q;
       end
     end
   end
@@ -206,7 +250,7 @@ module jg_mem_gather
 
   assign done_valid_o = done_valid_q;
   assign done_o       = done_q;
-  assign busy_o       = (count_q != '0) || done_valid_q;
+  assign busy_o       = (count_q != '0) || done_valid_q || out_valid_q;
 
 `ifndef SYNTHESIS
   a_beats_legal :
@@ -224,7 +268,10 @@ module jg_mem_gather
   a_data_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> data_push_ready);
   a_retire_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> buf_head.job == done_ptr_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> out_job_q == done_ptr_q);
+  a_sector_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid_o |-> burst_sector_q == job_q[split_q].sector[sector_idx_q]);
   a_gw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sba_gw_valid_o && !sba_gw_ready_i |=> sba_gw_valid_o && $stable(

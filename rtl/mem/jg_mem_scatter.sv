@@ -65,16 +65,34 @@ module jg_mem_scatter
   assign scatter_ready_o = (count_q != CountW'(NumJobs));
   assign accept          = scatter_valid_i && scatter_ready_o;
 
-  // sub-block reads, only as many as the beat buffer can take
-  logic sr_fire;
-  logic read_last;
+  // sub-block reads, only as many as the beat buffer can take, sent from a register
+  logic      sr_fire;
+  logic      sr_want;
+  logic      read_last;
+  logic      sr_valid_q;
+  sba_addr_t sr_addr_q;
 
   assign read_last = (read_beat_q == job_q[read_job_q].beats - 1'b1);
-  assign sba_sr_valid_o     = (unread_q != '0) &&
-                              ({1'b0, buf_count} + {1'b0, inflight_q} < (BufCountW + 1)'(BufDepth));
-  assign sba_sr_addr_o.ptr = job_q[read_job_q].ptr[read_beat_q[3:1]];
-  assign sba_sr_addr_o.half = read_beat_q[0];
-  assign sr_fire = sba_sr_valid_o && sba_sr_ready_i;
+  assign sr_want   = (unread_q != '0) &&
+                     ({1'b0, buf_count} + {1'b0, inflight_q} < (BufCountW + 1)'(BufDepth));
+  assign sr_fire = sr_want && (!sr_valid_q || sba_sr_ready_i);
+  assign sba_sr_valid_o = sr_valid_q;
+  assign sba_sr_addr_o = sr_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sr_valid_q <= 1'b0;
+    end else if (!sr_valid_q || sba_sr_ready_i) begin
+      sr_valid_q <= sr_want;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sr_fire) begin
+      sr_addr_q.ptr  <= job_q[read_job_q].ptr[read_beat_q[3:1]];
+      sr_addr_q.half <= read_beat_q[0];
+    end
+  end
 
   jg_fifo #(
       .T(jg_data_t),
@@ -92,21 +110,37 @@ module jg_mem_scatter
   );
 
   // burst splitter
-  logic [BeatCountW-1:0] split_first;
-  logic [BeatCountW-1:0] split_left;
-  logic                  split_last;
-  logic [ BufCountW-1:0] split_beats;
+  jg_sector_t                  burst_sector_q;
+  logic       [      JobW-1:0] split_next;
+  logic       [           1:0] sector_idx_next;
 
-  assign split_first      = {1'b0, sector_idx_q, 2'b00};
-  assign split_left       = job_q[split_q].beats - split_first;
-  assign split_last       = (split_left <= BeatCountW'(4));
+  logic       [BeatCountW-1:0] split_first;
+  logic       [BeatCountW-1:0] split_left;
+  logic                        split_last;
+  logic       [ BufCountW-1:0] split_beats;
+
+  assign split_first = {1'b0, sector_idx_q, 2'b00};
+  assign split_left = job_q[split_q].beats - split_first;
+  assign split_last = (split_left <= BeatCountW'(4));
   assign burst_beats_m1_o = split_last ? 2'(split_left - 1'b1) : 2'd3;
-  assign split_beats      = BufCountW'(burst_beats_m1_o) + 1'b1;
-  assign burst_valid_o    = (unsplit_q != '0) && (buf_count >= reserved_q + split_beats);
-  assign burst_sector_o   = job_q[split_q].sector[sector_idx_q];
-  assign burst_job_o      = split_q;
+  assign split_beats = BufCountW'(burst_beats_m1_o) + 1'b1;
+  assign burst_valid_o = (unsplit_q != '0) && (buf_count >= reserved_q + split_beats);
+  assign burst_sector_o = burst_sector_q;
 
-  assign retire           = bresp_valid_i && (bursts_q[bresp_job_i] == 3'd1);
+  // the sector of the next burst, taken from the incoming job when it lands in that slot
+  assign split_next = (burst_issue_i && split_last) ? split_q + 1'b1 : split_q;
+  assign sector_idx_next = burst_issue_i ? (split_last ? 2'd0 : sector_idx_q + 1'b1) : sector_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept && alloc_q == split_next) begin
+      burst_sector_q <= scatter_i.sector[sector_idx_next];
+    end else begin
+      burst_sector_q <= job_q[split_next].sector[sector_idx_next];
+    end
+  end
+  assign burst_job_o = split_q;
+
+  assign retire      = bresp_valid_i && (bursts_q[bresp_job_i] == 3'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -195,6 +229,9 @@ module jg_mem_scatter
   assert property (@(posedge clk_i) disable iff (!rst_ni) wbeat_pop_i |-> wbeat_valid_o);
   a_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> bresp_job_i == done_ptr_q);
+  a_sector_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid_o |-> burst_sector_q == job_q[split_q].sector[sector_idx_q]);
   a_sr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sba_sr_valid_o && !sba_sr_ready_i |=> sba_sr_valid_o && $stable(

@@ -60,24 +60,67 @@ module jg_sba
     return {addr.ptr[SbAddrW-1:GroupW], addr.half};
   endfunction
 
-  // port heads
+  // port heads, each behind a skid buffer so that every ready comes from a flop
   logic  [NumPorts-1:0] port_valid;
   addr_t                port_addr  [NumPorts];
   logic  [NumPorts-1:0] port_ready;
+  wr_t                  gw;
+  wr_t                  iw;
 
-  assign port_valid[PortGw] = gw_valid_i;
-  assign port_valid[PortIw] = iw_valid_i;
-  assign port_valid[PortDr] = dr_valid_i;
-  assign port_valid[PortSr] = sr_valid_i;
-  assign port_addr[PortGw] = gw_i.addr;
-  assign port_addr[PortIw] = iw_i.addr;
-  assign port_addr[PortDr] = dr_addr_i;
-  assign port_addr[PortSr] = sr_addr_i;
+  jg_skid #(
+      .T(wr_t)
+  ) u_gw_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(gw_valid_i),
+      .in_ready_o(gw_ready_o),
+      .in_data_i(gw_i),
+      .out_valid_o(port_valid[PortGw]),
+      .out_ready_i(port_ready[PortGw]),
+      .out_data_o(gw)
+  );
 
-  assign gw_ready_o = port_ready[PortGw];
-  assign iw_ready_o = port_ready[PortIw];
-  assign dr_ready_o = port_ready[PortDr];
-  assign sr_ready_o = port_ready[PortSr];
+  jg_skid #(
+      .T(wr_t)
+  ) u_iw_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(iw_valid_i),
+      .in_ready_o(iw_ready_o),
+      .in_data_i(iw_i),
+      .out_valid_o(port_valid[PortIw]),
+      .out_ready_i(port_ready[PortIw]),
+      .out_data_o(iw)
+  );
+
+  jg_skid #(
+      .T(addr_t)
+  ) u_dr_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(dr_valid_i),
+      .in_ready_o(dr_ready_o),
+      .in_data_i(dr_addr_i),
+      .out_valid_o(port_valid[PortDr]),
+      .out_ready_i(port_ready[PortDr]),
+      .out_data_o(port_addr[PortDr])
+  );
+
+  jg_skid #(
+      .T(addr_t)
+  ) u_sr_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(sr_valid_i),
+      .in_ready_o(sr_ready_o),
+      .in_data_i(sr_addr_i),
+      .out_valid_o(port_valid[PortSr]),
+      .out_ready_i(port_ready[PortSr]),
+      .out_data_o(port_addr[PortSr])
+  );
+
+  assign port_addr[PortGw] = gw.addr;
+  assign port_addr[PortIw] = iw.addr;
 
   // bank groups
   logic     [NumGroups-1:0][NumPorts-1:0] group_gnt;
@@ -109,7 +152,7 @@ module jg_sba
     assign ram_req   = |req;
     assign ram_we    = (gnt_idx == PortW'(PortGw)) || (gnt_idx == PortW'(PortIw));
     assign ram_addr  = row_of(port_addr[gnt_idx]);
-    assign ram_wdata = (gnt_idx == PortW'(PortGw)) ? gw_i.data : iw_i.data;
+    assign ram_wdata = (gnt_idx == PortW'(PortGw)) ? gw.data : iw.data;
 
     jg_ram_1rw #(
         .Depth(GroupDepth),
@@ -131,7 +174,7 @@ module jg_sba
     end
   end
 
-  // read return, two cycles after the grant
+  // read return: the wrapper output two cycles after the grant, then a response register
   logic   dr_d1_q;
   logic   dr_d2_q;
   logic   sr_d1_q;
@@ -143,29 +186,34 @@ module jg_sba
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dr_d1_q <= 1'b0;
-      dr_d2_q <= 1'b0;
-      sr_d1_q <= 1'b0;
-      sr_d2_q <= 1'b0;
+      dr_d1_q        <= 1'b0;
+      dr_d2_q        <= 1'b0;
+      sr_d1_q        <= 1'b0;
+      sr_d2_q        <= 1'b0;
+      dr_rsp_valid_o <= 1'b0;
+      sr_rsp_valid_o <= 1'b0;
     end else begin
-      dr_d1_q <= dr_valid_i && dr_ready_o;
-      dr_d2_q <= dr_d1_q;
-      sr_d1_q <= sr_valid_i && sr_ready_o;
-      sr_d2_q <= sr_d1_q;
+      dr_d1_q        <= port_valid[PortDr] && port_ready[PortDr];
+      dr_d2_q        <= dr_d1_q;
+      sr_d1_q        <= port_valid[PortSr] && port_ready[PortSr];
+      sr_d2_q        <= sr_d1_q;
+      dr_rsp_valid_o <= dr_d2_q;
+      sr_rsp_valid_o <= sr_d2_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    dr_group_d1_q <= dr_addr_i.ptr[GroupW-1:0];
+    dr_group_d1_q <= port_addr[PortDr].ptr[GroupW-1:0];
     dr_group_d2_q <= dr_group_d1_q;
-    sr_group_d1_q <= sr_addr_i.ptr[GroupW-1:0];
+    sr_group_d1_q <= port_addr[PortSr].ptr[GroupW-1:0];
     sr_group_d2_q <= sr_group_d1_q;
+    if (dr_d2_q) begin
+      dr_rsp_data_o <= group_rdata[dr_group_d2_q];
+    end
+    if (sr_d2_q) begin
+      sr_rsp_data_o <= group_rdata[sr_group_d2_q];
+    end
   end
-
-  assign dr_rsp_valid_o = dr_d2_q;
-  assign dr_rsp_data_o  = group_rdata[dr_group_d2_q];
-  assign sr_rsp_valid_o = sr_d2_q;
-  assign sr_rsp_data_o  = group_rdata[sr_group_d2_q];
 
   // free pool
   logic pool_busy;
@@ -186,7 +234,14 @@ module jg_sba
       .busy_o(pool_busy)
   );
 
-  assign busy_o = (|port_valid) || dr_d1_q || dr_d2_q || sr_d1_q || sr_d2_q || pool_busy;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_o <= 1'b0;
+    end else begin
+      busy_o <= (|port_valid) || dr_d1_q || dr_d2_q || sr_d1_q || sr_d2_q || dr_rsp_valid_o ||
+                sr_rsp_valid_o || pool_busy || gw_valid_i || iw_valid_i || dr_valid_i || sr_valid_i;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_gw_range :

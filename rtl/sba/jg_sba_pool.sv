@@ -39,9 +39,17 @@ module jg_sba_pool
   ram_count_t                    ram_count_q;
   logic                          ram_read;
   logic                          ram_write;
+  logic                          ram_read_next;
+  logic                          ram_write_next;
+  ram_count_t                    ram_count_next;
+  logic       [       RetPtrW:0] ret_count_next;
+  logic       [  PrefetchPtrW:0] pf_count_next;
+  logic                          ret_full_q;
   logic       [      SbPtrW-1:0] ram_rdata;
   logic                          read_d1_q;
   logic                          read_d2_q;
+  logic                          ram_read_q;
+  logic                          ram_write_q;
 
   // prefetch queue and offer register
   jg_sb_ptr_t                    pf_q           [PrefetchDepth];
@@ -62,14 +70,22 @@ module jg_sba_pool
 
   logic       [        SbPtrW:0] free_count_q;
 
-  assign ret_ready_o = (ret_count_q != (RetPtrW + 1)'(RetDepth)) && !pool_reset_i;
-  assign ret_push = ret_valid_i && ret_ready_o;
+  // a return offered in the cycle of a pool reset is dropped with the rest
+  assign ret_ready_o = !ret_full_q;
+  assign ret_push = ret_valid_i && ret_ready_o && !pool_reset_i;
 
-  // the RAM serves one read or one write a cycle, reads first
-  assign pf_pending = pf_count_q + (PrefetchPtrW + 1)'(read_d1_q) + (PrefetchPtrW + 1)'(read_d2_q);
-  assign ram_read = (ram_count_q != '0) && (pf_pending < (PrefetchPtrW + 1)'(PrefetchDepth));
-  assign ram_write = !ram_read && (ret_count_q != '0);
+  // The RAM serves one read or one write a cycle, reads first. The choice is made a cycle
+  // ahead from the next counts and kept in flops, because its select fans out to every macro.
+  assign ram_read = ram_read_q;
+  assign ram_write = ram_write_q;
   assign ret_pop = ram_write;
+  assign ret_count_next = ret_count_q + (RetPtrW + 1)'(ret_push) - (RetPtrW + 1)'(ret_pop);
+  assign ram_count_next = ram_count_q + ram_count_t'(ram_write) - ram_count_t'(ram_read);
+  assign pf_count_next = pf_count_q + (PrefetchPtrW + 1)'(pf_push) - (PrefetchPtrW + 1)'(pf_pop);
+  assign pf_pending = pf_count_next + (PrefetchPtrW + 1)'(ram_read) + (PrefetchPtrW + 1)'(read_d1_q);
+  assign ram_read_next = (ram_count_next != '0) &&
+                         (pf_pending < (PrefetchPtrW + 1)'(PrefetchDepth));
+  assign ram_write_next = !ram_read_next && (ret_count_next != '0);
 
   assign take_untouched = (ram_count_q == '0) && !read_d1_q && !read_d2_q &&
                           (untouched_q != ram_count_t'(Cfg.SubBlocks)) &&
@@ -108,6 +124,9 @@ module jg_sba_pool
       ram_count_q   <= '0;
       read_d1_q     <= 1'b0;
       read_d2_q     <= 1'b0;
+      ram_read_q    <= 1'b0;
+      ram_write_q   <= 1'b0;
+      ret_full_q    <= 1'b0;
       pf_head_q     <= '0;
       pf_tail_q     <= '0;
       pf_count_q    <= '0;
@@ -123,6 +142,9 @@ module jg_sba_pool
       ram_count_q   <= '0;
       read_d1_q     <= 1'b0;
       read_d2_q     <= 1'b0;
+      ram_read_q    <= 1'b0;
+      ram_write_q   <= 1'b0;
+      ret_full_q    <= 1'b0;
       pf_head_q     <= '0;
       pf_tail_q     <= '0;
       pf_count_q    <= '0;
@@ -136,7 +158,8 @@ module jg_sba_pool
       if (ret_pop) begin
         ret_head_q <= ret_head_q + 1'b1;
       end
-      ret_count_q <= ret_count_q + (RetPtrW + 1)'(ret_push) - (RetPtrW + 1)'(ret_pop);
+      ret_count_q <= ret_count_next;
+      ret_full_q  <= (ret_count_next == (RetPtrW + 1)'(RetDepth));
 
       if (ram_write) begin
         ram_wr_q <= ram_wr_q + 1'b1;
@@ -144,7 +167,9 @@ module jg_sba_pool
       if (ram_read) begin
         ram_rd_q <= ram_rd_q + 1'b1;
       end
-      ram_count_q <= ram_count_q + ram_count_t'(ram_write) - ram_count_t'(ram_read);
+      ram_count_q <= ram_count_next;
+      ram_read_q  <= ram_read_next;
+      ram_write_q <= ram_write_next;
       read_d1_q   <= ram_read;
       read_d2_q   <= read_d1_q;
 
@@ -158,7 +183,7 @@ module jg_sba_pool
       if (pf_pop) begin
         pf_head_q <= pf_head_q + 1'b1;
       end
-      pf_count_q <= pf_count_q + (PrefetchPtrW + 1)'(pf_push) - (PrefetchPtrW + 1)'(pf_pop);
+      pf_count_q <= pf_count_next;
 
       if (pf_pop) begin
         offer_valid_q <= 1'b1;
@@ -190,6 +215,10 @@ module jg_sba_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_count_q) <= Cfg.SubBlocks);
   a_ram_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ram_count_q) <= Cfg.SubBlocks);
+  a_ram_choice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_read == ((ram_count_q != '0) && (pf_count_q + (PrefetchPtrW + 1)'(read_d1_q) +
+    (PrefetchPtrW + 1)'(read_d2_q) < (PrefetchPtrW + 1)'(PrefetchDepth))));
   a_pf_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pf_count_q) <= PrefetchDepth);
   a_offer_stable :
