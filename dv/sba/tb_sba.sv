@@ -119,6 +119,7 @@ module tb;
       sr_valid <= 1'b0;
     end else begin
       int unsigned granted;
+      int unsigned sent;
       granted = 0;
       // the ports sit behind skid buffers, so the array order is the order of the grants
       if (dut.port_valid[0] && dut.port_ready[0]) begin
@@ -176,7 +177,6 @@ module tb;
           fail("sba_ports decoder response with no read");
         end else begin
           if (dr_rsp_data !== dr_expect.pop_front()) fail("sba_ports decoder read data");
-          int unsigned sent;
           sent = dr_sent.pop_front();
           if (dr_due.pop_front() != cycle) fail("sba_ports decoder read latency after grant");
           if (cycle - sent < ReadLatencyMin || cycle - sent > ReadLatencyMax)
@@ -188,7 +188,6 @@ module tb;
           fail("sba_ports scatter response with no read");
         end else begin
           if (sr_rsp_data !== sr_expect.pop_front()) fail("sba_ports scatter read data");
-          int unsigned sent;
           sent = sr_sent.pop_front();
           if (sr_due.pop_front() != cycle) fail("sba_ports scatter read latency after grant");
           if (cycle - sent < ReadLatencyMin || cycle - sent > ReadLatencyMax)

@@ -329,14 +329,13 @@ module jg_mem
   logic       [NumRdCls-1:0] rd_hazard;
   logic       [NumRdCls-1:0] rd_req;
   logic       [         1:0] rd_gnt_idx;
-  jg_sector_t                rd_sector      [NumRdCls];
-  addr_beat_t                rd_burst       [NumRdCls];
+  jg_sector_t                rd_sector  [NumRdCls];
+  addr_beat_t                rd_burst   [NumRdCls];
   logic                      rd_issue;
-  jg_sector_t                rd_pick_sector;
   logic       [NumWrCls-1:0] wr_hazard;
   logic       [NumWrCls-1:0] wr_req;
-  jg_sector_t                wr_sector      [NumWrCls];
-  addr_beat_t                wr_burst       [NumWrCls];
+  jg_sector_t                wr_sector  [NumWrCls];
+  addr_beat_t                wr_burst   [NumWrCls];
 
   assign rd_cand[2] = gather_burst_valid && !rd_track_full[2];
   assign wr_cand[2] = scatter_burst_valid && !wr_track_full[2];
@@ -468,7 +467,6 @@ module jg_mem
       .issue_o(rd_issue),
       .push_o(rd_track_push),
       .gnt_idx_o(rd_gnt_idx),
-      .pick_sector_o(rd_pick_sector),
       .m_arvalid_o(m_arvalid_o),
       .m_arready_i(m_arready_i),
       .m_arid_o(m_arid_o),
@@ -497,7 +495,8 @@ module jg_mem
 
   jg_mem_wr #(
       .Cfg(Cfg),
-      .NumCls(NumWrCls)
+      .NumCls(NumWrCls),
+      .NumRdCls(NumRdCls)
   ) u_wr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -506,7 +505,8 @@ module jg_mem
       .sector_i(wr_sector),
       .burst_i(wr_burst),
       .rd_issue_i(rd_issue),
-      .rd_sector_i(rd_pick_sector),
+      .rd_sector_i(rd_sector),
+      .rd_gnt_idx_i(rd_gnt_idx),
       .push_o(wr_track_push),
       .m_awvalid_o(m_awvalid_o),
       .m_awready_i(m_awready_i),

@@ -15,7 +15,6 @@ module jg_mem_rd
     output logic                       issue_o,
     output logic       [   NumCls-1:0] push_o,
     output logic       [          1:0] gnt_idx_o,
-    output jg_sector_t                 pick_sector_o,
     // AXI4 read channels
     output logic                       m_arvalid_o,
     input  logic                       m_arready_i,
@@ -69,12 +68,10 @@ module jg_mem_rd
   assign push_o = issue_o ? gnt : '0;
 
   always_comb begin
-    pick_sector_o = sector_i[0];
-    pick_burst    = burst_i[0];
+    pick_burst = burst_i[0];
     for (int c = 1; c < NumCls; c++) begin
       if (gnt_idx_o == 2'(c)) begin
-        pick_sector_o = sector_i[c];
-        pick_burst    = burst_i[c];
+        pick_burst = burst_i[c];
       end
     end
   end

@@ -3,17 +3,19 @@ module jg_mem_wr
   import jg_mem_pkg::*;
 #(
     parameter jg_cfg_t Cfg = JgCfgFull,
-    parameter int unsigned NumCls = 3
+    parameter int unsigned NumCls = 3,
+    parameter int unsigned NumRdCls = 3
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       active_i,
     // candidates, one per class
     input  logic       [   NumCls-1:0] req_i,
-    input  jg_sector_t                 sector_i       [NumCls],
-    input  addr_beat_t                 burst_i        [NumCls],
+    input  jg_sector_t                 sector_i       [  NumCls],
+    input  addr_beat_t                 burst_i        [  NumCls],
     input  logic                       rd_issue_i,
-    input  jg_sector_t                 rd_sector_i,
+    input  jg_sector_t                 rd_sector_i    [NumRdCls],
+    input  logic       [          1:0] rd_gnt_idx_i,
     output logic       [   NumCls-1:0] push_o,
     // AXI4 write channels
     output logic                       m_awvalid_o,
@@ -61,30 +63,43 @@ module jg_mem_wr
     logic [1:0] beats_m1;
   } worder_t;
 
-  logic                      issue;
-  logic                      wr_done;
-  logic                      wr_cross;
-  logic       [WrCountW-1:0] wr_out_q;
-  logic       [  NumCls-1:0] gnt;
-  logic       [         1:0] gnt_idx;
-  logic                      aw_in_ready;
-  jg_sector_t                pick_sector;
-  addr_beat_t                pick_burst;
-  addr_beat_t                aw_out;
+  logic                                    issue;
+  logic                                    wr_done;
+  logic                                    wr_cross;
+  logic       [WrCountW-1:0]               wr_out_q;
+  logic       [  NumCls-1:0]               gnt;
+  logic       [         1:0]               gnt_idx;
+  logic                                    aw_in_ready;
+  logic       [  NumCls-1:0][NumRdCls-1:0] same_sector;
+  addr_beat_t                              pick_burst;
+  addr_beat_t                              aw_out;
 
   always_comb begin
-    pick_sector = sector_i[0];
-    pick_burst  = burst_i[0];
+    pick_burst = burst_i[0];
     for (int c = 1; c < NumCls; c++) begin
       if (gnt_idx == 2'(c)) begin
-        pick_sector = sector_i[c];
-        pick_burst  = burst_i[c];
+        pick_burst = burst_i[c];
       end
     end
   end
 
-  // a write loses to a read of the same sector picked in the same cycle
-  assign wr_cross = rd_issue_i && (pick_sector == rd_sector_i);
+  // A write loses to a read of the same sector picked in the same cycle. Every pair of
+  // candidates is compared ahead of both picks, which then only select a result.
+  always_comb begin
+    for (int w = 0; w < NumCls; w++) begin
+      for (int r = 0; r < NumRdCls; r++) begin
+        same_sector[w][r] = (sector_i[w] == rd_sector_i[r]);
+      end
+    end
+    wr_cross = 1'b0;
+    for (int w = 0; w < NumCls; w++) begin
+      for (int r = 0; r < NumRdCls; r++) begin
+        if (gnt_idx == 2'(w) && rd_gnt_idx_i == 2'(r)) begin
+          wr_cross = rd_issue_i && same_sector[w][r];
+        end
+      end
+    end
+  end
   assign issue = (|req_i) && aw_in_ready && !wr_cross && (wr_out_q < WrCountW'(Cfg.DramWrMax));
 
   jg_rr_arb #(

@@ -56,71 +56,102 @@ module jg_sba
   typedef logic [GroupW-1:0] group_t;
   typedef logic [GroupAddrW-1:0] group_addr_t;
 
+  // the bank group of a request is decoded before it enters its skid buffer
+  typedef struct packed {
+    logic [NumGroups-1:0] group;
+    wr_t                  wr;
+  } port_wr_t;
+
+  typedef struct packed {
+    logic [NumGroups-1:0] group;
+    addr_t                addr;
+  } port_rd_t;
+
   function automatic group_addr_t row_of(addr_t addr);
     return {addr.ptr[SbAddrW-1:GroupW], addr.half};
   endfunction
 
+  function automatic logic [NumGroups-1:0] group_of(addr_t addr);
+    logic [NumGroups-1:0] group;
+    group = '0;
+    group[addr.ptr[GroupW-1:0]] = 1'b1;
+    return group;
+  endfunction
+
   // port heads, each behind a skid buffer so that every ready comes from a flop
-  logic  [NumPorts-1:0] port_valid;
-  addr_t                port_addr  [NumPorts];
-  logic  [NumPorts-1:0] port_ready;
-  wr_t                  gw;
-  wr_t                  iw;
+  logic     [NumPorts-1:0]                port_valid;
+  addr_t                                  port_addr  [NumPorts];
+  logic     [NumPorts-1:0]                port_ready;
+  logic     [NumPorts-1:0][NumGroups-1:0] port_group;
+  wr_t                                    gw;
+  wr_t                                    iw;
+  port_wr_t                               gw_head;
+  port_wr_t                               iw_head;
+  port_rd_t                               dr_head;
+  port_rd_t                               sr_head;
 
   jg_skid #(
-      .T(wr_t)
+      .T(port_wr_t)
   ) u_gw_skid (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(gw_valid_i),
       .in_ready_o(gw_ready_o),
-      .in_data_i(gw_i),
+      .in_data_i('{group: group_of(gw_i.addr), wr: gw_i}),
       .out_valid_o(port_valid[PortGw]),
       .out_ready_i(port_ready[PortGw]),
-      .out_data_o(gw)
+      .out_data_o(gw_head)
   );
 
   jg_skid #(
-      .T(wr_t)
+      .T(port_wr_t)
   ) u_iw_skid (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(iw_valid_i),
       .in_ready_o(iw_ready_o),
-      .in_data_i(iw_i),
+      .in_data_i('{group: group_of(iw_i.addr), wr: iw_i}),
       .out_valid_o(port_valid[PortIw]),
       .out_ready_i(port_ready[PortIw]),
-      .out_data_o(iw)
+      .out_data_o(iw_head)
   );
 
   jg_skid #(
-      .T(addr_t)
+      .T(port_rd_t)
   ) u_dr_skid (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(dr_valid_i),
       .in_ready_o(dr_ready_o),
-      .in_data_i(dr_addr_i),
+      .in_data_i('{group: group_of(dr_addr_i), addr: dr_addr_i}),
       .out_valid_o(port_valid[PortDr]),
       .out_ready_i(port_ready[PortDr]),
-      .out_data_o(port_addr[PortDr])
+      .out_data_o(dr_head)
   );
 
   jg_skid #(
-      .T(addr_t)
+      .T(port_rd_t)
   ) u_sr_skid (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(sr_valid_i),
       .in_ready_o(sr_ready_o),
-      .in_data_i(sr_addr_i),
+      .in_data_i('{group: group_of(sr_addr_i), addr: sr_addr_i}),
       .out_valid_o(port_valid[PortSr]),
       .out_ready_i(port_ready[PortSr]),
-      .out_data_o(port_addr[PortSr])
+      .out_data_o(sr_head)
   );
 
+  assign gw = gw_head.wr;
+  assign iw = iw_head.wr;
   assign port_addr[PortGw] = gw.addr;
   assign port_addr[PortIw] = iw.addr;
+  assign port_addr[PortDr] = dr_head.addr;
+  assign port_addr[PortSr] = sr_head.addr;
+  assign port_group[PortGw] = gw_head.group;
+  assign port_group[PortIw] = iw_head.group;
+  assign port_group[PortDr] = dr_head.group;
+  assign port_group[PortSr] = sr_head.group;
 
   // bank groups
   logic     [NumGroups-1:0][NumPorts-1:0] group_gnt;
@@ -135,7 +166,7 @@ module jg_sba
     jg_data_t                   ram_wdata;
 
     for (genvar p = 0; p < NumPorts; p++) begin : g_req
-      assign req[p] = port_valid[p] && (port_addr[p].ptr[GroupW-1:0] == group_t'(g));
+      assign req[p] = port_valid[p] && port_group[p][g];
     end
 
     jg_rr_arb #(

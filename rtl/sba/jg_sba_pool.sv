@@ -45,6 +45,12 @@ module jg_sba_pool
   logic       [       RetPtrW:0] ret_count_next;
   logic       [  PrefetchPtrW:0] pf_count_next;
   logic                          ret_full_q;
+  ram_ptr_t                      ram_wr_next;
+  ram_ptr_t                      ram_rd_next;
+  ram_ptr_t                      ram_addr_q;
+  logic       [     RetPtrW-1:0] ret_head_next;
+  jg_sb_ptr_t                    ret_data_next;
+  jg_sb_ptr_t                    ram_wdata_q;
   logic       [      SbPtrW-1:0] ram_rdata;
   logic                          read_d1_q;
   logic                          read_d2_q;
@@ -87,6 +93,17 @@ module jg_sba_pool
                          (pf_pending < (PrefetchPtrW + 1)'(PrefetchDepth));
   assign ram_write_next = !ram_read_next && (ret_count_next != '0);
 
+  // the address and data of the next access are kept in flops too
+  assign ram_wr_next = ram_write ? ram_wr_q + 1'b1 : ram_wr_q;
+  assign ram_rd_next = ram_read ? ram_rd_q + 1'b1 : ram_rd_q;
+  assign ret_head_next = ret_pop ? ret_head_q + 1'b1 : ret_head_q;
+  assign ret_data_next = (ret_push && ret_tail_q == ret_head_next) ? ret_ptr_i : ret_q[ret_head_next];
+
+  always_ff @(posedge clk_i) begin
+    ram_addr_q  <= ram_write_next ? ram_wr_next : ram_rd_next;
+    ram_wdata_q <= ret_data_next;
+  end
+
   assign take_untouched = (ram_count_q == '0) && !read_d1_q && !read_d2_q &&
                           (untouched_q != ram_count_t'(Cfg.SubBlocks)) &&
                           (pf_count_q < (PrefetchPtrW + 1)'(PrefetchDepth));
@@ -98,8 +115,8 @@ module jg_sba_pool
       .clk_i(clk_i),
       .req_i(ram_read || ram_write),
       .we_i(ram_write),
-      .addr_i(ram_write ? ram_wr_q : ram_rd_q),
-      .wdata_i(ret_q[ret_head_q]),
+      .addr_i(ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(ram_rdata)
   );
 
@@ -215,6 +232,10 @@ module jg_sba_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_count_q) <= Cfg.SubBlocks);
   a_ram_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ram_count_q) <= Cfg.SubBlocks);
+  a_ram_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ram_read || ram_write) |-> ram_addr_q == (ram_write ? ram_wr_q : ram_rd_q) &&
+    (!ram_write || ram_wdata_q == ret_q[ret_head_q]));
   a_ram_choice :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ram_read == ((ram_count_q != '0) && (pf_count_q + (PrefetchPtrW + 1)'(read_d1_q) +
