@@ -17,5 +17,10 @@
 ../../rtl/gbuf/jg_gbuf_banks.sv
 ../../rtl/gbuf/jg_gbuf_commit.sv
 ../../rtl/gbuf/jg_gbuf_wb.sv
+../../rtl/gbuf/jg_gbuf_fill.sv
+../../rtl/gbuf/jg_gbuf_issue.sv
+../../rtl/gbuf/jg_gbuf_enc.sv
+../../rtl/gbuf/jg_gbuf_write.sv
+../../rtl/gbuf/jg_gbuf_mnt.sv
 ../../rtl/gbuf/jg_gbuf.sv
 tb_gbuf.sv

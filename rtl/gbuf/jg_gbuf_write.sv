@@ -1,0 +1,318 @@
+module jg_gbuf_write
+  import jg_pkg::*;
+#(
+    parameter jg_cfg_t Cfg = JgCfgFull,
+    parameter type wr_req_t = jg_wr_req_t,
+    localparam int unsigned Entries = Cfg.GbufEntries,
+    localparam int unsigned Lines = LinesPerGranule,
+    localparam int unsigned CountW = GbufIdxW + 1
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  wr_req_valid_i,
+    output logic                                  wr_req_ready_o,
+    input  wr_req_t                               wr_req_i,
+    // claims
+    output logic                                  claim_valid_o,
+    input  logic                                  claim_ready_i,
+    output logic                                  wr_held_o,
+    output logic                                  claim_fire_o,
+    output logic                                  claim_return_o,
+    output logic                                  claim_own_o,
+    // entry state
+    input  logic         [Entries-1:0]            valid_i,
+    input  jg_granule_t  [Entries-1:0]            granule_i,
+    input  logic         [Entries-1:0][Lines-1:0] line_valid_i,
+    input  logic         [Entries-1:0]            dirty_i,
+    input  logic         [Entries-1:0]            poison_i,
+    input  logic         [Entries-1:0]            presenting_i,
+    input  logic         [Entries-1:0]            fill_busy_i,
+    input  logic         [Entries-1:0]            drop_i,
+    input  logic         [ CountW-1:0]            dirty_count_i,
+    input  logic                                  block_i,
+    input  logic                                  fill_err_i,
+    input  jg_gbuf_idx_t                          fr_entry_i,
+    // allocation
+    input  logic                                  victim_found_i,
+    input  jg_gbuf_idx_t                          victim_idx_i,
+    output logic                                  alloc_req_o,
+    output logic                                  alloc_o,
+    output logic                                  alloc_fill_o,
+    output jg_granule_t                           held_granule_o,
+    output logic                                  held_unbound_o,
+    output logic         [Entries-1:0]            held_mask_o,
+    // commit stage
+    input  logic                                  cm_free_i,
+    output logic                                  cm_load_o,
+    output logic         [RdSlotW-1:0]            cm_slot_o,
+    output jg_gbuf_idx_t                          cm_entry_o,
+    output jg_line_idx_t                          cm_line_o,
+    output logic         [  StrbW-1:0]            cm_strb_o,
+    output jg_data_t                              cm_data_o,
+    output logic                                  cm_err_o,
+    // events
+    output logic                                  direct_o,
+    output logic                                  done_o,
+    output logic                                  hit_o,
+    output jg_gbuf_idx_t                          wr_idx_o,
+    output logic                                  consume_o,
+    output jg_gbuf_idx_t                          held_entry_o,
+    output logic                                  wants_fill_o,
+    output logic         [        1:0]            new_dirty_o,
+    output logic                                  busy_o
+);
+
+  typedef logic [Entries-1:0] entry_vec_t;
+
+  function automatic jg_gbuf_idx_t first_index(entry_vec_t vec);
+    jg_gbuf_idx_t idx;
+    idx = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        idx = jg_gbuf_idx_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic entry_vec_t onehot(jg_gbuf_idx_t idx);
+    entry_vec_t vec;
+    vec      = '0;
+    vec[idx] = 1'b1;
+    return vec;
+  endfunction
+
+  // write lookup
+  logic         wr_in_valid;
+  logic         wr_in_ready;
+  wr_req_t      wr_in;
+  logic         wq_valid_q;
+  wr_req_t      wq;
+  entry_vec_t   wr_hit_vec;
+  entry_vec_t   wr_line_vec;
+  logic         wq_full;
+  logic         wq_same_held;
+  logic         wq_owned;
+  logic         wq_direct;
+  logic         wq_to_held;
+  logic         wq_new_dirty;
+  logic         wq_err;
+
+  // held write
+  logic         held_valid_q;
+  wr_req_t      held_q;
+  logic         held_bound_q;
+  jg_gbuf_idx_t held_entry_q;
+  logic         held_err_q;
+  logic         held_full;
+  entry_vec_t   held_hit_vec;
+  entry_vec_t   held_line_vec;
+  entry_vec_t   held_sel;
+  logic         held_hit;
+  logic         held_has;
+  logic         held_line_ok;
+  logic         held_poison;
+  logic         held_dirty;
+  logic         held_active;
+  logic         held_to_cm;
+  logic         held_wants_claim;
+  logic         held_new_dirty;
+  logic         held_unbind;
+  logic         held_err;
+
+  // claims
+  logic         claim_req_q;
+  logic         claim_own_q;
+  logic         claim_keep;
+  logic         claim_back;
+  logic         claim_release;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      wr_hit_vec[e]    = valid_i[e] && (granule_i[e] == wq.granule);
+      held_hit_vec[e]  = valid_i[e] && (granule_i[e] == held_q.granule);
+      wr_line_vec[e]   = line_valid_i[e][wq.line];
+      held_line_vec[e] = line_valid_i[e][held_q.line];
+    end
+  end
+
+  // write lookup, behind a skid buffer that keeps the lookup off the ready port
+  jg_skid #(
+      .T(wr_req_t)
+  ) u_wr_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(wr_req_valid_i),
+      .in_ready_o(wr_req_ready_o),
+      .in_data_i(wr_req_i),
+      .out_valid_o(wr_in_valid),
+      .out_ready_i(wr_in_ready),
+      .out_data_o(wr_in)
+  );
+
+  assign wr_in_ready = !wq_valid_q || done_o;
+  assign hit_o = |wr_hit_vec;
+  assign wr_idx_o = first_index(wr_hit_vec);
+  assign wq_full = &wq.strb;
+  assign wq_same_held = held_valid_q && (held_q.granule == wq.granule);
+  assign wq_owned = ((wr_hit_vec & dirty_i & ~presenting_i) != '0);
+  assign wq_direct = wq_owned && (wq_full || ((wr_hit_vec & (wr_line_vec | poison_i)) != '0));
+  assign direct_o     = wq_valid_q && !block_i && !wq_same_held && wq_direct && cm_free_i &&
+                        !held_to_cm;
+  assign wq_to_held = wq_valid_q && !block_i && !wq_same_held && !wq_direct && !held_valid_q;
+  assign done_o = direct_o || wq_to_held;
+  assign wq_new_dirty = wq_valid_q && !wq_same_held && ((wr_hit_vec & dirty_i) == '0);
+  assign wq_err = !wq_full && ((wr_hit_vec & wr_line_vec) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_valid_q <= 1'b0;
+    end else if (wr_in_ready) begin
+      wq_valid_q <= wr_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_in_ready && wr_in_valid) begin
+      wq <= wr_in;
+    end
+  end
+
+  // held write: allocation, fill, room under DIRTY_MAX and the claim
+  assign held_full = &held_q.strb;
+  assign held_hit = |held_hit_vec;
+  assign held_has = held_bound_q || held_hit;
+  assign held_entry_o = held_bound_q ? held_entry_q : first_index(held_hit_vec);
+  assign held_sel = held_bound_q ? onehot(held_entry_q) : held_hit_vec;
+  assign held_line_ok = held_full || ((held_sel & held_line_vec) != '0);
+  assign held_poison = ((held_sel & poison_i) != '0);
+  assign held_dirty = ((held_sel & dirty_i) != '0);
+  assign held_active = held_valid_q && !block_i;
+  assign held_mask_o = held_valid_q ? (held_hit_vec | (held_bound_q ? onehot(
+      held_entry_q
+  ) : '0)) : '0;
+  assign held_granule_o = held_q.granule;
+  assign held_unbound_o = held_valid_q && !held_has;
+
+  assign alloc_req_o = held_active && !held_err_q && !held_has;
+  assign alloc_o = alloc_req_o && victim_found_i;
+  assign alloc_fill_o = !held_full;
+
+  always_comb begin
+    held_to_cm       = 1'b0;
+    consume_o        = 1'b0;
+    wants_fill_o     = 1'b0;
+    held_wants_claim = 1'b0;
+    held_err         = held_err_q || (held_has && !held_line_ok && held_poison);
+    if (held_active && cm_free_i && held_err) begin
+      held_to_cm = 1'b1;
+    end
+    if (held_active && !held_err_q && held_has && held_line_ok) begin
+      if (held_dirty) begin
+        held_to_cm = cm_free_i && ((held_sel & presenting_i) == '0);
+      end else if (claim_own_q) begin
+        consume_o  = cm_free_i && (dirty_count_i < CountW'(Cfg.DirtyMax));
+        held_to_cm = consume_o;
+      end else begin
+        held_wants_claim = (dirty_count_i < CountW'(Cfg.DirtyMax));
+      end
+    end
+    if (held_active && !held_err_q && held_has && !held_line_ok && !held_poison &&
+        ((held_sel & fill_busy_i) == '0)) begin
+      wants_fill_o = 1'b1;
+    end
+  end
+
+  assign held_new_dirty = held_valid_q && !(held_has && held_dirty);
+  assign held_unbind    = held_bound_q && drop_i[held_entry_q];
+  assign new_dirty_o    = 2'(held_new_dirty) + 2'(wq_new_dirty);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_bound_q <= 1'b0;
+      held_entry_q <= '0;
+      held_err_q   <= 1'b0;
+    end else begin
+      if (held_to_cm) begin
+        held_valid_q <= 1'b0;
+        held_bound_q <= 1'b0;
+        held_err_q   <= 1'b0;
+      end else if (held_valid_q) begin
+        if (alloc_o) begin
+          held_bound_q <= 1'b1;
+          held_entry_q <= victim_idx_i;
+        end else if (held_active && held_hit && !held_bound_q) begin
+          held_bound_q <= 1'b1;
+          held_entry_q <= held_entry_o;
+        end
+        if (fill_err_i && held_has && held_entry_o == fr_entry_i && !held_full) begin
+          held_err_q <= 1'b1;
+        end else if (held_unbind) begin
+          held_bound_q <= 1'b0;
+        end
+      end
+      if (wq_to_held) begin
+        held_valid_q <= 1'b1;
+        held_bound_q <= 1'b0;
+        held_err_q   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wq_to_held) begin
+      held_q <= wq;
+    end
+  end
+
+  // commit stage loads
+  assign cm_load_o      = held_to_cm || direct_o;
+  assign cm_slot_o      = held_to_cm ? held_q.slot : wq.slot;
+  assign cm_entry_o     = held_to_cm ? held_entry_o : wr_idx_o;
+  assign cm_line_o      = held_to_cm ? held_q.line : wq.line;
+  assign cm_strb_o      = held_to_cm ? held_q.strb : wq.strb;
+  assign cm_data_o      = held_to_cm ? held_q.data : wq.data;
+  assign cm_err_o       = held_to_cm ? held_err : wq_err;
+
+  // claims: the request stays up until taken, and a claim left over is released
+  assign claim_valid_o  = claim_req_q;
+  assign claim_fire_o   = claim_req_q && claim_ready_i;
+  assign claim_keep     = claim_fire_o && !wr_held_o;
+  assign claim_back     = claim_fire_o && wr_held_o;
+  assign claim_release  = claim_own_q && !held_valid_q;
+  assign claim_return_o = claim_release || claim_back;
+  assign claim_own_o    = claim_own_q;
+  assign busy_o         = wr_in_valid || wq_valid_q || held_valid_q || claim_req_q || claim_own_q;
+
+  // wr_held_o follows a refusal by one cycle, so a claim granted while it is high is given
+  // back at once and the request stays up. The drain of INVALIDATE and FORMAT ends on it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_req_q <= 1'b0;
+      claim_own_q <= 1'b0;
+      wr_held_o   <= 1'b0;
+    end else begin
+      if (claim_keep) begin
+        claim_req_q <= 1'b0;
+      end else if (held_wants_claim && !claim_own_q) begin
+        claim_req_q <= 1'b1;
+      end
+      if (claim_keep) begin
+        claim_own_q <= 1'b1;
+      end else if (consume_o || claim_release) begin
+        claim_own_q <= 1'b0;
+      end
+      wr_held_o <= claim_req_q && held_valid_q && !claim_ready_i;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_claim_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    claim_valid_o && !claim_ready_i |=> claim_valid_o);
+  a_one_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(claim_release && claim_back));
+`endif
+
+endmodule
