@@ -20,6 +20,11 @@ gbuf/jg_gbuf_rdq.sv
 gbuf/jg_gbuf_banks.sv
 gbuf/jg_gbuf_commit.sv
 gbuf/jg_gbuf_wb.sv
+gbuf/jg_gbuf_fill.sv
+gbuf/jg_gbuf_issue.sv
+gbuf/jg_gbuf_enc.sv
+gbuf/jg_gbuf_write.sv
+gbuf/jg_gbuf_mnt.sv
 gbuf/jg_gbuf.sv
 tag/jg_tag_arb.sv
 tag/jg_tag_idx_fifo.sv
