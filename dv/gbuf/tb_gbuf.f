@@ -22,5 +22,9 @@
 ../../rtl/gbuf/jg_gbuf_enc.sv
 ../../rtl/gbuf/jg_gbuf_write.sv
 ../../rtl/gbuf/jg_gbuf_mnt.sv
+../../rtl/gbuf/jg_gbuf_read.sv
+../../rtl/gbuf/jg_gbuf_state.sv
+../../rtl/gbuf/jg_gbuf_status.sv
+../../rtl/gbuf/jg_gbuf_pick.sv
 ../../rtl/gbuf/jg_gbuf.sv
 tb_gbuf.sv

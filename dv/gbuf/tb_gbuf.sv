@@ -137,7 +137,7 @@ module tb;
   always @(posedge clk) begin
     if (trace_on && rst_n) begin
       if (dut.alloc_fire && dut.alloc_granule == trace_g)
-        trace(trace_g, $sformatf("dut alloc entry %0d held %0b", dut.alloc_idx, dut.held_alloc));
+        trace(trace_g, $sformatf("dut alloc entry %0d held %0b", dut.victim_idx, dut.held_alloc));
       if (dut.fs_valid_q && dut.granule_q[dut.fs_entry_q] == trace_g && dut.u_fill.fs_done)
         trace(trace_g, $sformatf(
               "dut fill line %0d entry %0d skip %0b", dut.fs_line_q, dut.fs_entry_q, dut.u_fill.fs_skip_q));
@@ -155,11 +155,11 @@ module tb;
               trace_addr,
               dut.port_wdata[p][15:0]
               ));
-      if (dut.rd_done && dut.rd_q.granule == trace_g)
+      if (dut.rd_done && dut.u_read.rd_q.granule == trace_g)
         trace(trace_g, $sformatf(
               "dut read park entry %0d ready %0b hit %0b",
               dut.rd_park_entry,
-              dut.rd_park_ready,
+              dut.u_read.rd_park_ready,
               dut.rd_hit
               ));
     end
@@ -771,7 +771,7 @@ module tb;
     $display("open ops %0d, pending reads %0d writes %0d, fills %0d, inserts %0d",
              op_next - op_done_count, pend_rd.size(), pend_wr.size(), fills.size(), done_q.size());
     $display("valid %h dirty %h fill_want %h fill_run %h wb_want %h flight %h held %0b cm %0b",
-             dut.valid_q, dut.dirty_q, dut.fill_want_q, dut.fill_run_q, dut.wb_want_q,
+             dut.valid_q, dut.dirty_q, dut.fill_want_q, dut.u_fill.fill_run_q, dut.wb_want_q,
              dut.flight_q, dut.u_write.held_valid_q, dut.cm_valid);
     foreach (fills[i])
       $display(

@@ -10,4 +10,8 @@ jg_gbuf_issue.sv
 jg_gbuf_enc.sv
 jg_gbuf_write.sv
 jg_gbuf_mnt.sv
+jg_gbuf_read.sv
+jg_gbuf_state.sv
+jg_gbuf_status.sv
+jg_gbuf_pick.sv
 jg_gbuf.sv

@@ -141,6 +141,13 @@ module jg_gbuf_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q && ram_rvalid_i |-> phase_q == PhaseWait);
   /* verilator lint_on SYNCASYNCNET */
+
+  // cover points
+  cp_partial_strobe_merge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) merge_now);
+  cp_partial_merges_back_to_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    merge_now ##[1:8] (load_i && !load_err_i && !(&load_strb_i)) ##[1:8] merge_now);
 `endif
 
 endmodule

@@ -41,7 +41,6 @@ module jg_gbuf_fill
     output jg_gbuf_idx_t                            fs_entry_o,
     output jg_line_idx_t                            fs_line_o,
     output logic                                    fs_store_o,
-    output logic                                    fs_expand_end_o,
     output logic                                    fs_uniform_o,
     output logic         [          7:0]            fs_value_o,
     output logic         [         39:0]            fs_tail_o,
@@ -49,13 +48,10 @@ module jg_gbuf_fill
     output jg_gbuf_idx_t                            exp_entry_o,
     // fill events
     output logic         [  Entries-1:0]            fill_start_o,
-    output logic                                    frq_valid_o,
-    output jg_gbuf_idx_t                            frq_entry_o,
-    output logic                                    frq_fire_o,
-    output logic                                    fr_fire_o,
     output jg_gbuf_idx_t                            fr_entry_o,
     output logic                                    fill_err_o,
     output logic                                    fill_done_o,
+    output logic         [  Entries-1:0]            fill_busy_o,
     output logic                                    err_arm_o,
     output logic                                    busy_o
 );
@@ -108,31 +104,33 @@ module jg_gbuf_fill
   logic         fr_ready;
   logic         fr_take;
   logic         fr_fire;
+  jg_gbuf_idx_t fr_entry;
+  entry_vec_t   fill_run_q;
   logic         err_arm_q;
 
   // requests
   logic         frq_valid_q;
+  logic         frq_fire;
   jg_gbuf_idx_t frq_entry_q;
   jg_granule_t  frq_granule_q;
   entry_vec_t   fill_cand;
   logic         fill_any;
   jg_gbuf_idx_t fill_pick;
 
-  assign fs_valid_o      = fs_valid_q;
-  assign fs_entry_o      = fs_entry_q;
-  assign fs_line_o       = fs_line_q;
-  assign fs_expand_end_o = fs_done && fs_expand_q && fs_last_q;
-  assign ram_req_o       = fs_valid_q && !fs_skip_q;
-  assign ram_addr_o      = {fs_entry_q, fs_line_q};
-  assign ram_wdata_o     = fs_data_q;
-  assign err_arm_o       = err_arm_q;
-  assign busy_o          = fs_valid_q || ln_skid_valid_q || fr_valid || exp_busy_o;
+  assign fs_valid_o   = fs_valid_q;
+  assign fs_entry_o   = fs_entry_q;
+  assign fs_line_o    = fs_line_q;
+  assign ram_req_o    = fs_valid_q && !fs_skip_q;
+  assign ram_addr_o   = {fs_entry_q, fs_line_q};
+  assign ram_wdata_o  = fs_data_q;
+  assign err_arm_o    = err_arm_q;
+  assign busy_o       = fs_valid_q || ln_skid_valid_q || fr_valid || exp_busy_o;
 
   // decoded lines, through a skid register so that the ready comes from a flop
-  assign line_ready_o    = !ln_skid_valid_q;
-  assign ln_valid        = ln_skid_valid_q || line_valid_i;
-  assign ln              = ln_skid_valid_q ? ln_skid_q : line_i;
-  assign ln_take         = !exp_busy_o && (!fs_valid_q || fs_done);
+  assign line_ready_o = !ln_skid_valid_q;
+  assign ln_valid     = ln_skid_valid_q || line_valid_i;
+  assign ln           = ln_skid_valid_q ? ln_skid_q : line_i;
+  assign ln_take      = !exp_busy_o && (!fs_valid_q || fs_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,23 +204,24 @@ module jg_gbuf_fill
   );
 
   assign fr_entry_o = fr.entry;
-  assign fr_fire_o = fr_fire;
+  assign fr_entry = fr.entry;
   assign fr_ready = !exp_busy_o && !(fs_valid_q && fs_entry_q == fr.entry) &&
                     !(ln_skid_valid_q && ln_skid_q.entry == fr.entry) &&
                     !(line_valid_i && line_i.entry == fr.entry);
-  assign fr_take = fr_ready && ((fr.kind != FillError) || err_arm_q);
+  assign fr_take = (fr.kind == FillError) ? err_arm_q : fr_ready;
   assign fr_fire = fr_valid && fr_take;
-  assign fill_err_o = fr_fire && (fr.kind == FillError) && err_arm_q;
+  assign fill_err_o = fr_valid && (fr.kind == FillError) && err_arm_q;
   assign fill_done_o = fr_fire && (fr.kind == FillDecoded);
   assign exp_start = fr_fire && (fr.kind == FillZero || fr.kind == FillTrivial);
   assign exp_triv = (fr.kind == FillTrivial) ? fr.triv : '0;
 
-  // a failed fill is taken only in the cycle after it arms the block
+  // A failed fill arms the block once no line of its entry waits, and is taken in the next
+  // cycle from flops alone. No line of the entry can arrive after its response.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_arm_q <= 1'b0;
     end else begin
-      err_arm_q <= fr_valid && (fr.kind == FillError) && !fill_err_o;
+      err_arm_q <= fr_valid && (fr.kind == FillError) && fr_ready && !fill_err_o;
     end
   end
 
@@ -245,9 +244,7 @@ module jg_gbuf_fill
   assign fill_req_valid_o   = frq_valid_q;
   assign fill_req_o.entry   = frq_entry_q;
   assign fill_req_o.granule = frq_granule_q;
-  assign frq_valid_o        = frq_valid_q;
-  assign frq_entry_o        = frq_entry_q;
-  assign frq_fire_o         = frq_valid_q && fill_req_ready_i;
+  assign frq_fire           = frq_valid_q && fill_req_ready_i;
 
   // the port handshake only enables the register, the pick is made without it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,7 +252,7 @@ module jg_gbuf_fill
       frq_valid_q   <= 1'b0;
       frq_entry_q   <= '0;
       frq_granule_q <= '0;
-    end else if (!frq_valid_q || frq_fire_o) begin
+    end else if (!frq_valid_q || frq_fire) begin
       frq_valid_q   <= fill_any && !drop_i[fill_pick];
       frq_entry_q   <= fill_pick;
       frq_granule_q <= granule_i[fill_pick];
@@ -269,11 +266,37 @@ module jg_gbuf_fill
     for (int e = 0; e < Entries; e++) begin
       fill_cand[e] = fill_want_i[e] && valid_i[e] && !(&written_i[e]);
     end
+  end  // fills in progress, from the request to the response or the last expanded line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_run_q <= '0;
+    end else begin
+      if (frq_fire) begin
+        fill_run_q[frq_entry_q] <= 1'b1;
+      end
+      if (fill_done_o) begin
+        fill_run_q[fr_entry] <= 1'b0;
+      end
+      if (fs_done && fs_expand_q && fs_last_q) begin
+        fill_run_q[fs_entry_q] <= 1'b0;
+      end
+      if (fill_err_o) begin
+        fill_run_q[fr_entry] <= 1'b0;
+      end
+    end
+  end
+
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      fill_busy_o[e] = fill_want_i[e] || fill_run_q[e] ||
+                       (frq_valid_q && frq_entry_q == jg_gbuf_idx_t'(e));
+    end
   end
 
   assign fill_any = (fill_cand != '0);
   assign fill_pick = first_index(fill_cand);
-  assign fill_start_o = ((!frq_valid_q || frq_fire_o) && fill_any) ? entry_vec_t'(1) << fill_pick : '0;
+  assign fill_start_o = ((!frq_valid_q || frq_fire) && fill_any) ? entry_vec_t'(1) << fill_pick : '0;
 
 `ifndef SYNTHESIS
   a_fill_req_stable :
@@ -281,10 +304,25 @@ module jg_gbuf_fill
     fill_req_valid_o && !fill_req_ready_i |=> fill_req_valid_o && $stable(
       fill_req_o
   ));
+  a_fill_rsp_for_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fr_fire |-> fill_run_q[fr_entry]);
+  a_line_for_running_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_valid_i && line_ready_o |-> fill_run_q[line_i.entry]);
+  a_no_line_after_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    err_arm_q |-> !(fs_valid_q && fs_entry_q == fr.entry) && !(line_valid_i && line_i.entry == fr.entry) &&
+    !(ln_skid_valid_q && ln_skid_q.entry == fr.entry) && !exp_busy_o);
   a_err_after_arm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_err_o |-> $past(
       fr_valid && fr.kind == FillError
   ));
+
+  // cover points
+  cp_fill_after_partial_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (!frq_valid_q || frq_fire) && fill_any && !drop_i[fill_pick] &&
+    (written_i[fill_pick] != '0));
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module jg_gbuf_mnt
     input  logic        [Entries-1:0] valid_i,
     input  jg_granule_t [Entries-1:0] granule_i,
     input  logic        [Entries-1:0] dirty_i,
+    input  logic        [Entries-1:0] fill_drop_i,
     input  logic        [Entries-1:0] idle_i,
     input  logic                      flush_done_i,
     // steps
@@ -48,19 +49,23 @@ module jg_gbuf_mnt
     return count;
   endfunction
 
-  mnt_state_e             mnt_state_q;
-  logic                   mnt_idle_q;
-  jg_granule_t            mnt_granule_q;
-  logic                   mnt_accept;
-  logic                   mnt_done_d;
-  logic                   all_idle;
-  logic                   drop_idle_q;
-  logic                   zero_none_q;
-  logic                   zero_idle_q;
-  logic        [RelW-1:0] rel_add;
-  logic        [RelW-1:0] rel_in_q;
-  logic        [RelW-1:0] rel_q;
-  logic        [RelW-1:0] rel_next;
+  mnt_state_e                mnt_state_q;
+  logic                      mnt_idle_q;
+  jg_granule_t               mnt_granule_q;
+  logic                      mnt_accept;
+  logic                      mnt_done_d;
+  logic        [Entries-1:0] mnt_drop_mask;
+  logic                      all_idle;
+  logic                      drop_idle_q;
+  logic                      zero_none_q;
+  logic                      zero_idle_q;
+  logic        [Entries-1:0] zero_hit;
+  logic        [Entries-1:0] zero_hit_q;
+  logic                      zero_fresh_q;
+  logic        [   RelW-1:0] rel_add;
+  logic        [   RelW-1:0] rel_in_q;
+  logic        [   RelW-1:0] rel_q;
+  logic        [   RelW-1:0] rel_next;
 
   assign mnt_ready_o   = mnt_idle_q;
   assign mnt_accept    = mnt_valid_i && mnt_ready_o;
@@ -72,27 +77,35 @@ module jg_gbuf_mnt
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      zero_hit_o[e] = valid_i[e] && (granule_i[e] == mnt_granule_q);
+      zero_hit[e] = valid_i[e] && (granule_i[e] == mnt_granule_q);
     end
   end
 
-  // idle is sampled in a blocked cycle and used in the next, in which nothing new has started
+  // Idle is sampled in a blocked cycle and used in the next, in which nothing new has started.
+  // The entry of the zeroed granule is looked up a cycle earlier still, which is safe because
+  // no entry is allocated while the step waits.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drop_idle_q <= 1'b0;
-      zero_none_q <= 1'b0;
-      zero_idle_q <= 1'b0;
+      drop_idle_q  <= 1'b0;
+      zero_none_q  <= 1'b0;
+      zero_idle_q  <= 1'b0;
+      zero_fresh_q <= 1'b0;
+      zero_hit_q   <= '0;
     end else begin
-      drop_idle_q <= drop_wait_o && !mnt_done_d && all_idle;
-      zero_none_q <= zero_wait_o && !mnt_done_d && (zero_hit_o == '0);
-      zero_idle_q <= zero_wait_o && !mnt_done_d && ((zero_hit_o & ~idle_i) == '0);
+      drop_idle_q  <= drop_wait_o && !mnt_done_d && all_idle;
+      zero_fresh_q <= zero_wait_o && !mnt_done_d;
+      zero_none_q  <= zero_wait_o && !mnt_done_d && zero_fresh_q && (zero_hit_q == '0);
+      zero_idle_q  <= zero_wait_o && !mnt_done_d && zero_fresh_q && ((zero_hit_q & ~idle_i) == '0);
+      zero_hit_q   <= zero_hit;
     end
   end
+
+  assign zero_hit_o = zero_hit_q;
 
   always_comb begin
     drop_fire_o = 1'b0;
-    drop_mask_o = '0;
-    mnt_done_d  = 1'b0;
+    mnt_drop_mask = '0;
+    mnt_done_d = 1'b0;
     case (mnt_state_q)
       MntFlushWait: begin
         mnt_done_d = flush_done_i;
@@ -100,8 +113,8 @@ module jg_gbuf_mnt
       MntDropWait: begin
         if (drop_idle_q) begin
           drop_fire_o = 1'b1;
-          drop_mask_o = valid_i;
-          mnt_done_d  = 1'b1;
+          mnt_drop_mask = valid_i;
+          mnt_done_d = 1'b1;
         end
       end
       MntZeroWait: begin
@@ -109,8 +122,8 @@ module jg_gbuf_mnt
           mnt_done_d = 1'b1;
         end else if (zero_idle_q) begin
           drop_fire_o = 1'b1;
-          drop_mask_o = zero_hit_o;
-          mnt_done_d  = 1'b1;
+          mnt_drop_mask = zero_hit_q;
+          mnt_done_d = 1'b1;
         end
       end
       default: begin
@@ -143,8 +156,11 @@ module jg_gbuf_mnt
     end
   end
 
+  // a failed fill drops an entry with no host-written lines, which is never dirty
+  assign drop_mask_o = mnt_drop_mask | fill_drop_i;
+
   // claim releases of dropped dirty entries and of the held write leave one per cycle
-  assign rel_add = count_ones(dirty_i & drop_mask_o) + RelW'(release_i);
+  assign rel_add = count_ones(dirty_i & mnt_drop_mask) + RelW'(release_i);
   assign rel_next = rel_q + rel_in_q - RelW'(claim_rel_o);
   assign rel_pending_o = (RelW + 1)'(rel_q) + (RelW + 1)'(rel_in_q);
 

@@ -3,63 +3,73 @@ module jg_gbuf_write
 #(
     parameter jg_cfg_t Cfg = JgCfgFull,
     parameter type wr_req_t = jg_wr_req_t,
+    parameter type wr_rsp_t = jg_wr_rsp_t,
     localparam int unsigned Entries = Cfg.GbufEntries,
     localparam int unsigned Lines = LinesPerGranule,
-    localparam int unsigned CountW = GbufIdxW + 1
+    localparam int unsigned CountW = GbufIdxW + 1,
+    localparam int unsigned LineAddrW = GbufIdxW + LineIdxW
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  wr_req_valid_i,
-    output logic                                  wr_req_ready_o,
-    input  wr_req_t                               wr_req_i,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    wr_req_valid_i,
+    output logic                                    wr_req_ready_o,
+    input  wr_req_t                                 wr_req_i,
+    output logic                                    wr_rsp_valid_o,
+    output wr_rsp_t                                 wr_rsp_o,
     // claims
-    output logic                                  claim_valid_o,
-    input  logic                                  claim_ready_i,
-    output logic                                  wr_held_o,
-    output logic                                  claim_fire_o,
-    output logic                                  claim_return_o,
-    output logic                                  claim_own_o,
+    output logic                                    claim_valid_o,
+    input  logic                                    claim_ready_i,
+    output logic                                    wr_held_o,
+    output logic                                    claim_fire_o,
+    output logic                                    claim_return_o,
+    output logic                                    claim_own_o,
     // entry state
-    input  logic         [Entries-1:0]            valid_i,
-    input  jg_granule_t  [Entries-1:0]            granule_i,
-    input  logic         [Entries-1:0][Lines-1:0] line_valid_i,
-    input  logic         [Entries-1:0]            dirty_i,
-    input  logic         [Entries-1:0]            poison_i,
-    input  logic         [Entries-1:0]            presenting_i,
-    input  logic         [Entries-1:0]            fill_busy_i,
-    input  logic         [Entries-1:0]            drop_i,
-    input  logic         [ CountW-1:0]            dirty_count_i,
-    input  logic                                  block_i,
-    input  logic                                  fill_err_i,
-    input  jg_gbuf_idx_t                          fr_entry_i,
+    input  logic         [  Entries-1:0]            valid_i,
+    input  jg_granule_t  [  Entries-1:0]            granule_i,
+    input  logic         [  Entries-1:0][Lines-1:0] line_valid_i,
+    input  logic         [  Entries-1:0]            dirty_i,
+    input  logic         [  Entries-1:0]            poison_i,
+    input  logic         [  Entries-1:0]            presenting_i,
+    input  logic         [  Entries-1:0]            fill_busy_i,
+    input  logic         [  Entries-1:0]            drop_i,
+    input  logic         [   CountW-1:0]            dirty_count_i,
+    input  logic                                    block_i,
+    input  logic                                    fill_err_i,
+    input  jg_gbuf_idx_t                            fr_entry_i,
     // allocation
-    input  logic                                  victim_found_i,
-    input  jg_gbuf_idx_t                          victim_idx_i,
-    output logic                                  alloc_req_o,
-    output logic                                  alloc_o,
-    output logic                                  alloc_fill_o,
-    output jg_granule_t                           held_granule_o,
-    output logic                                  held_unbound_o,
-    output logic         [Entries-1:0]            held_mask_o,
-    // commit stage
-    input  logic                                  cm_free_i,
-    output logic                                  cm_load_o,
-    output logic         [RdSlotW-1:0]            cm_slot_o,
-    output jg_gbuf_idx_t                          cm_entry_o,
-    output jg_line_idx_t                          cm_line_o,
-    output logic         [  StrbW-1:0]            cm_strb_o,
-    output jg_data_t                              cm_data_o,
-    output logic                                  cm_err_o,
+    input  logic                                    victim_found_i,
+    input  jg_gbuf_idx_t                            victim_idx_i,
+    output logic                                    alloc_req_o,
+    output logic                                    alloc_o,
+    output logic                                    alloc_fill_o,
+    output jg_granule_t                             held_granule_o,
+    output logic                                    held_unbound_o,
+    output logic         [  Entries-1:0]            held_mask_o,
+    // commit stage and its data RAM port
+    output logic                                    cm_valid_o,
+    output jg_gbuf_idx_t                            cm_entry_o,
+    output logic                                    cm_store_o,
+    output jg_line_idx_t                            cm_line_o,
+    output logic                                    cm_uniform_o,
+    output logic         [          7:0]            cm_value_o,
+    output logic         [         39:0]            cm_tail_o,
+    output logic                                    ram_req_o,
+    output logic                                    ram_we_o,
+    output logic         [LineAddrW-1:0]            ram_addr_o,
+    output jg_data_t                                ram_wdata_o,
+    input  logic                                    ram_gnt_i,
+    input  logic                                    ram_rvalid_i,
+    input  jg_data_t                                ram_rdata_i,
     // events
-    output logic                                  direct_o,
-    output logic                                  done_o,
-    output logic                                  hit_o,
-    output jg_gbuf_idx_t                          wr_idx_o,
-    output logic                                  consume_o,
-    output jg_gbuf_idx_t                          held_entry_o,
-    output logic                                  wants_fill_o,
-    output logic         [        1:0]            new_dirty_o,
-    output logic                                  busy_o
+    output logic                                    direct_o,
+    output logic                                    done_o,
+    output logic                                    hit_o,
+    output jg_gbuf_idx_t                            wr_idx_o,
+    output logic                                    consume_o,
+    output jg_gbuf_idx_t                            held_entry_o,
+    output logic         [  Entries-1:0]            fill_set_o,
+    output logic         [          1:0]            new_dirty_o,
+    output logic                                    busy_o
 );
 
   typedef logic [Entries-1:0] entry_vec_t;
@@ -83,49 +93,53 @@ module jg_gbuf_write
   endfunction
 
   // write lookup
-  logic         wr_in_valid;
-  logic         wr_in_ready;
-  wr_req_t      wr_in;
-  logic         wq_valid_q;
-  wr_req_t      wq;
-  entry_vec_t   wr_hit_vec;
-  entry_vec_t   wr_line_vec;
-  logic         wq_full;
-  logic         wq_same_held;
-  logic         wq_owned;
-  logic         wq_direct;
-  logic         wq_to_held;
-  logic         wq_new_dirty;
-  logic         wq_err;
+  logic               wr_in_valid;
+  logic               wr_in_ready;
+  wr_req_t            wr_in;
+  logic               wq_valid_q;
+  wr_req_t            wq;
+  entry_vec_t         wr_hit_vec;
+  entry_vec_t         wr_line_vec;
+  logic               wq_full;
+  logic               wq_same_held;
+  logic               wq_owned;
+  logic               wq_direct;
+  logic               wq_to_held;
+  logic               wq_new_dirty;
+  logic               wq_err;
 
   // held write
-  logic         held_valid_q;
-  wr_req_t      held_q;
-  logic         held_bound_q;
-  jg_gbuf_idx_t held_entry_q;
-  logic         held_err_q;
-  logic         held_full;
-  entry_vec_t   held_hit_vec;
-  entry_vec_t   held_line_vec;
-  entry_vec_t   held_sel;
-  logic         held_hit;
-  logic         held_has;
-  logic         held_line_ok;
-  logic         held_poison;
-  logic         held_dirty;
-  logic         held_active;
-  logic         held_to_cm;
-  logic         held_wants_claim;
-  logic         held_new_dirty;
-  logic         held_unbind;
-  logic         held_err;
+  logic               held_valid_q;
+  wr_req_t            held_q;
+  logic               held_bound_q;
+  jg_gbuf_idx_t       held_entry_q;
+  logic               held_err_q;
+  logic               held_full;
+  entry_vec_t         held_hit_vec;
+  entry_vec_t         held_line_vec;
+  entry_vec_t         held_sel;
+  logic               held_hit;
+  logic               held_has;
+  logic               held_line_ok;
+  logic               held_poison;
+  logic               held_dirty;
+  logic               held_active;
+  logic               held_to_cm;
+  logic               held_wants_claim;
+  logic               held_wants_fill;
+  logic               held_new_dirty;
+  logic               held_unbind;
+  logic               held_err;
 
   // claims
-  logic         claim_req_q;
-  logic         claim_own_q;
-  logic         claim_keep;
-  logic         claim_back;
-  logic         claim_release;
+  logic               cm_free;
+  logic               claim_req_q;
+  logic               claim_own_q;
+  logic               claim_keep;
+  logic               claim_back;
+  logic               claim_release;
+  logic         [1:0] refuse_q;
+  logic               backed_q;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -157,8 +171,7 @@ module jg_gbuf_write
   assign wq_same_held = held_valid_q && (held_q.granule == wq.granule);
   assign wq_owned = ((wr_hit_vec & dirty_i & ~presenting_i) != '0);
   assign wq_direct = wq_owned && (wq_full || ((wr_hit_vec & (wr_line_vec | poison_i)) != '0));
-  assign direct_o     = wq_valid_q && !block_i && !wq_same_held && wq_direct && cm_free_i &&
-                        !held_to_cm;
+  assign direct_o = wq_valid_q && !block_i && !wq_same_held && wq_direct && cm_free && !held_to_cm;
   assign wq_to_held = wq_valid_q && !block_i && !wq_same_held && !wq_direct && !held_valid_q;
   assign done_o = direct_o || wq_to_held;
   assign wq_new_dirty = wq_valid_q && !wq_same_held && ((wr_hit_vec & dirty_i) == '0);
@@ -201,17 +214,17 @@ module jg_gbuf_write
   always_comb begin
     held_to_cm       = 1'b0;
     consume_o        = 1'b0;
-    wants_fill_o     = 1'b0;
+    held_wants_fill  = 1'b0;
     held_wants_claim = 1'b0;
     held_err         = held_err_q || (held_has && !held_line_ok && held_poison);
-    if (held_active && cm_free_i && held_err) begin
+    if (held_active && cm_free && held_err) begin
       held_to_cm = 1'b1;
     end
     if (held_active && !held_err_q && held_has && held_line_ok) begin
       if (held_dirty) begin
-        held_to_cm = cm_free_i && ((held_sel & presenting_i) == '0);
+        held_to_cm = cm_free && ((held_sel & presenting_i) == '0);
       end else if (claim_own_q) begin
-        consume_o  = cm_free_i && (dirty_count_i < CountW'(Cfg.DirtyMax));
+        consume_o  = cm_free && (dirty_count_i < CountW'(Cfg.DirtyMax));
         held_to_cm = consume_o;
       end else begin
         held_wants_claim = (dirty_count_i < CountW'(Cfg.DirtyMax));
@@ -219,11 +232,12 @@ module jg_gbuf_write
     end
     if (held_active && !held_err_q && held_has && !held_line_ok && !held_poison &&
         ((held_sel & fill_busy_i) == '0)) begin
-      wants_fill_o = 1'b1;
+      held_wants_fill = 1'b1;
     end
   end
 
   assign held_new_dirty = held_valid_q && !(held_has && held_dirty);
+  assign fill_set_o     = held_wants_fill ? onehot(held_entry_o) : '0;
   assign held_unbind    = held_bound_q && drop_i[held_entry_q];
   assign new_dirty_o    = 2'(held_new_dirty) + 2'(wq_new_dirty);
 
@@ -266,32 +280,60 @@ module jg_gbuf_write
     end
   end
 
-  // commit stage loads
-  assign cm_load_o      = held_to_cm || direct_o;
-  assign cm_slot_o      = held_to_cm ? held_q.slot : wq.slot;
-  assign cm_entry_o     = held_to_cm ? held_entry_o : wr_idx_o;
-  assign cm_line_o      = held_to_cm ? held_q.line : wq.line;
-  assign cm_strb_o      = held_to_cm ? held_q.strb : wq.strb;
-  assign cm_data_o      = held_to_cm ? held_q.data : wq.data;
-  assign cm_err_o       = held_to_cm ? held_err : wq_err;
+  // commit stage: host line writes and read-modify-write
+  jg_gbuf_commit #(
+      .wr_rsp_t(wr_rsp_t)
+  ) u_commit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .load_i(held_to_cm || direct_o),
+      .load_slot_i(held_to_cm ? held_q.slot : wq.slot),
+      .load_entry_i(held_to_cm ? held_entry_o : wr_idx_o),
+      .load_line_i(held_to_cm ? held_q.line : wq.line),
+      .load_strb_i(held_to_cm ? held_q.strb : wq.strb),
+      .load_data_i(held_to_cm ? held_q.data : wq.data),
+      .load_err_i(held_to_cm ? held_err : wq_err),
+      .free_o(cm_free),
+      .valid_o(cm_valid_o),
+      .entry_o(cm_entry_o),
+      .ram_req_o(ram_req_o),
+      .ram_we_o(ram_we_o),
+      .ram_addr_o(ram_addr_o),
+      .ram_wdata_o(ram_wdata_o),
+      .ram_gnt_i(ram_gnt_i),
+      .ram_rvalid_i(ram_rvalid_i),
+      .ram_rdata_i(ram_rdata_i),
+      .store_o(cm_store_o),
+      .store_line_o(cm_line_o),
+      .store_uniform_o(cm_uniform_o),
+      .store_value_o(cm_value_o),
+      .store_tail_o(cm_tail_o),
+      .wr_rsp_valid_o(wr_rsp_valid_o),
+      .wr_rsp_o(wr_rsp_o)
+  );
 
   // claims: the request stays up until taken, and a claim left over is released
-  assign claim_valid_o  = claim_req_q;
-  assign claim_fire_o   = claim_req_q && claim_ready_i;
-  assign claim_keep     = claim_fire_o && !wr_held_o;
-  assign claim_back     = claim_fire_o && wr_held_o;
-  assign claim_release  = claim_own_q && !held_valid_q;
+  assign claim_valid_o = claim_req_q;
+  assign claim_fire_o = claim_req_q && claim_ready_i;
+  assign claim_keep = claim_fire_o && !wr_held_o;
+  assign claim_back = claim_fire_o && wr_held_o;
+  assign claim_release = claim_own_q && !held_valid_q;
   assign claim_return_o = claim_release || claim_back;
-  assign claim_own_o    = claim_own_q;
-  assign busy_o         = wr_in_valid || wq_valid_q || held_valid_q || claim_req_q || claim_own_q;
+  assign claim_own_o = claim_own_q;
+  assign busy_o = wr_in_valid || wq_valid_q || held_valid_q || claim_req_q || claim_own_q ||
+                  cm_valid_o || wr_rsp_valid_o;
 
   // wr_held_o follows a refusal by one cycle, so a claim granted while it is high is given
   // back at once and the request stays up. The drain of INVALIDATE and FORMAT ends on it.
+  // After a give-back it waits for four refusals in a row, because the sector manager
+  // refuses for two cycles after each grant and would otherwise take every claim back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_req_q <= 1'b0;
       claim_own_q <= 1'b0;
       wr_held_o   <= 1'b0;
+      refuse_q    <= '0;
+      backed_q    <= 1'b0;
     end else begin
       if (claim_keep) begin
         claim_req_q <= 1'b0;
@@ -303,7 +345,17 @@ module jg_gbuf_write
       end else if (consume_o || claim_release) begin
         claim_own_q <= 1'b0;
       end
-      wr_held_o <= claim_req_q && held_valid_q && !claim_ready_i;
+      if (claim_req_q && !claim_ready_i) begin
+        refuse_q <= refuse_q + 2'(refuse_q != 2'd3);
+      end else begin
+        refuse_q <= '0;
+      end
+      if (claim_back) begin
+        backed_q <= 1'b1;
+      end else if (claim_keep || !held_valid_q) begin
+        backed_q <= 1'b0;
+      end
+      wr_held_o <= claim_req_q && held_valid_q && !claim_ready_i && (!backed_q || refuse_q == 2'd3);
     end
   end
 

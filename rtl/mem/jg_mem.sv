@@ -462,7 +462,6 @@ module jg_mem
       .rst_ni(rst_ni),
       .active_i(active_q),
       .req_i(rd_req),
-      .sector_i(rd_sector),
       .burst_i(rd_burst),
       .issue_o(rd_issue),
       .push_o(rd_track_push),
@@ -599,6 +598,12 @@ module jg_mem
 `ifndef SYNTHESIS
   a_no_rd_wr_overlap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !rd_hazard[rd_gnt_idx]);
+
+  // cover points
+  cp_read_waits_on_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (rd_cand & rd_hazard) != '0);
+  cp_write_waits_on_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (wr_cand & wr_hazard) != '0);
 `endif
 
 endmodule

@@ -277,6 +277,12 @@ module jg_mem_gather
     sba_gw_valid_o && !sba_gw_ready_i |=> sba_gw_valid_o && $stable(
       sba_gw_o
   ));
+
+  // cover points
+  cp_gather_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) retire && (err_q[out_job_q] || out_err_q));
+  cp_gather_beat_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) out_done && out_err_q);
 `endif
 
 endmodule

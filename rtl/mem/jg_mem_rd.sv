@@ -10,7 +10,6 @@ module jg_mem_rd
     input  logic                       active_i,
     // candidates, one per class
     input  logic       [   NumCls-1:0] req_i,
-    input  jg_sector_t                 sector_i      [NumCls],
     input  addr_beat_t                 burst_i       [NumCls],
     output logic                       issue_o,
     output logic       [   NumCls-1:0] push_o,

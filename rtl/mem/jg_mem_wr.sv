@@ -244,6 +244,10 @@ module jg_mem_wr
   a_wburst_in_sector :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_awvalid_o |-> 32'(aw_out.addr[7:6]) + 32'(aw_out.beats_m1) < 4);
+
+  // cover points
+  cp_write_loses_same_sector :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (|req_i) && wr_cross);
 `endif
 
 endmodule

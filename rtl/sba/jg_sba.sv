@@ -58,23 +58,23 @@ module jg_sba
 
   // the bank group of a request is decoded before it enters its skid buffer
   typedef struct packed {
-    logic [NumGroups-1:0] group;
+    logic [NumGroups-1:0] onehot;
     wr_t                  wr;
   } port_wr_t;
 
   typedef struct packed {
-    logic [NumGroups-1:0] group;
-    addr_t                addr;
+    logic [NumGroups-1:0] onehot;
+    addr_t                rd;
   } port_rd_t;
 
   function automatic group_addr_t row_of(addr_t addr);
     return {addr.ptr[SbAddrW-1:GroupW], addr.half};
   endfunction
 
-  function automatic logic [NumGroups-1:0] group_of(addr_t addr);
+  function automatic logic [NumGroups-1:0] group_of(group_t idx);
     logic [NumGroups-1:0] group;
-    group = '0;
-    group[addr.ptr[GroupW-1:0]] = 1'b1;
+    group      = '0;
+    group[idx] = 1'b1;
     return group;
   endfunction
 
@@ -97,7 +97,7 @@ module jg_sba
       .rst_ni(rst_ni),
       .in_valid_i(gw_valid_i),
       .in_ready_o(gw_ready_o),
-      .in_data_i('{group: group_of(gw_i.addr), wr: gw_i}),
+      .in_data_i('{onehot: group_of(gw_i.addr.ptr[GroupW-1:0]), wr: gw_i}),
       .out_valid_o(port_valid[PortGw]),
       .out_ready_i(port_ready[PortGw]),
       .out_data_o(gw_head)
@@ -110,7 +110,7 @@ module jg_sba
       .rst_ni(rst_ni),
       .in_valid_i(iw_valid_i),
       .in_ready_o(iw_ready_o),
-      .in_data_i('{group: group_of(iw_i.addr), wr: iw_i}),
+      .in_data_i('{onehot: group_of(iw_i.addr.ptr[GroupW-1:0]), wr: iw_i}),
       .out_valid_o(port_valid[PortIw]),
       .out_ready_i(port_ready[PortIw]),
       .out_data_o(iw_head)
@@ -123,7 +123,7 @@ module jg_sba
       .rst_ni(rst_ni),
       .in_valid_i(dr_valid_i),
       .in_ready_o(dr_ready_o),
-      .in_data_i('{group: group_of(dr_addr_i), addr: dr_addr_i}),
+      .in_data_i('{onehot: group_of(dr_addr_i.ptr[GroupW-1:0]), rd: dr_addr_i}),
       .out_valid_o(port_valid[PortDr]),
       .out_ready_i(port_ready[PortDr]),
       .out_data_o(dr_head)
@@ -136,7 +136,7 @@ module jg_sba
       .rst_ni(rst_ni),
       .in_valid_i(sr_valid_i),
       .in_ready_o(sr_ready_o),
-      .in_data_i('{group: group_of(sr_addr_i), addr: sr_addr_i}),
+      .in_data_i('{onehot: group_of(sr_addr_i.ptr[GroupW-1:0]), rd: sr_addr_i}),
       .out_valid_o(port_valid[PortSr]),
       .out_ready_i(port_ready[PortSr]),
       .out_data_o(sr_head)
@@ -146,12 +146,12 @@ module jg_sba
   assign iw = iw_head.wr;
   assign port_addr[PortGw] = gw.addr;
   assign port_addr[PortIw] = iw.addr;
-  assign port_addr[PortDr] = dr_head.addr;
-  assign port_addr[PortSr] = sr_head.addr;
-  assign port_group[PortGw] = gw_head.group;
-  assign port_group[PortIw] = iw_head.group;
-  assign port_group[PortDr] = dr_head.group;
-  assign port_group[PortSr] = sr_head.group;
+  assign port_addr[PortDr] = dr_head.rd;
+  assign port_addr[PortSr] = sr_head.rd;
+  assign port_group[PortGw] = gw_head.onehot;
+  assign port_group[PortIw] = iw_head.onehot;
+  assign port_group[PortDr] = dr_head.onehot;
+  assign port_group[PortSr] = sr_head.onehot;
 
   // bank groups
   logic     [NumGroups-1:0][NumPorts-1:0] group_gnt;

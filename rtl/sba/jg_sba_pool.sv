@@ -280,6 +280,12 @@ module jg_sba_pool
       end
     end
   end
+
+  // cover points
+  cp_sub_block_pool_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == '0);
+  cp_sub_block_from_list :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_d2_q);
 `endif
 
 endmodule
