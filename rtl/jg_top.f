@@ -25,6 +25,10 @@ gbuf/jg_gbuf_issue.sv
 gbuf/jg_gbuf_enc.sv
 gbuf/jg_gbuf_write.sv
 gbuf/jg_gbuf_mnt.sv
+gbuf/jg_gbuf_read.sv
+gbuf/jg_gbuf_state.sv
+gbuf/jg_gbuf_status.sv
+gbuf/jg_gbuf_pick.sv
 gbuf/jg_gbuf.sv
 tag/jg_tag_arb.sv
 tag/jg_tag_idx_fifo.sv
