@@ -22,14 +22,14 @@ module jg_fifo #(
   logic [  PtrW-1:0] rd_ptr_next;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_next;
-  logic              full_q;
-  logic              empty_q;
+  logic              room_q;
+  logic              filled_q;
   logic              push;
   logic              pop;
 
   // flags and the head entry come straight from registers
-  assign push_ready_o = !full_q;
-  assign pop_valid_o  = !empty_q;
+  assign push_ready_o = room_q;
+  assign pop_valid_o  = filled_q;
   assign pop_data_o   = head_q;
   assign count_o      = count_q;
   assign push         = push_valid_i && push_ready_o;
@@ -55,16 +55,16 @@ module jg_fifo #(
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
-      full_q   <= 1'b0;
-      empty_q  <= 1'b1;
+      room_q   <= 1'b1;
+      filled_q <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
       end
       rd_ptr_q <= rd_ptr_next;
       count_q  <= count_next;
-      full_q   <= (count_next == CountW'(Depth));
-      empty_q  <= (count_next == '0);
+      room_q   <= (count_next != CountW'(Depth));
+      filled_q <= (count_next != '0);
     end
   end
 

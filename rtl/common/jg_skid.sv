@@ -13,10 +13,11 @@ module jg_skid #(
 
   logic out_valid_q;
   logic skid_valid_q;
+  logic in_ready_q;
   T     out_data_q;
   T     skid_data_q;
 
-  assign in_ready_o  = !skid_valid_q;
+  assign in_ready_o  = in_ready_q;
   assign out_valid_o = out_valid_q;
   assign out_data_o  = out_data_q;
 
@@ -24,12 +25,15 @@ module jg_skid #(
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
+      in_ready_q   <= 1'b1;
     end else begin
       if (!out_valid_q || out_ready_i) begin
         out_valid_q  <= in_valid_i || skid_valid_q;
         skid_valid_q <= 1'b0;
+        in_ready_q   <= 1'b1;
       end else if (in_valid_i && in_ready_o) begin
         skid_valid_q <= 1'b1;
+        in_ready_q   <= 1'b0;
       end
     end
   end
@@ -43,6 +47,8 @@ module jg_skid #(
   end
 
 `ifndef SYNTHESIS
+  a_ready_flop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_ready_q == !skid_valid_q);
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(

@@ -21,6 +21,7 @@ module jg_gbuf_enc
 );
 
   logic                    ei_skid_valid_q;
+  logic                    ei_ready_q;
   enc_rd_t                 ei_skid_q;
   logic                    ei_advance;
   logic                    ei_valid_q;
@@ -35,13 +36,14 @@ module jg_gbuf_enc
   assign busy_o = ei_valid_q || ei_skid_valid_q || ep1_valid_q || ep2_valid_q || enc_rsp_valid_o;
 
   // encoder reads, answered in order three cycles after the grant from a response register
-  assign enc_rd_ready_o = !ei_skid_valid_q;
+  assign enc_rd_ready_o = ei_ready_q;
   assign ei_advance = !ei_valid_q || ram_gnt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ei_valid_q      <= 1'b0;
       ei_skid_valid_q <= 1'b0;
+      ei_ready_q      <= 1'b1;
       ep1_valid_q     <= 1'b0;
       ep2_valid_q     <= 1'b0;
       enc_rsp_valid_o <= 1'b0;
@@ -49,8 +51,10 @@ module jg_gbuf_enc
       if (ei_advance) begin
         ei_valid_q      <= ei_skid_valid_q || enc_rd_valid_i;
         ei_skid_valid_q <= 1'b0;
+        ei_ready_q      <= 1'b1;
       end else if (enc_rd_valid_i && enc_rd_ready_o) begin
         ei_skid_valid_q <= 1'b1;
+        ei_ready_q <= 1'b0;
       end
       ep1_valid_q     <= ei_valid_q && ram_gnt_i;
       ep2_valid_q     <= ep1_valid_q;

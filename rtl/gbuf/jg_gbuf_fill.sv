@@ -71,6 +71,7 @@ module jg_gbuf_fill
 
   // line skid register
   logic         ln_skid_valid_q;
+  logic         ln_ready_q;
   line_t        ln_skid_q;
   logic         ln_valid;
   line_t        ln;
@@ -127,7 +128,7 @@ module jg_gbuf_fill
   assign busy_o       = fs_valid_q || ln_skid_valid_q || fr_valid || exp_busy_o;
 
   // decoded lines, through a skid register so that the ready comes from a flop
-  assign line_ready_o = !ln_skid_valid_q;
+  assign line_ready_o = ln_ready_q;
   assign ln_valid     = ln_skid_valid_q || line_valid_i;
   assign ln           = ln_skid_valid_q ? ln_skid_q : line_i;
   assign ln_take      = !exp_busy_o && (!fs_valid_q || fs_done);
@@ -135,10 +136,13 @@ module jg_gbuf_fill
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ln_skid_valid_q <= 1'b0;
+      ln_ready_q <= 1'b1;
     end else if (ln_take) begin
       ln_skid_valid_q <= 1'b0;
+      ln_ready_q <= 1'b1;
     end else if (line_valid_i && line_ready_o) begin
       ln_skid_valid_q <= 1'b1;
+      ln_ready_q <= 1'b0;
     end
   end
 

@@ -69,6 +69,7 @@ module jg_gbuf_read
   endfunction
 
   logic                       rd_skid_valid_q;
+  logic                       rd_ready_q;
   rd_req_t                    rd_skid_q;
   logic                       rd_advance;
   logic                       rd_q_valid;
@@ -98,7 +99,7 @@ module jg_gbuf_read
   end
 
   // lookup register, fed straight from the port or from the skid register when it stalls
-  assign rd_req_ready_o = !rd_skid_valid_q;
+  assign rd_req_ready_o = rd_ready_q;
   assign rd_advance     = !rd_q_valid || done_o;
   assign hit_o          = |rd_hit_vec;
   assign hit_mask_o     = rd_q_valid ? rd_hit_vec : '0;
@@ -109,11 +110,14 @@ module jg_gbuf_read
     if (!rst_ni) begin
       rd_q_valid      <= 1'b0;
       rd_skid_valid_q <= 1'b0;
+      rd_ready_q      <= 1'b1;
     end else if (rd_advance) begin
       rd_q_valid      <= rd_skid_valid_q || rd_req_valid_i;
       rd_skid_valid_q <= 1'b0;
+      rd_ready_q      <= 1'b1;
     end else if (rd_req_valid_i && rd_req_ready_o) begin
       rd_skid_valid_q <= 1'b1;
+      rd_ready_q <= 1'b0;
     end
   end
 

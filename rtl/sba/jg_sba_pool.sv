@@ -44,7 +44,7 @@ module jg_sba_pool
   ram_count_t                    ram_count_next;
   logic       [       RetPtrW:0] ret_count_next;
   logic       [  PrefetchPtrW:0] pf_count_next;
-  logic                          ret_full_q;
+  logic                          ret_room_q;
   ram_ptr_t                      ram_wr_next;
   ram_ptr_t                      ram_rd_next;
   ram_ptr_t                      ram_addr_q;
@@ -77,7 +77,7 @@ module jg_sba_pool
   logic       [        SbPtrW:0] free_count_q;
 
   // a return offered in the cycle of a pool reset is dropped with the rest
-  assign ret_ready_o = !ret_full_q;
+  assign ret_ready_o = ret_room_q;
   assign ret_push = ret_valid_i && ret_ready_o && !pool_reset_i;
 
   // The RAM serves one read or one write a cycle, reads first. The choice is made a cycle
@@ -143,7 +143,7 @@ module jg_sba_pool
       read_d2_q     <= 1'b0;
       ram_read_q    <= 1'b0;
       ram_write_q   <= 1'b0;
-      ret_full_q    <= 1'b0;
+      ret_room_q    <= 1'b1;
       pf_head_q     <= '0;
       pf_tail_q     <= '0;
       pf_count_q    <= '0;
@@ -161,7 +161,7 @@ module jg_sba_pool
       read_d2_q     <= 1'b0;
       ram_read_q    <= 1'b0;
       ram_write_q   <= 1'b0;
-      ret_full_q    <= 1'b0;
+      ret_room_q    <= 1'b1;
       pf_head_q     <= '0;
       pf_tail_q     <= '0;
       pf_count_q    <= '0;
@@ -176,7 +176,7 @@ module jg_sba_pool
         ret_head_q <= ret_head_q + 1'b1;
       end
       ret_count_q <= ret_count_next;
-      ret_full_q  <= (ret_count_next == (RetPtrW + 1)'(RetDepth));
+      ret_room_q  <= (ret_count_next != (RetPtrW + 1)'(RetDepth));
 
       if (ram_write) begin
         ram_wr_q <= ram_wr_q + 1'b1;
