@@ -13,11 +13,29 @@ Structure
    * - module
      - function
    * - ``jg_gbuf``
-     - entry state, CAM, read and write lookup, held write, fills, write-back selection and triggers, maintenance
+     - connections of the modules below, entry use and victim masks, drop mask, status and cross-module assertions
+   * - ``jg_gbuf_state``
+     - entry state and line flags, dirty count
+   * - ``jg_gbuf_read``
+     - read port skid register, read lookup, parking and issue
+   * - ``jg_gbuf_issue``
+     - read issue into the banks and the four-entry response queue
+   * - ``jg_gbuf_write``
+     - write port skid buffer, write lookup, held write, claims and ``wr_held_o``
    * - ``jg_gbuf_commit``
      - host line writes and read-modify-write, write responses
+   * - ``jg_gbuf_fill``
+     - line skid register, fill stage, fill response skid buffer, expander, fill requests, fills in progress
+   * - ``jg_gbuf_pick``
+     - victim choice, write-back selection and triggers, LRU
    * - ``jg_gbuf_wb``
      - write-back job preparation: snapshot of the line flags, classification, job register
+   * - ``jg_gbuf_enc``
+     - encoder read port with its skid register and response register
+   * - ``jg_gbuf_mnt``
+     - maintenance steps, drops and claim releases
+   * - ``jg_gbuf_status``
+     - hit and write-back events, error events, registered status outputs
    * - ``jg_gbuf_banks``
      - four banks of 128 lines of 64 B, one round-robin arbiter per bank over four ports
    * - ``jg_gbuf_rdq``
@@ -28,6 +46,11 @@ Structure
      - writes a zero or trivial granule one line per cycle
    * - ``jg_gbuf_flags``
      - uniform flag, first byte and tail of a line, computed as the line is stored
+
+Unit boundary
+-------------
+
+Every output to another unit comes from a flop. The read, line and encoder-read ports enter through a skid register that is bypassed while the stage behind it accepts, so their readies are flops and an unstalled request loses no cycle. Writes and fill responses pass a ``jg_skid`` and so take one cycle more. ``rd_rsp`` leaves the response queue, whose head and flags are registers. ``enc_rsp``, ``claim_rel_o``, ``wr_held_o``, ``mnt_ready_o``, ``dirty_count_o`` and ``busy_o`` are registers, the last two one cycle behind the entry state.
 
 Entry state
 -----------
@@ -67,14 +90,14 @@ Read path
 
 A read is registered, compared with the CAM and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked round-robin, reads its bank and is pushed into a four-entry response queue. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
 
-A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
+A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
 
 Write path
 ----------
 
 Writes enter through a skid buffer, so ``wr_req_ready_o`` comes from a register, and are looked up in order. A write that hits a dirty entry whose job is not being prepared goes straight to the commit stage: a full-strobe write is stored in one bank access, a partial-strobe write to a valid line reads the line, merges the strobed bytes and stores it. Every other write moves to the held slot, and later writes continue as long as they hit dirty entries and are not to the held granule. A later write that needs the held slot, or is to the held granule, waits.
 
-The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. ``wr_held_o`` is high while the claim request is refused. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
+The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. ``wr_held_o`` is a register that is high in the cycle after a cycle in which the claim request was refused. A claim granted in a cycle in which ``wr_held_o`` is high is released again at once and the request stays up, so a write shown as held never keeps a claim granted in that cycle. After such a release ``wr_held_o`` rises again only after four refusals in a row, because the sector manager refuses for two cycles after every grant and the write would otherwise give back every claim it is granted. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
 
 Write-back
 ----------
@@ -101,7 +124,7 @@ The first three pick the least recently used dirty entry that is not already wan
 Fills
 -----
 
-A fill request names the entry and the granule. For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError ends the fill and fails every parked read of the entry, with one ``err_o`` event (ErrPoisonRead, the granule host address). If the entry has host-written lines it is poisoned and its other lines become invalid. Otherwise it is dropped. A held partial write to that entry is answered with an error. A read or partial write of an invalid line of a poisoned entry is answered with an error at once, and starts no fill. Poison is cleared when all 16 lines have been written by the host.
+A fill request names the entry and the granule. The entry is picked without the ``fill_req_ready_i`` handshake, which only loads the request register, and a pick that is dropped in the same cycle sends no request. For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill and fails every parked read of the entry, with one ``err_o`` event two cycles later (ErrPoisonRead, the granule host address). If the entry has host-written lines it is poisoned and its other lines become invalid. Otherwise it is dropped. A held partial write to that entry is answered with an error. A read or partial write of an invalid line of a poisoned entry is answered with an error at once, and starts no fill. Poison is cleared when all 16 lines have been written by the host.
 
 Maintenance
 -----------
@@ -115,13 +138,13 @@ Maintenance
    * - UnitFlush
      - writes back every entry dirty at acceptance and waits for its ``ins_done``, and for the ``ins_done`` of entries already in flight
    * - UnitDrop
-     - waits until no fill, parked read, commit or write-back is in progress, then drops every entry in one cycle and releases the claim of each dirty one
+     - stops lookups, allocations and commits, waits until no fill, parked read, commit or write-back is in progress, then drops every entry in one cycle and releases the claim of each dirty one
    * - UnitZero
-     - waits until the granule's entry has no fill, parked read, commit or write-back in progress, then drops it and releases its claim if dirty. A write held on its claim does not delay it and completes afterwards.
+     - stops lookups, allocations and commits, waits until the granule's entry has no fill, parked read, commit or write-back in progress, then drops it and releases its claim if dirty. A write held on its claim does not delay it and completes afterwards.
    * - UnitSpill
      - done at once
 
-UnitDrop releases claims for dirty entries in every case. After INVALIDATE no entry should be dirty. For FORMAT the releases reach ``jg_sec`` before its own reset of the claims, so they cancel exactly the claims held by the dropped entries. ``claim_rel_o`` carries one release per cycle from a counter.
+While UnitDrop or UnitZero waits, entry use is sampled in one cycle and acted on in the next. No new use can start in between, because the step blocks it, so a drop takes at least two cycles after acceptance (three for UnitZero, whose entry is looked up a cycle earlier still). UnitDrop releases claims for dirty entries in every case. After INVALIDATE no entry should be dirty. For FORMAT the releases reach ``jg_sec`` before its own reset of the claims, so they cancel exactly the claims held by the dropped entries. ``claim_rel_o`` carries one release per cycle from a counter.
 
 Status outputs
 --------------
@@ -133,9 +156,9 @@ Status outputs
    * - output
      - meaning
    * - ``dirty_count_o``
-     - number of dirty entries, never above 24
+     - number of dirty entries one cycle earlier, never above 24
    * - ``busy_o``
-     - any request, fill, write-back, claim or maintenance step in progress
+     - any request, fill, write-back, claim or maintenance step in progress one cycle earlier
    * - ``stat_o.gbuf_hit``
      - one pulse per read or write that found its granule, two in one cycle leave one cycle apart
    * - ``stat_o.writeback``
@@ -144,7 +167,7 @@ Status outputs
 Verification
 ------------
 
-The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX and handshake stability. The testbench also fails if ``wr_held_o`` is high in a cycle in which ``claim_ready_i`` is high.
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX and handshake stability. The testbench also fails if a claim granted while ``wr_held_o`` is high is kept.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +200,46 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
    * - ``gbuf_random``, ``gbuf_random_pressure``
      - random reads and partial or full writes over 48 and 40 granules, random back-pressure and claim refusal, flushes, final image and claim check
 
-Every test passes with assertions on, on seeds 1 to 12 in both simulators and from a random start state. Synthesis of the unit alone at the slow corner, with 0.5 ns of input and output delay, gives 86,681 cells (17,717 registers) and meets 2.5 ns by the layout estimate with 48 ps to spare. The worst path runs from the write-back job register through victim selection to ``rd_req_ready_o``.
+Cover points are ``cover property`` statements in the modules that hold their signals:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - cover property
+     - test plan cover point
+   * - ``cp_hit_during_own_write_back``
+     - hit during own write-back (``rev2_1``)
+   * - ``cp_write_during_write_back``
+     - write during write-back (``dr10``)
+   * - ``cp_partial_strobe_merge``, ``cp_partial_merges_back_to_back``
+     - partial strobes (``uc1_random``), merge of back-to-back partial writes (``cex_partial_same_line``)
+   * - ``cp_dirty_max_reached``
+     - 32 dirty candidates (``dr05``), write-back pressure beside waiting merges
+   * - ``cp_fill_after_partial_write``
+     - fill after partial granule write (``dr02``)
+   * - ``cp_fill_error_poisons``, ``cp_fill_error_drops``
+     - SLVERR and DECERR, full and partial write (``err_gather``), poison from each source (``dr08``)
+
+Synthesis
+---------
+
+``make synth SYN_TOP=jg_gbuf`` synthesizes the unit alone at the slow corner against the constraints of the block, with 750 ps of input and output delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - cells
+     - 96,491
+   * - registers
+     - 19,556
+   * - worst setup slack
+     - +83 ps
+
+The worst path runs from the held write's granule through the CAM compare and the allocation into the line valid bits of the entry state.
 
 Limitations
 -----------

@@ -56,6 +56,12 @@ Every burst is INCR with 64-byte beats (size 6) and 1 to 4 beats, all inside one
 
 The class IDs and the burst type are in ``jg_mem_pkg``.
 
+Every output to another unit comes from a flop. Gather and scatter jobs enter
+through a ``jg_skid``. The client queues and buffers are FIFOs whose flags and
+head are registers. Sub-block reads and writes leave from request registers,
+and the write responses of the table and list clients, ``busy_o`` and
+``stat_o`` are registered, one cycle after the B handshake or the event.
+
 Issue
 -----
 
@@ -63,7 +69,9 @@ Each class offers one burst at a time. The table and list classes offer the head
 of their request queue. A write is offered only when all its write beats are
 already buffered in the unit, so W never waits for a client. AR and AW each pick
 a class round robin among those that pass their checks, and the picked burst is
-registered into a skid buffer that drives the channel. A read is issued only when
+registered into a skid buffer that drives the channel. The sector of the next
+gather and scatter burst is kept in a register beside the split pointers, so the
+hazard compare starts from flops. A read is issued only when
 its class has reserved buffer space for every beat, so R is always accepted
 (``m_rready_o`` is high from the first cycle after reset), and likewise for B.
 At most ``Cfg.DramRdMax`` (32) reads and ``Cfg.DramWrMax`` (16) writes are
@@ -76,7 +84,8 @@ Every burst is entered in its class tracker when it is issued and leaves it with
 its last R beat or its B response. A new read is compared with every write in
 flight and waits while one targets the same sector. A new write is compared
 with every read in flight in the same way. When AR and AW pick the same sector
-in one cycle, the write waits. Table lines are 64 bytes, so four lines share one
+in one cycle, the write waits. Every pair of read and write candidates is
+compared ahead of the picks, which then only select the result. Table lines are 64 bytes, so four lines share one
 sector and can wait on each other.
 
 W beats follow the AW handshakes in order. Each handshake records the class and
@@ -88,19 +97,22 @@ Gather
 A gather of ``beats`` beats is split into one burst per sector: sector
 ``sector[k]`` gives beats ``4k`` to ``min(4k + 3, beats - 1)``. Up to four jobs
 are accepted. R beats of the gather class land in an eight-beat buffer, reserved
-at issue, and are written to the sub-block array through ``sba_gw``: beat b goes
-to sub-block ``ptr[b/2]``, half ``b%2``. A beat with SLVERR or DECERR is dropped
-and marks its job. ``gather_done_valid_o`` pulses, with ``err`` and the job's
-tag, one cycle after the last beat of the job has been written or dropped.
+at issue, and pass a write register to the sub-block array through ``sba_gw``:
+beat b goes to sub-block ``ptr[b/2]``, half ``b%2``. A beat with SLVERR or
+DECERR passes the register without a write and marks its job.
+``gather_done_valid_o`` pulses, with ``err`` and the job's tag, one cycle after
+the last beat of the job has been handed to the array or dropped. The array
+performs the write at its grant, one or more cycles after the handshake.
 Gathers complete in acceptance order.
 
 Scatter
 -------
 
 Up to two scatter jobs are accepted. The engine reads beat b from sub-block
-``ptr[b/2]``, half ``b%2``, through ``sba_sr`` into an eight-beat buffer. It
-issues a read only while the buffer has room for every read in flight, because
-the sub-block array returns data with no backpressure. A burst is offered once
+``ptr[b/2]``, half ``b%2``, through a request register on ``sba_sr`` into an
+eight-beat buffer. It loads a read into the register only while the buffer has
+room for every read in flight, counted from the load, because the sub-block
+array returns data with no backpressure. A burst is offered once
 all its beats are buffered. ``scatter_done_valid_o`` pulses, with ``err`` set if
 any B response of the job was an error, one cycle after the last B response.
 
@@ -113,6 +125,48 @@ ErrDramWrite, with the burst address of table and list writes and the sector
 address of scatter writes. ``stat_o.dram_rd_beat`` and ``stat_o.dram_wr_beat``
 pulse for each R and W beat. ``busy_o`` is high while any queue, buffer or
 burst is in use.
+
+Synthesis
+---------
+
+``make synth SYN_TOP=jg_mem`` synthesizes the unit alone at the slow corner with
+750 ps of input and output delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - cells
+     - 92,797
+   * - registers
+     - 25,809
+   * - worst setup slack
+     - +176 ps
+
+Layout
+------
+
+``make pnr-jg_mem`` lays out the unit alone, checks it at both corners and
+proves the routed netlist equal to the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - design area
+     - 20,365 um², 59% utilization
+   * - worst setup slack, slow and fast corner
+     - +682 ps, +1,235 ps
+   * - worst hold slack, slow and fast corner
+     - +62 ps, +15 ps
+   * - unrouted nets, router DRC violations
+     - 0, 0
+   * - equivalence of the routed netlist
+     - proved
 
 Verification
 ------------
@@ -140,3 +194,9 @@ burst shape, WLAST and the outstanding limits.
    * - mem_reset_traffic
      - reset during gathers, AXI valid and ready outputs low in reset, then one
        request of each kind
+
+The cover points are ``cp_read_waits_on_write`` and ``cp_write_waits_on_read``
+in ``jg_mem`` (sector hazard in each direction), ``cp_write_loses_same_sector``
+in ``jg_mem_wr`` (AR and AW picking one sector in a cycle), and
+``cp_gather_error`` and ``cp_gather_beat_dropped`` in ``jg_mem_gather`` (gather
+SLVERR and DECERR, test plan point of ``err_gather``).

@@ -32,18 +32,24 @@ Ports
      - insert writes
    * - ``dr``
      - decoders
-     - reads, response two cycles after the handshake
+     - reads, response four cycles after the handshake
    * - ``sr``
      - DRAM master
-     - reads, response two cycles after the handshake
+     - reads, response four cycles after the handshake
 
-Each bank group has its own round-robin arbiter over the four ports, and the
-grant goes straight to the macro in the handshake cycle. A group serves one
-access per cycle, so up to four ports proceed in the same cycle on four
-different groups. A read response comes from the wrapper's output register two
-cycles after the handshake. Responses have no backpressure and return in request
-order per port because the latency is fixed. ``busy_o`` is high while a port
-request or a read is in flight, or while the pool moves pointers.
+Every port enters through a ``jg_skid``, so its ready comes from a flop, and
+the bank group of the request is decoded into a one-hot vector before the skid
+register. Each bank group has its own round-robin arbiter over the four skid
+outputs, and the grant goes straight to the macro. A group serves one access per
+cycle, so up to four ports proceed in the same cycle on four different groups.
+A read is granted one cycle after its handshake when its group is free, its data
+leaves the wrapper's output register two cycles after the grant, and the
+response register of the port drives it one cycle later, four cycles after the
+handshake in all. Responses have no backpressure and return in request order per
+port. A write is performed in the cycle of its grant, so a read and a write of
+the same sub-block take effect in the order of their grants. ``busy_o`` is a
+register that is high while a port request or a read is in flight, or while the
+pool moves pointers.
 
 Free pool
 ---------
@@ -56,7 +62,11 @@ of the output register is filled from the list RAM, and from the untouched range
 when the list RAM is empty. The untouched range is a counter of pointers never
 used since reset or the last pool reset, so no initialization sweep is needed.
 The RAM serves one read or one write per cycle, reads first, so returns wait
-while allocations run at full rate.
+while allocations run at full rate. The choice between them is made a cycle
+ahead from the next values of the counts, and the address and write data of the
+access are registered with it, because they fan out to every list macro.
+``ret_ready_o`` is a register, and a return offered in a cycle of
+``pool_reset_i`` is dropped.
 
 ``free_count_o`` counts returns and allocations and is exact every cycle.
 ``pool_reset_i`` empties every queue, withdraws the offered pointer and restarts
@@ -66,9 +76,33 @@ only while the tag unit has dropped every tag.
 Assertions
 ----------
 
-Besides the handshake checks, the pool asserts that ``free_count_o`` never
+The cover points ``cp_sub_block_pool_empty`` (every sub-block allocated) and
+``cp_sub_block_from_list`` (a returned sub-block allocated again) are in
+``jg_sba_pool``. Besides the handshake checks, the pool asserts that ``free_count_o`` never
 exceeds ``Cfg.SubBlocks`` and, in simulation only, keeps one bit per sub-block
 and flags a pointer that is allocated while not free or returned while free.
+
+Synthesis
+---------
+
+``make synth SYN_TOP=jg_sba`` synthesizes the full-size unit (128 array macros
+and 32 list macros) at the slow corner with 750 ps of input and output delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - cells
+     - 43,976
+   * - registers
+     - 7,663
+   * - worst setup slack
+     - +322 ps
+
+The unit is laid out at the layout size (``JgCfgLayout``, 16 array macros and 4
+list macros) through the wrapper ``jg_sba_layout``.
 
 Verification
 ------------
@@ -84,8 +118,9 @@ the array and of the pool.
      - checks
    * - sba_ports
      - every row written, then 6,000 cycles of random traffic on all four ports
-       with read data and the two-cycle latency checked, and more than a quarter
-       of the cycles with parallel accesses
+       with read data checked in grant order, three cycles from grant to
+       response and four to sixteen from handshake to response, and more than a
+       quarter of the cycles with parallel accesses
    * - sba_pool
      - every pointer taken once, returns and reallocations in rounds, exact
        count after each round
