@@ -46,8 +46,11 @@ A read is granted one cycle after its handshake when its group is free, its data
 leaves the wrapper's output register two cycles after the grant, and the
 response register of the port drives it one cycle later, four cycles after the
 handshake in all. Responses have no backpressure and return in request order per
-port. A write is performed in the cycle of its grant, so a read and a write of
-the same sub-block take effect in the order of their grants. ``busy_o`` is a
+port. A write is performed in the cycle of its grant. A read is not granted while a
+write of its bank group waits at a port head, so writes compete only with each
+other and reach the array within a few cycles of their handshake. The last beat
+of a gather is therefore written well before the decoder can read it after the
+gather's done. ``busy_o`` is a
 register that is high while a port request or a read is in flight, or while the
 pool moves pointers.
 

@@ -159,14 +159,21 @@ module jg_sba
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_group
     logic        [NumPorts-1:0] req;
+    logic                       write_here;
     logic        [   PortW-1:0] gnt_idx;
     logic                       ram_req;
     logic                       ram_we;
     group_addr_t                ram_addr;
     jg_data_t                   ram_wdata;
 
+    // A read waits while a write of its group is at a port head. A write handed over before
+    // a read of the same sub-block, such as the last beat of a gather, is then performed first.
+    assign write_here = (port_valid[PortGw] && port_group[PortGw][g]) ||
+                        (port_valid[PortIw] && port_group[PortIw][g]);
+
     for (genvar p = 0; p < NumPorts; p++) begin : g_req
-      assign req[p] = port_valid[p] && port_group[p][g];
+      assign req[p] = port_valid[p] && port_group[p][g] &&
+                      ((p == PortGw) || (p == PortIw) || !write_here);
     end
 
     jg_rr_arb #(
