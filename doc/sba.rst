@@ -105,7 +105,28 @@ and 32 list macros) at the slow corner with 750 ps of input and output delay.
      - +322 ps
 
 The unit is laid out at the layout size (``JgCfgLayout``, 16 array macros and 4
-list macros) through the wrapper ``jg_sba_layout``.
+list macros) through the wrapper ``jg_sba_layout``, with ``make
+pnr-jg_sba_layout`` and the wrapper added to the synthesis sources. The routed
+netlist is proved equal to the RTL with the macros compared at their pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - synthesis of the wrapper, worst setup slack
+     - +401 ps (30,702 cells, 7,605 registers)
+   * - design area
+     - 53,911 um², 43% utilization, 20 macros
+   * - worst setup slack, slow and fast corner
+     - +411 ps, +1,133 ps
+   * - worst hold slack, slow and fast corner
+     - +66 ps, +13 ps
+   * - unrouted nets, router DRC violations
+     - 0, 0
+   * - equivalence of the routed netlist
+     - proved
 
 Verification
 ------------
