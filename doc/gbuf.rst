@@ -233,13 +233,35 @@ Synthesis
    * - figure
      - value
    * - cells
-     - 96,491
+     - 95,429
    * - registers
      - 19,556
    * - worst setup slack
-     - +83 ps
+     - +27 ps
 
-The worst path runs from the held write's granule through the CAM compare and the allocation into the line valid bits of the entry state.
+The worst path runs from the held write's granule through the CAM compare and the allocation decision into the enable of the read port's skid register.
+
+Layout
+------
+
+``make pnr-jg_gbuf`` lays out the unit alone, checks it at both corners and proves the routed netlist equal to the RTL, with the 16 bank macros compared at their pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - design area
+     - 42,772 um², 44% utilization
+   * - worst setup slack, slow and fast corner
+     - +416 ps, +1,128 ps
+   * - worst hold slack, slow and fast corner
+     - +54 ps, +17 ps
+   * - unrouted nets, router DRC violations
+     - 0, 0
+   * - equivalence of the routed netlist
+     - proved
 
 Limitations
 -----------
