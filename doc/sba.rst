@@ -98,11 +98,11 @@ and 32 list macros) at the slow corner with 750 ps of input and output delay.
    * - figure
      - value
    * - cells
-     - 43,976
+     - 44,010
    * - registers
      - 7,663
    * - worst setup slack
-     - +322 ps
+     - +312 ps
 
 The unit is laid out at the layout size (``JgCfgLayout``, 16 array macros and 4
 list macros) through the wrapper ``jg_sba_layout``, with ``make
