@@ -226,6 +226,40 @@ module jg_mem
   logic                         scatter_busy;
   logic                         b_err;
 
+  // jobs enter through skid buffers, so their readies come from flops
+  logic                         gather_job_valid;
+  logic                         gather_job_ready;
+  xfer_req_t                    gather_job;
+  logic                         scatter_job_valid;
+  logic                         scatter_job_ready;
+  xfer_req_t                    scatter_job;
+
+  jg_skid #(
+      .T(xfer_req_t)
+  ) u_gather_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(gather_valid_i),
+      .in_ready_o(gather_ready_o),
+      .in_data_i(gather_i),
+      .out_valid_o(gather_job_valid),
+      .out_ready_i(gather_job_ready),
+      .out_data_o(gather_job)
+  );
+
+  jg_skid #(
+      .T(xfer_req_t)
+  ) u_scatter_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(scatter_valid_i),
+      .in_ready_o(scatter_ready_o),
+      .in_data_i(scatter_i),
+      .out_valid_o(scatter_job_valid),
+      .out_ready_i(scatter_job_ready),
+      .out_data_o(scatter_job)
+  );
+
   jg_mem_gather #(
       .NumJobs(GatherJobs),
       .BufDepth(8),
@@ -235,9 +269,9 @@ module jg_mem
   ) u_gather (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .gather_valid_i(gather_valid_i),
-      .gather_ready_o(gather_ready_o),
-      .gather_i(gather_i),
+      .gather_valid_i(gather_job_valid),
+      .gather_ready_o(gather_job_ready),
+      .gather_i(gather_job),
       .done_valid_o(gather_done_valid_o),
       .done_o(gather_done_o),
       .burst_valid_o(gather_burst_valid),
@@ -267,9 +301,9 @@ module jg_mem
   ) u_scatter (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .scatter_valid_i(scatter_valid_i),
-      .scatter_ready_o(scatter_ready_o),
-      .scatter_i(scatter_i),
+      .scatter_valid_i(scatter_job_valid),
+      .scatter_ready_o(scatter_job_ready),
+      .scatter_i(scatter_job),
       .done_valid_o(scatter_done_valid_o),
       .done_o(scatter_done_o),
       .sba_sr_valid_o(sba_sr_valid_o),
@@ -295,14 +329,13 @@ module jg_mem
   logic       [NumRdCls-1:0] rd_hazard;
   logic       [NumRdCls-1:0] rd_req;
   logic       [         1:0] rd_gnt_idx;
-  jg_sector_t                rd_sector      [NumRdCls];
-  addr_beat_t                rd_burst       [NumRdCls];
+  jg_sector_t                rd_sector  [NumRdCls];
+  addr_beat_t                rd_burst   [NumRdCls];
   logic                      rd_issue;
-  jg_sector_t                rd_pick_sector;
   logic       [NumWrCls-1:0] wr_hazard;
   logic       [NumWrCls-1:0] wr_req;
-  jg_sector_t                wr_sector      [NumWrCls];
-  addr_beat_t                wr_burst       [NumWrCls];
+  jg_sector_t                wr_sector  [NumWrCls];
+  addr_beat_t                wr_burst   [NumWrCls];
 
   assign rd_cand[2] = gather_burst_valid && !rd_track_full[2];
   assign wr_cand[2] = scatter_burst_valid && !wr_track_full[2];
@@ -429,12 +462,10 @@ module jg_mem
       .rst_ni(rst_ni),
       .active_i(active_q),
       .req_i(rd_req),
-      .sector_i(rd_sector),
       .burst_i(rd_burst),
       .issue_o(rd_issue),
       .push_o(rd_track_push),
       .gnt_idx_o(rd_gnt_idx),
-      .pick_sector_o(rd_pick_sector),
       .m_arvalid_o(m_arvalid_o),
       .m_arready_i(m_arready_i),
       .m_arid_o(m_arid_o),
@@ -463,7 +494,8 @@ module jg_mem
 
   jg_mem_wr #(
       .Cfg(Cfg),
-      .NumCls(NumWrCls)
+      .NumCls(NumWrCls),
+      .NumRdCls(NumRdCls)
   ) u_wr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -472,7 +504,8 @@ module jg_mem
       .sector_i(wr_sector),
       .burst_i(wr_burst),
       .rd_issue_i(rd_issue),
-      .rd_sector_i(rd_pick_sector),
+      .rd_sector_i(rd_sector),
+      .rd_gnt_idx_i(rd_gnt_idx),
       .push_o(wr_track_push),
       .m_awvalid_o(m_awvalid_o),
       .m_awready_i(m_awready_i),
@@ -507,12 +540,23 @@ module jg_mem
       .busy_o(wr_busy)
   );
 
-  assign stt_mb_valid_o      = wr_track_pop[0];
-  assign stt_mb_err_o        = b_err;
-  assign lst_mb_valid_o      = wr_track_pop[1];
-  assign lst_mb_err_o        = b_err;
   assign scatter_bresp_valid = wr_track_pop[2];
-  assign scatter_bresp_job   = scatter_head_job;
+
+  // write responses to the clients leave from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stt_mb_valid_o <= 1'b0;
+      stt_mb_err_o   <= 1'b0;
+      lst_mb_valid_o <= 1'b0;
+      lst_mb_err_o   <= 1'b0;
+    end else begin
+      stt_mb_valid_o <= wr_track_pop[0];
+      stt_mb_err_o   <= b_err;
+      lst_mb_valid_o <= wr_track_pop[1];
+      lst_mb_err_o   <= b_err;
+    end
+  end
+  assign scatter_bresp_job = scatter_head_job;
 
   // write errors are reported here, read errors by the client that asked
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -534,19 +578,32 @@ module jg_mem
   logic unused_bits;
   assign unused_bits = ^{stt_q_head.we, lst_q_head.we};
 
-  always_comb begin
-    stat_o              = '0;
-    stat_o.dram_rd_beat = r_fire;
-    stat_o.dram_wr_beat = w_fire;
+  // status from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_o <= '0;
+      busy_o <= 1'b0;
+    end else begin
+      stat_o <= '0;
+      stat_o.dram_rd_beat <= r_fire;
+      stat_o.dram_wr_beat <= w_fire;
+      busy_o              <= stt_q_valid || lst_q_valid || stt_wbuf_valid || lst_wbuf_valid ||
+                             stt_mr_valid_o || lst_mr_valid_o || rd_busy || wr_busy ||
+                             m_arvalid_o || m_awvalid_o || gather_busy || scatter_busy ||
+                             gather_job_valid || scatter_job_valid || stt_mb_valid_o ||
+                             lst_mb_valid_o || gather_valid_i || scatter_valid_i;
+    end
   end
-
-  assign busy_o = stt_q_valid || lst_q_valid || stt_wbuf_valid || lst_wbuf_valid ||
-                  stt_mr_valid_o || lst_mr_valid_o || rd_busy || wr_busy ||
-                  m_arvalid_o || m_awvalid_o || gather_busy || scatter_busy;
 
 `ifndef SYNTHESIS
   a_no_rd_wr_overlap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !rd_hazard[rd_gnt_idx]);
+
+  // cover points
+  cp_read_waits_on_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (rd_cand & rd_hazard) != '0);
+  cp_write_waits_on_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (wr_cand & wr_hazard) != '0);
 `endif
 
 endmodule

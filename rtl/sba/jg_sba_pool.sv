@@ -39,9 +39,23 @@ module jg_sba_pool
   ram_count_t                    ram_count_q;
   logic                          ram_read;
   logic                          ram_write;
+  logic                          ram_read_next;
+  logic                          ram_write_next;
+  ram_count_t                    ram_count_next;
+  logic       [       RetPtrW:0] ret_count_next;
+  logic       [  PrefetchPtrW:0] pf_count_next;
+  logic                          ret_room_q;
+  ram_ptr_t                      ram_wr_next;
+  ram_ptr_t                      ram_rd_next;
+  ram_ptr_t                      ram_addr_q;
+  logic       [     RetPtrW-1:0] ret_head_next;
+  jg_sb_ptr_t                    ret_data_next;
+  jg_sb_ptr_t                    ram_wdata_q;
   logic       [      SbPtrW-1:0] ram_rdata;
   logic                          read_d1_q;
   logic                          read_d2_q;
+  logic                          ram_read_q;
+  logic                          ram_write_q;
 
   // prefetch queue and offer register
   jg_sb_ptr_t                    pf_q           [PrefetchDepth];
@@ -62,14 +76,33 @@ module jg_sba_pool
 
   logic       [        SbPtrW:0] free_count_q;
 
-  assign ret_ready_o = (ret_count_q != (RetPtrW + 1)'(RetDepth)) && !pool_reset_i;
-  assign ret_push = ret_valid_i && ret_ready_o;
+  // a return offered in the cycle of a pool reset is dropped with the rest
+  assign ret_ready_o = ret_room_q;
+  assign ret_push = ret_valid_i && ret_ready_o && !pool_reset_i;
 
-  // the RAM serves one read or one write a cycle, reads first
-  assign pf_pending = pf_count_q + (PrefetchPtrW + 1)'(read_d1_q) + (PrefetchPtrW + 1)'(read_d2_q);
-  assign ram_read = (ram_count_q != '0) && (pf_pending < (PrefetchPtrW + 1)'(PrefetchDepth));
-  assign ram_write = !ram_read && (ret_count_q != '0);
+  // The RAM serves one read or one write a cycle, reads first. The choice is made a cycle
+  // ahead from the next counts and kept in flops, because its select fans out to every macro.
+  assign ram_read = ram_read_q;
+  assign ram_write = ram_write_q;
   assign ret_pop = ram_write;
+  assign ret_count_next = ret_count_q + (RetPtrW + 1)'(ret_push) - (RetPtrW + 1)'(ret_pop);
+  assign ram_count_next = ram_count_q + ram_count_t'(ram_write) - ram_count_t'(ram_read);
+  assign pf_count_next = pf_count_q + (PrefetchPtrW + 1)'(pf_push) - (PrefetchPtrW + 1)'(pf_pop);
+  assign pf_pending = pf_count_next + (PrefetchPtrW + 1)'(ram_read) + (PrefetchPtrW + 1)'(read_d1_q);
+  assign ram_read_next = (ram_count_next != '0) &&
+                         (pf_pending < (PrefetchPtrW + 1)'(PrefetchDepth));
+  assign ram_write_next = !ram_read_next && (ret_count_next != '0);
+
+  // the address and data of the next access are kept in flops too
+  assign ram_wr_next = ram_write ? ram_wr_q + 1'b1 : ram_wr_q;
+  assign ram_rd_next = ram_read ? ram_rd_q + 1'b1 : ram_rd_q;
+  assign ret_head_next = ret_pop ? ret_head_q + 1'b1 : ret_head_q;
+  assign ret_data_next = (ret_push && ret_tail_q == ret_head_next) ? ret_ptr_i : ret_q[ret_head_next];
+
+  always_ff @(posedge clk_i) begin
+    ram_addr_q  <= ram_write_next ? ram_wr_next : ram_rd_next;
+    ram_wdata_q <= ret_data_next;
+  end
 
   assign take_untouched = (ram_count_q == '0) && !read_d1_q && !read_d2_q &&
                           (untouched_q != ram_count_t'(Cfg.SubBlocks)) &&
@@ -82,8 +115,8 @@ module jg_sba_pool
       .clk_i(clk_i),
       .req_i(ram_read || ram_write),
       .we_i(ram_write),
-      .addr_i(ram_write ? ram_wr_q : ram_rd_q),
-      .wdata_i(ret_q[ret_head_q]),
+      .addr_i(ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(ram_rdata)
   );
 
@@ -108,6 +141,9 @@ module jg_sba_pool
       ram_count_q   <= '0;
       read_d1_q     <= 1'b0;
       read_d2_q     <= 1'b0;
+      ram_read_q    <= 1'b0;
+      ram_write_q   <= 1'b0;
+      ret_room_q    <= 1'b1;
       pf_head_q     <= '0;
       pf_tail_q     <= '0;
       pf_count_q    <= '0;
@@ -123,6 +159,9 @@ module jg_sba_pool
       ram_count_q   <= '0;
       read_d1_q     <= 1'b0;
       read_d2_q     <= 1'b0;
+      ram_read_q    <= 1'b0;
+      ram_write_q   <= 1'b0;
+      ret_room_q    <= 1'b1;
       pf_head_q     <= '0;
       pf_tail_q     <= '0;
       pf_count_q    <= '0;
@@ -136,7 +175,8 @@ module jg_sba_pool
       if (ret_pop) begin
         ret_head_q <= ret_head_q + 1'b1;
       end
-      ret_count_q <= ret_count_q + (RetPtrW + 1)'(ret_push) - (RetPtrW + 1)'(ret_pop);
+      ret_count_q <= ret_count_next;
+      ret_room_q  <= (ret_count_next != (RetPtrW + 1)'(RetDepth));
 
       if (ram_write) begin
         ram_wr_q <= ram_wr_q + 1'b1;
@@ -144,7 +184,9 @@ module jg_sba_pool
       if (ram_read) begin
         ram_rd_q <= ram_rd_q + 1'b1;
       end
-      ram_count_q <= ram_count_q + ram_count_t'(ram_write) - ram_count_t'(ram_read);
+      ram_count_q <= ram_count_next;
+      ram_read_q  <= ram_read_next;
+      ram_write_q <= ram_write_next;
       read_d1_q   <= ram_read;
       read_d2_q   <= read_d1_q;
 
@@ -158,7 +200,7 @@ module jg_sba_pool
       if (pf_pop) begin
         pf_head_q <= pf_head_q + 1'b1;
       end
-      pf_count_q <= pf_count_q + (PrefetchPtrW + 1)'(pf_push) - (PrefetchPtrW + 1)'(pf_pop);
+      pf_count_q <= pf_count_next;
 
       if (pf_pop) begin
         offer_valid_q <= 1'b1;
@@ -190,6 +232,14 @@ module jg_sba_pool
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_count_q) <= Cfg.SubBlocks);
   a_ram_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ram_count_q) <= Cfg.SubBlocks);
+  a_ram_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ram_read || ram_write) |-> ram_addr_q == (ram_write ? ram_wr_q : ram_rd_q) &&
+    (!ram_write || ram_wdata_q == ret_q[ret_head_q]));
+  a_ram_choice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_read == ((ram_count_q != '0) && (pf_count_q + (PrefetchPtrW + 1)'(read_d1_q) +
+    (PrefetchPtrW + 1)'(read_d2_q) < (PrefetchPtrW + 1)'(PrefetchDepth))));
   a_pf_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pf_count_q) <= PrefetchDepth);
   a_offer_stable :
@@ -230,6 +280,12 @@ module jg_sba_pool
       end
     end
   end
+
+  // cover points
+  cp_sub_block_pool_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == '0);
+  cp_sub_block_from_list :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_d2_q);
 `endif
 
 endmodule
