@@ -274,6 +274,7 @@ module jg_host_trk_harness
       .s_rlast_o(s_rlast),
       .enable_i(1'b1),
       .hold_i(1'b0),
+      .park_i(1'b0),
       .rd_idle_o(rd_idle),
       .wr_idle_o(wr_idle),
       .rd_req_valid_o(rd_req_valid),

@@ -42,6 +42,7 @@ module jg_host_trk_tb;
   logic                         s_rlast;
   logic                         enable;
   logic                         hold;
+  logic                         park;
   logic                         rd_idle;
   logic                         wr_idle;
   logic                         rd_req_valid;
@@ -91,6 +92,7 @@ module jg_host_trk_tb;
       .s_rlast_o(s_rlast),
       .enable_i(enable),
       .hold_i(hold),
+      .park_i(park),
       .rd_idle_o(rd_idle),
       .wr_idle_o(wr_idle),
       .rd_req_valid_o(rd_req_valid),
@@ -123,6 +125,7 @@ module jg_host_trk_tb;
   int          num_lines = 8;
   int          num_ids = 4;
   int          err_pct = 5;
+  bit          wr_rsp_hold = 1'b0;
   int          watchdog = 200000;
   longint      cycle = 0;
   int          failures = 0;
@@ -406,8 +409,8 @@ module jg_host_trk_tb;
         fail("a ready or valid output is high during reset");
       end
     end else begin
-      if (rd_idle && (reads_open != 0)) begin
-        fail($sformatf("rd_idle high with %0d reads open", reads_open));
+      if (rd_idle && (reads_open != 0) && (bexp.size() == 0)) begin
+        fail($sformatf("rd_idle high with %0d reads open and no write open", reads_open));
       end
       if (wr_idle && (bexp.size() != 0)) begin
         fail($sformatf("wr_idle high with %0d writes open", bexp.size()));
@@ -645,7 +648,10 @@ module jg_host_trk_tb;
         int pick;
         pick = -1;
         foreach (pend_wr[i]) begin
-          if (!pend_wr[i].sent && (pend_wr[i].due <= cycle) && ((pick < 0) || chance(30))) begin
+          if (!pend_wr[i].sent && (pend_wr[i].due <= cycle) && !wr_rsp_hold
+              && ((pick < 0) || chance(
+                  30
+              ))) begin
             pick = i;
           end
         end
@@ -794,6 +800,49 @@ module jg_host_trk_tb;
   endtask
 
   // with R and B stalled the host must reach exactly the outstanding limits
+  // a read behind an unanswered write counts as idle, and park keeps it from the buffer
+  task automatic test_park();
+    logic [HostAddrW-1:0] held_addr;
+    logic [HostAddrW-1:0] other_addr;
+    int                   reads_before;
+    err_pct     = 0;
+    wr_rsp_hold = 1'b1;
+    held_addr   = {GranuleW'(3), LineIdxW'(2), 6'd0};
+    other_addr  = {GranuleW'(5), LineIdxW'(7), 6'd0};
+    gen_write(held_addr, 1'b0);
+    while (aw_accepted == 0) @(posedge clk);
+    gen_read(held_addr, 1'b0);
+    ar_todo[ar_todo.size()-1].id = HostIdW'(1);
+    gen_read(other_addr, 1'b0);
+    ar_todo[ar_todo.size()-1].id = HostIdW'(2);
+    repeat (300) @(posedge clk);
+    if ((reads_open != 1) || (bexp.size() != 1)) begin
+      fail($sformatf(
+           "%0d reads and %0d writes open behind a held write, expected 1 and 1",
+           reads_open,
+           bexp.size()
+           ));
+    end
+    if (!rd_idle || wr_idle) begin
+      fail($sformatf(
+           "rd_idle %0d and wr_idle %0d with only a read behind a held write", rd_idle, wr_idle));
+    end
+
+    // the write completes while parked, and its read stays queued
+    park         = 1'b1;
+    reads_before = buf_reads;
+    wr_rsp_hold  = 1'b0;
+    repeat (300) @(posedge clk);
+    if (bexp.size() != 0) fail("held write not answered while reads are parked");
+    if ((buf_reads != reads_before) || (reads_open != 1)) begin
+      fail("read issued to the buffer while parked");
+    end
+    if (rd_idle) fail("rd_idle high with a read ready to issue");
+    #1;
+    park = 1'b0;
+    wait_drained(10000);
+  endtask
+
   task automatic test_limits();
     int reads;
     int writes;
@@ -943,6 +992,7 @@ module jg_host_trk_tb;
     void'($urandom(seed));
     enable = 1'b1;
     hold   = 1'b0;
+    park   = 1'b0;
     #1;
     apply_reset(5);
     release_reset();
@@ -959,6 +1009,7 @@ module jg_host_trk_tb;
       "late_w": test_late_w();
       "hold": test_hold();
       "limits": test_limits();
+      "park": test_park();
       "reset": test_reset();
       "latency": test_latency();
       "stream": test_stream(16);

@@ -41,6 +41,7 @@ module jg_host_trk
     // control
     input  logic                         enable_i,
     input  logic                         hold_i,
+    input  logic                         park_i,
     output logic                         rd_idle_o,
     output logic                         wr_idle_o,
     // granule buffer
@@ -159,7 +160,7 @@ module jg_host_trk
   logic [           WrIdxW-1:0] wr_issue_idx;
   logic                         wr_issue_blocked;
   logic [Cfg.WrOutstanding-1:0] wr_clear;
-  logic                         rd_idle;
+  logic                         rd_quiet;
   logic                         wr_idle;
 
   jg_host_trk_rd #(
@@ -183,6 +184,7 @@ module jg_host_trk
       .wr_issue_idx_i(wr_issue_idx),
       .wr_issue_blocked_o(wr_issue_blocked),
       .wr_clear_i(wr_clear),
+      .park_i(park_i),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
       .rd_req_o(rd_req_o),
@@ -195,7 +197,7 @@ module jg_host_trk
       .s_rdata_o(s_rdata_o),
       .s_rresp_o(s_rresp_o),
       .s_rlast_o(s_rlast_o),
-      .idle_o(rd_idle)
+      .quiet_o(rd_quiet)
   );
 
   jg_host_trk_wr #(
@@ -237,8 +239,25 @@ module jg_host_trk
       .idle_o(wr_idle)
   );
 
-  assign rd_idle_o = rd_idle;
-  assign wr_idle_o = wr_idle;
+  // idle status for the drain, registered at the unit boundary
+  // A request taken in this cycle already counts, so the registered flags are never late.
+  // Reads parked behind a write count as idle, because that write is unanswered and keeps the
+  // write flag low.
+  logic rd_idle_q;
+  logic wr_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_idle_q <= 1'b1;
+      wr_idle_q <= 1'b1;
+    end else begin
+      rd_idle_q <= rd_quiet && !ar_fire;
+      wr_idle_q <= wr_idle && !aw_fire;
+    end
+  end
+
+  assign rd_idle_o = rd_idle_q;
+  assign wr_idle_o = wr_idle_q;
 
   // accepted requests, counted one cycle after the handshake
   always_comb begin

@@ -27,6 +27,7 @@ module jg_host_trk_rd
     input  logic    [           WrIdxW-1:0] wr_issue_idx_i,
     output logic                            wr_issue_blocked_o,
     input  logic    [Cfg.WrOutstanding-1:0] wr_clear_i,
+    input  logic                            park_i,
     // granule buffer
     output logic                            rd_req_valid_o,
     input  logic                            rd_req_ready_i,
@@ -41,7 +42,7 @@ module jg_host_trk_rd
     output logic    [            DataW-1:0] s_rdata_o,
     output logic    [                  1:0] s_rresp_o,
     output logic                            s_rlast_o,
-    output logic                            idle_o
+    output logic                            quiet_o
 );
 
   localparam int unsigned BeatDepth = 4;
@@ -76,19 +77,22 @@ module jg_host_trk_rd
   // entry state
   logic [  Entries-1:0] valid_q;
   logic [  Entries-1:0] fake_q;
+  logic [  Entries-1:0] single_q;
   logic [  Entries-1:0] issued_q;
   logic [  Entries-1:0] responded_q;
   logic [  Entries-1:0] err_q;
   logic [  Entries-1:0] id_tail_q;
   logic [  Entries-1:0] has_prev_q;
+  logic [  Entries-1:0] recheck_q;
   logic [  Entries-1:0] wait_q;
+  logic [  Entries-1:0] late_q;
   logic [  Entries-1:0] blocks_q;
-  logic [     IdxW-1:0] prev_q         [Entries];
-  logic [   WrIdxW-1:0] wait_idx_q     [Entries];
-  logic [   WrIdxW-1:0] blocks_idx_q   [Entries];
-  logic [  HostIdW-1:0] id_q           [Entries];
-  logic [LineAddrW-1:0] line_q         [Entries];
-  logic [          7:0] len_q          [Entries];
+  logic [     IdxW-1:0] prev_q          [Entries];
+  logic [   WrIdxW-1:0] wait_idx_q      [Entries];
+  logic [   WrIdxW-1:0] blocks_idx_q    [Entries];
+  logic [  HostIdW-1:0] id_q            [Entries];
+  logic [LineAddrW-1:0] line_q          [Entries];
+  logic [          7:0] len_q           [Entries];
   logic [       IdxW:0] used_q;
   logic [     IdxW-1:0] free_idx_q;
 
@@ -96,9 +100,11 @@ module jg_host_trk_rd
   logic [  Entries-1:0] id_match;
   logic                 alloc_has_prev;
   logic [     IdxW-1:0] alloc_prev;
+  logic                 alloc_prev_done;
   logic                 alloc_blocks;
   logic [  Entries-1:0] rsp_onehot;
   logic [  Entries-1:0] done_onehot;
+  logic [  Entries-1:0] wait_clear;
   logic [  Entries-1:0] valid_d;
   logic [       IdxW:0] used_d;
   logic [     IdxW-1:0] free_idx_d;
@@ -106,10 +112,13 @@ module jg_host_trk_rd
   // allocation and ordering links
   assign room_o = (used_q + (IdxW + 1)'(alloc_valid_i)) < (IdxW + 1)'(Entries);
 
+  // The same-ID link is taken from the tail bits alone. A tail that sends its last beat in the
+  // allocation cycle is still linked, and the new entry drops the link one cycle later.
   for (genvar i = 0; i < Entries; i++) begin : g_match
     assign alloc_onehot[i] = alloc_valid_i && (free_idx_q == IdxW'(i));
     assign rsp_onehot[i] = rd_rsp_valid_i && (rd_rsp_i.slot == RdSlotW'(i));
-    assign id_match[i] = valid_q[i] && id_tail_q[i] && !done_onehot[i] && (id_q[i] == alloc_id_i);
+    assign id_match[i] = valid_q[i] && id_tail_q[i] && (id_q[i] == alloc_id_i);
+    assign wait_clear[i] = wr_clear_i[wait_idx_q[i]];
   end
 
   assign alloc_has_prev = |id_match;
@@ -117,21 +126,54 @@ module jg_host_trk_rd
   assign alloc_blocks   = aw_valid_i && !alloc_fake_i && (aw_line_i == alloc_line_i);
 
   // buffer request
-  logic    [Entries-1:0] issue_req;
-  logic    [Entries-1:0] unused_issue_gnt;
-  logic    [   IdxW-1:0] issue_idx;
-  logic                  issue_free;
-  logic                  issue_fire;
-  logic                  rd_req_valid_q;
-  rd_req_t               rd_req_q;
+  // Reads that need no write go to the buffer in arrival order, from a queue of entry numbers,
+  // and a new read skips the queue when it is empty. A read that waited for a write is picked
+  // round robin once the write clears, after the queue.
+  logic    [  Entries-1:0] issue_req;
+  logic    [  Entries-1:0] issue_gnt;
+  logic    [     IdxW-1:0] issue_idx;
+  logic                    issue_late;
+  logic                    issue_old;
+  logic                    issue_new;
+  logic                    issue_free;
+  logic                    issue_fire;
+  logic                    order_push;
+  logic                    order_room;
+  logic                    order_valid;
+  logic    [     IdxW-1:0] order_head;
+  logic    [       IdxW:0] order_count;
+  logic    [  Entries-1:0] issue_onehot;
+  logic                    rd_req_valid_q;
+  rd_req_t                 rd_req_q;
+  logic    [LineAddrW-1:0] issue_line;
+  logic    [  RdSlotW-1:0] issue_slot;
 
   for (genvar i = 0; i < Entries; i++) begin : g_issue_req
-    assign issue_req[i] = (valid_q[i] && !fake_q[i] && !issued_q[i] && !wait_q[i])
-        || (alloc_onehot[i] && !alloc_fake_i && !alloc_wait_i);
+    assign issue_req[i] = valid_q[i] && late_q[i] && !issued_q[i] && !wait_q[i];
+    assign issue_onehot[i] = order_valid ? (order_head == IdxW'(i)) : issue_gnt[i];
   end
 
+  assign issue_late = issue_req != '0;
+  assign issue_old = order_valid || issue_late;
+  assign issue_new = alloc_valid_i && !alloc_fake_i && !alloc_wait_i && !issue_old;
   assign issue_free = !rd_req_valid_q || rd_req_ready_i;
-  assign issue_fire = issue_free && (issue_req != '0);
+  assign issue_fire = issue_free && !park_i && (issue_old || issue_new);
+  assign order_push = alloc_valid_i && !alloc_fake_i && !alloc_wait_i && !(issue_fire && issue_new);
+
+  jg_fifo #(
+      .T(logic [IdxW-1:0]),
+      .Depth(Entries)
+  ) u_order (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(order_push),
+      .push_ready_o(order_room),
+      .push_data_i(free_idx_q),
+      .pop_valid_o(order_valid),
+      .pop_ready_i(issue_fire),
+      .pop_data_o(order_head),
+      .count_o(order_count)
+  );
 
   jg_rr_arb #(
       .N(Entries)
@@ -139,25 +181,34 @@ module jg_host_trk_rd
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(issue_req),
-      .advance_i(issue_fire),
-      .gnt_o(unused_issue_gnt),
+      .advance_i(issue_fire && !order_valid),
+      .gnt_o(issue_gnt),
       .gnt_idx_o(issue_idx)
   );
 
-  logic [LineAddrW-1:0] issue_line;
-  logic [  RdSlotW-1:0] issue_slot;
-
   always_comb begin
-    issue_slot           = '0;
-    issue_slot[IdxW-1:0] = issue_idx;
+    issue_line = '0;
+    for (int i = 0; i < Entries; i++) begin
+      issue_line = issue_line | (issue_onehot[i] ? line_q[i] : '0);
+    end
+    if (!issue_old) begin
+      issue_line = alloc_line_i;
+    end
+    issue_slot = '0;
+    if (order_valid) begin
+      issue_slot[IdxW-1:0] = order_head;
+    end else if (issue_late) begin
+      issue_slot[IdxW-1:0] = issue_idx;
+    end else begin
+      issue_slot[IdxW-1:0] = free_idx_q;
+    end
   end
-  assign issue_line = (alloc_valid_i && (issue_idx == free_idx_q)) ? alloc_line_i : line_q[issue_idx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_req_valid_q <= 1'b0;
     end else if (issue_free) begin
-      rd_req_valid_q <= issue_req != '0;
+      rd_req_valid_q <= issue_fire;
     end
   end
 
@@ -174,14 +225,15 @@ module jg_host_trk_rd
   assign rd_rsp_ready_o = 1'b1;
 
   // R scheduling
+  // Only SLVERR reads have more than one beat, so a burst always sends zero data.
   logic     [    Entries-1:0] send_req;
-  logic     [    Entries-1:0] unused_send_gnt;
+  logic     [    Entries-1:0] send_gnt;
   logic     [       IdxW-1:0] send_pick;
   logic                       burst_q;
   logic     [       IdxW-1:0] burst_idx_q;
+  logic     [            7:0] burst_len_q;
   logic     [            7:0] beat_q;
   logic     [       IdxW-1:0] send_idx;
-  logic     [            7:0] send_beat;
   logic                       send_last;
   logic                       send_zero;
   logic                       send_room;
@@ -211,7 +263,7 @@ module jg_host_trk_rd
       .rst_ni(rst_ni),
       .req_i(send_req),
       .advance_i(send_fire && !burst_q),
-      .gnt_o(unused_send_gnt),
+      .gnt_o(send_gnt),
       .gnt_idx_o(send_pick)
   );
 
@@ -219,9 +271,8 @@ module jg_host_trk_rd
   assign send_room = (beat_count + QueueCountW'(stage1_valid_q) + QueueCountW'(stage2_valid_q))
       < QueueCountW'(BeatDepth);
   assign send_idx = burst_q ? burst_idx_q : send_pick;
-  assign send_beat = burst_q ? beat_q : 8'd0;
-  assign send_last = send_beat == len_q[send_idx];
-  assign send_zero = fake_q[send_idx] || err_q[send_idx];
+  assign send_last = burst_q ? (beat_q == burst_len_q) : ((send_gnt & single_q) != '0);
+  assign send_zero = burst_q || ((send_gnt & (fake_q | err_q)) != '0);
   assign send_fire = send_room && (burst_q || (send_req != '0));
 
   // a response that is next in its ID order skips the slot when nothing is ahead of it
@@ -232,14 +283,18 @@ module jg_host_trk_rd
     if (!rst_ni) begin
       burst_q        <= 1'b0;
       burst_idx_q    <= '0;
+      burst_len_q    <= '0;
       beat_q         <= '0;
       stage1_valid_q <= 1'b0;
       stage2_valid_q <= 1'b0;
     end else begin
+      if (send_fire && !burst_q) begin
+        burst_idx_q <= send_pick;
+        burst_len_q <= len_q[send_pick];
+      end
       if (send_fire) begin
-        burst_q     <= !send_last;
-        burst_idx_q <= send_idx;
-        beat_q      <= send_last ? 8'd0 : send_beat + 8'd1;
+        burst_q <= !send_last;
+        beat_q  <= send_last ? 8'd0 : beat_q + 8'd1;
       end
       stage1_valid_q <= send_fire;
       stage2_valid_q <= stage1_valid_q;
@@ -309,9 +364,13 @@ module jg_host_trk_rd
 
   // an entry is done when its last beat leaves for the beat queue
   for (genvar i = 0; i < Entries; i++) begin : g_done
-    assign done_onehot[i] = (send_fire && send_last && (send_idx == IdxW'(i)))
+    assign done_onehot[i] = (send_fire && send_last
+        && (burst_q ? (burst_idx_q == IdxW'(i)) : send_gnt[i]))
         || (bypass && (rsp_idx == IdxW'(i)));
   end
+
+  assign alloc_prev_done = (send_fire && send_last && (send_idx == alloc_prev))
+      || (bypass && (rsp_idx == alloc_prev));
 
   // entry update
   for (genvar i = 0; i < Entries; i++) begin : g_entry
@@ -326,39 +385,46 @@ module jg_host_trk_rd
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fake_q[i]       <= 1'b0;
+        single_q[i]     <= 1'b0;
         issued_q[i]     <= 1'b0;
         responded_q[i]  <= 1'b0;
         err_q[i]        <= 1'b0;
         id_tail_q[i]    <= 1'b0;
         has_prev_q[i]   <= 1'b0;
+        recheck_q[i]    <= 1'b0;
         wait_q[i]       <= 1'b0;
+        late_q[i]       <= 1'b0;
         blocks_q[i]     <= 1'b0;
         prev_q[i]       <= '0;
         wait_idx_q[i]   <= '0;
         blocks_idx_q[i] <= '0;
       end else if (alloc_onehot[i]) begin
         fake_q[i]       <= alloc_fake_i;
-        issued_q[i]     <= issue_fire && (issue_idx == IdxW'(i));
+        single_q[i]     <= alloc_len_i == 8'd0;
+        issued_q[i]     <= issue_fire && issue_new;
         responded_q[i]  <= 1'b0;
         err_q[i]        <= 1'b0;
         id_tail_q[i]    <= 1'b1;
         has_prev_q[i]   <= alloc_has_prev;
+        recheck_q[i]    <= alloc_has_prev && alloc_prev_done;
         wait_q[i]       <= alloc_wait_i;
+        late_q[i]       <= alloc_wait_i && !alloc_fake_i;
         blocks_q[i]     <= alloc_blocks;
         prev_q[i]       <= alloc_prev;
         wait_idx_q[i]   <= alloc_wait_idx_i;
         blocks_idx_q[i] <= aw_slot_i;
       end else begin
+        recheck_q[i] <= 1'b0;
         if (id_match[i] && alloc_valid_i) begin
           id_tail_q[i] <= 1'b0;
         end
-        if (prev_done) begin
+        if (prev_done || recheck_q[i]) begin
           has_prev_q[i] <= 1'b0;
         end
-        if (wr_clear_i[wait_idx_q[i]]) begin
+        if (wait_clear[i]) begin
           wait_q[i] <= 1'b0;
         end
-        if (issue_fire && (issue_idx == IdxW'(i))) begin
+        if (issue_fire && issue_old && issue_onehot[i]) begin
           issued_q[i] <= 1'b1;
         end
         if (rsp_onehot[i]) begin
@@ -385,12 +451,23 @@ module jg_host_trk_rd
   assign used_d  = used_q + (IdxW + 1)'(alloc_valid_i) - (IdxW + 1)'(send_fire && send_last)
       - (IdxW + 1)'(bypass);
 
+  // An entry that completes now is taken next, which keeps the streaming rate up. Otherwise the
+  // lowest entry free now is taken, and the search does not wait for this cycle's completions.
+  logic [Entries-1:0] taken;
+  assign taken = valid_q | alloc_onehot;
+
   always_comb begin
     free_idx_d = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (!valid_d[i]) begin
+      if (!taken[i]) begin
         free_idx_d = IdxW'(i);
       end
+    end
+    if (bypass) begin
+      free_idx_d = rsp_idx;
+    end
+    if (send_fire && send_last) begin
+      free_idx_d = send_idx;
     end
   end
 
@@ -414,7 +491,17 @@ module jg_host_trk_rd
   end
   assign wr_issue_blocked_o = |blocking;
 
-  assign idle_o = !alloc_valid_i && (used_q == '0) && !stage1_valid_q && !stage2_valid_q
+  // drain state for maintenance
+  // Every read left is waiting for a write, or has its data and waits behind such a read of its
+  // ID. Nothing can then send or issue, so the state holds into the next cycle unless a write
+  // clears now.
+  logic [Entries-1:0] parked;
+  for (genvar i = 0; i < Entries; i++) begin : g_parked
+    assign parked[i] = !valid_q[i] || (wait_q[i] && !wait_clear[i])
+        || (has_prev_q[i] && !recheck_q[i] && (fake_q[i] || responded_q[i]));
+  end
+
+  assign quiet_o = (parked == '1) && !alloc_valid_i && !stage1_valid_q && !stage2_valid_q
       && (beat_count == '0);
 
 `ifndef SYNTHESIS
@@ -444,7 +531,22 @@ module jg_host_trk_rd
     send_fire |-> valid_q[send_idx] && !has_prev_q[send_idx]);
   a_issue_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_fire |-> !(valid_q[issue_idx] && wait_q[issue_idx]));
+    issue_fire && issue_old |-> (issue_onehot & valid_q & ~fake_q & ~wait_q & ~issued_q) != '0);
+  a_issue_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(issue_onehot));
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_push |-> order_room);
+  a_order_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= used_q);
+  a_issue_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_i |-> !issue_fire);
+  a_burst_fake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) burst_q |-> fake_q[burst_idx_q]);
+  a_send_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_fire |-> send_last == ((burst_q ? beat_q : 8'd0) == len_q[send_idx]));
+  a_recheck_prev :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recheck_q != '0 |-> $onehot(recheck_q));
   a_r_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_rvalid_o && !s_rready_i |=> s_rvalid_o && $stable(
@@ -464,6 +566,35 @@ module jg_host_trk_rd
     end
     return hit;
   endfunction
+
+  // tracker cover points
+  cp_same_id_chain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_has_prev);
+  cp_same_id_tail_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && alloc_has_prev && alloc_prev_done);
+  cp_read_behind_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && !alloc_fake_i && alloc_wait_i);
+  cp_chain_behind_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && alloc_has_prev && valid_q[alloc_prev] && wait_q[alloc_prev]);
+  cp_same_cycle_line :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_blocks);
+  cp_write_blocked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_blocked_o);
+  cp_issue_backlog :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i && !alloc_fake_i && !alloc_wait_i && issue_old);
+  cp_late_behind_queue :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue_late && order_valid);
+  cp_half_busy_r_stalled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (used_q >= (IdxW + 1)'(Entries / 2)) && s_rvalid_o && !s_rready_i);
+  cp_bypass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bypass);
+  cp_read_parked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) park_i && ((valid_q & wait_q) != '0));
 `endif
 
 endmodule

@@ -342,6 +342,17 @@ module jg_host_trk_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wbeat_count) <= DataDepth);
   a_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q[head_q] || (used_q == '0));
+
+  // write queue cover points
+  cp_same_line_writes :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && (aw_hit != '0));
+  cp_response_before_older :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_rsp_valid_i && has_prev_q[wr_rsp_i.slot]);
+  cp_w_before_aw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wbeat_valid && !head_pending);
+  cp_queue_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) used_q == (IdxW + 1)'(Entries));
 `endif
 
 endmodule
