@@ -1,1 +1,2 @@
+jg_ctl_mnt.sv
 jg_ctl.sv

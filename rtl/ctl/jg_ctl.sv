@@ -102,24 +102,6 @@ module jg_ctl
   localparam int unsigned IrqErr = 2;
   localparam int unsigned IrqMntDone = 3;
 
-  typedef enum logic [3:0] {
-    StIdle,
-    StDrain,
-    StGbufFlush,
-    StTagFlush,
-    StSttFlush,
-    StSecSpill,
-    StGbufDrop,
-    StTagDrop,
-    StSbaReset,
-    StSttDrop,
-    StSecDrop,
-    StGbufZero,
-    StTagZero,
-    StGbufRezero,
-    StSttZero,
-    StDone
-  } step_e;
 
   // APB access phases
   logic                 run_q;
@@ -161,14 +143,11 @@ module jg_ctl
   logic                          err_more_q;
   logic         [   DramAddrW:0] err_addr_q;
   logic         [StatCountW-1:0] stat_q        [NumStats];
+  logic         [  NumStats-1:0] stat_pulse_q;
+  logic                          stat_clear_q;
   jg_mnt_cmd_e                   cmd_q;
   logic                          mnt_err_q;
-  logic                          hold_q;
-  logic                          claim_hold_q;
-  step_e                         step_q;
-  logic                          sent_q;
-  jg_granule_t                   item_q;
-  logic         [   SectorW-1:0] remain_q;
+  logic                          mnt_done;
   logic                          sec_low_q;
 
   logic                          busy;
@@ -176,7 +155,6 @@ module jg_ctl
   logic                          cmd_refused;
   logic                          idle;
 
-  assign busy = step_q != StIdle;
   assign idle = trk_rd_idle_i && trk_wr_idle_i && !busy && (busy_i == '0);
 
   always_comb begin
@@ -247,7 +225,7 @@ module jg_ctl
       RegBump:         rdata = 32'(bump_i);
       default: begin
         for (int i = 0; i < NumStats; i++) begin
-          if (word == RegStatFirst + WordAddrW'(i)) begin
+          if ((word == RegStatFirst + WordAddrW'(i)) && !stat_clear_q) begin
             rdata = stat_q[i];
           end
         end
@@ -275,14 +253,12 @@ module jg_ctl
   // writes
   logic        write_ok;
   logic        cmd_start;
-  logic        range_empty;
   jg_mnt_cmd_e cmd_new;
 
   assign write_ok = write && !unmapped_q && !cmd_refused;
   assign cmd_new = jg_mnt_cmd_e'(pwdata_i[2:0]);
   assign cmd_start   = write_ok && (word == RegCmd) && (cmd_new inside {MntFlush, MntInvalidate,
       MntZero, MntFormat});
-  assign range_empty = range_count_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,197 +309,43 @@ module jg_ctl
   end
 
   // maintenance sequencer
-  logic step_fire;
-  logic step_done;
-  logic step_end;
-  logic last_item;
-  step_e step_next;
-
-  logic unit_gbuf;
-  logic unit_tag;
-  logic unit_stt;
-  logic unit_sec;
-  jg_unit_op_e unit_op;
-  jg_granule_t unit_granule;
-
-  always_comb begin
-    unit_gbuf    = 1'b0;
-    unit_tag     = 1'b0;
-    unit_stt     = 1'b0;
-    unit_sec     = 1'b0;
-    unit_op      = UnitFlush;
-    unit_granule = '0;
-    case (step_q)
-      StGbufFlush: unit_gbuf = 1'b1;
-      StTagFlush:  unit_tag = 1'b1;
-      StSttFlush:  unit_stt = 1'b1;
-      StSecSpill: begin
-        unit_sec = 1'b1;
-        unit_op  = UnitSpill;
-      end
-      StGbufDrop: begin
-        unit_gbuf = 1'b1;
-        unit_op   = UnitDrop;
-      end
-      StTagDrop: begin
-        unit_tag = 1'b1;
-        unit_op  = UnitDrop;
-      end
-      StSttDrop: begin
-        unit_stt = 1'b1;
-        unit_op  = UnitDrop;
-      end
-      StSecDrop: begin
-        unit_sec = 1'b1;
-        unit_op  = UnitDrop;
-      end
-      StGbufZero: begin
-        unit_gbuf    = 1'b1;
-        unit_op      = UnitZero;
-        unit_granule = item_q;
-      end
-      StTagZero: begin
-        unit_tag     = 1'b1;
-        unit_op      = UnitZero;
-        unit_granule = item_q;
-      end
-      StGbufRezero: begin
-        unit_gbuf    = 1'b1;
-        unit_op      = UnitZero;
-        unit_granule = item_q;
-      end
-      StSttZero: begin
-        unit_stt     = 1'b1;
-        unit_op      = UnitZero;
-        unit_granule = item_q;
-      end
-      default:     ;
-    endcase
-  end
-
-  always_comb begin
-    gbuf_mnt_o         = '0;
-    gbuf_mnt_o.op      = unit_op;
-    gbuf_mnt_o.granule = unit_granule;
-    tag_mnt_o          = '0;
-    tag_mnt_o.op       = unit_op;
-    tag_mnt_o.granule  = unit_granule;
-    stt_mnt_o          = '0;
-    stt_mnt_o.op       = unit_op;
-    stt_mnt_o.granule  = unit_granule;
-    sec_mnt_o          = '0;
-    sec_mnt_o.op       = unit_op;
-    sec_mnt_o.granule  = unit_granule;
-  end
-
-  assign gbuf_mnt_valid_o = unit_gbuf && !sent_q;
-  assign tag_mnt_valid_o = unit_tag && !sent_q;
-  assign stt_mnt_valid_o = unit_stt && !sent_q;
-  assign sec_mnt_valid_o = unit_sec && !sent_q;
-  assign sba_pool_reset_o = step_q == StSbaReset;
-
-  assign step_fire = (gbuf_mnt_valid_o && gbuf_mnt_ready_i) || (tag_mnt_valid_o && tag_mnt_ready_i)
-      || (stt_mnt_valid_o && stt_mnt_ready_i) || (sec_mnt_valid_o && sec_mnt_ready_i);
-  assign step_done = (unit_gbuf && gbuf_mnt_done_i) || (unit_tag && tag_mnt_done_i)
-      || (unit_stt && stt_mnt_done_i) || (unit_sec && sec_mnt_done_i);
-  assign last_item = remain_q == SectorW'(1);
-
-  // a done pulse in the handshake cycle is taken as well
-  always_comb begin
-    step_end = 1'b0;
-    case (step_q)
-      StIdle:     step_end = 1'b0;
-      StDrain:    step_end = trk_rd_idle_i && (trk_wr_idle_i || gbuf_wr_held_i);
-      StSbaReset: step_end = 1'b1;
-      StDone:     step_end = 1'b1;
-      default:    step_end = (sent_q || step_fire) && step_done;
-    endcase
-  end
-
-  always_comb begin
-    step_next = StIdle;
-    case (step_q)
-      StDrain:      step_next = (cmd_q == MntFormat) ? StGbufDrop : StGbufFlush;
-      StGbufFlush:  step_next = StTagFlush;
-      StTagFlush:   step_next = StSttFlush;
-      StSttFlush:   step_next = StSecSpill;
-      StSecSpill:   step_next = (cmd_q == MntInvalidate) ? StGbufDrop : StDone;
-      StGbufDrop:   step_next = StTagDrop;
-      StTagDrop:    step_next = StSbaReset;
-      StSbaReset:   step_next = StSttDrop;
-      StSttDrop:    step_next = (cmd_q == MntFormat) ? StSecDrop : StDone;
-      StSecDrop:    step_next = StSttZero;
-      StGbufZero:   step_next = StTagZero;
-      StTagZero:    step_next = StGbufRezero;
-      StGbufRezero: step_next = last_item ? StDone : StGbufZero;
-      StSttZero:    step_next = last_item ? StDone : StSttZero;
-      default:      step_next = StIdle;
-    endcase
-  end
-
-  // table lines covered by the range, rounded out to whole lines of four granules
-  logic [SectorW:0] line_span;
-  assign line_span = {1'b0, range_count_q} + (SectorW + 1)'(range_base_q[1:0]) + (SectorW + 1)'(3);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q       <= StIdle;
-      sent_q       <= 1'b0;
-      cmd_q        <= MntNone;
-      hold_q       <= 1'b0;
-      claim_hold_q <= 1'b0;
-      mnt_err_q    <= 1'b0;
-      item_q       <= '0;
-      remain_q     <= '0;
-    end else if (cmd_start) begin
-      cmd_q     <= cmd_new;
-      sent_q    <= 1'b0;
-      mnt_err_q <= 1'b0;
-      hold_q    <= (cmd_new == MntInvalidate) || ((cmd_new == MntFormat) && !range_empty);
-      case (cmd_new)
-        MntFlush:      step_q <= StGbufFlush;
-        MntInvalidate: step_q <= StDrain;
-        MntZero:       step_q <= range_empty ? StDone : StGbufZero;
-        default:       step_q <= range_empty ? StDone : StDrain;
-      endcase
-      if (cmd_new == MntFormat) begin
-        item_q   <= {range_base_q[GranuleW-1:2], 2'b00};
-        remain_q <= SectorW'(line_span[SectorW:2]);
-      end else begin
-        item_q   <= range_base_q;
-        remain_q <= range_count_q;
-      end
-    end else begin
-      if (tag_mnt_err_i && busy) begin
-        mnt_err_q <= 1'b1;
-      end
-      if (step_fire) begin
-        sent_q <= 1'b1;
-      end
-      if (step_end) begin
-        step_q <= step_next;
-        sent_q <= 1'b0;
-        if ((step_q == StGbufRezero) || (step_q == StSttZero)) begin
-          item_q   <= item_q + ((step_q == StSttZero) ? GranuleW'(4) : GranuleW'(1));
-          remain_q <= remain_q - SectorW'(1);
-        end
-        if (step_q == StDrain) begin
-          claim_hold_q <= 1'b1;
-        end
-        if (step_q == StDone) begin
-          cmd_q <= MntNone;
-          hold_q <= 1'b0;
-          claim_hold_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign trk_hold_o   = hold_q;
-
-  // a write held on sectors at the end of the drain must stay held until the command ends,
-  // because the flush frees sectors and the drop would discard the write once it is taken
-  assign claim_hold_o = claim_hold_q;
+  jg_ctl_mnt #(
+      .mnt_t(mnt_t)
+  ) u_mnt (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(cmd_start),
+      .cmd_i(cmd_new),
+      .range_base_i(range_base_q),
+      .range_count_i(range_count_q),
+      .busy_o(busy),
+      .done_o(mnt_done),
+      .cmd_o(cmd_q),
+      .mnt_err_o(mnt_err_q),
+      .trk_hold_o(trk_hold_o),
+      .claim_hold_o(claim_hold_o),
+      .trk_rd_idle_i(trk_rd_idle_i),
+      .trk_wr_idle_i(trk_wr_idle_i),
+      .gbuf_wr_held_i(gbuf_wr_held_i),
+      .gbuf_mnt_valid_o(gbuf_mnt_valid_o),
+      .gbuf_mnt_ready_i(gbuf_mnt_ready_i),
+      .gbuf_mnt_o(gbuf_mnt_o),
+      .gbuf_mnt_done_i(gbuf_mnt_done_i),
+      .tag_mnt_valid_o(tag_mnt_valid_o),
+      .tag_mnt_ready_i(tag_mnt_ready_i),
+      .tag_mnt_o(tag_mnt_o),
+      .tag_mnt_done_i(tag_mnt_done_i),
+      .tag_mnt_err_i(tag_mnt_err_i),
+      .stt_mnt_valid_o(stt_mnt_valid_o),
+      .stt_mnt_ready_i(stt_mnt_ready_i),
+      .stt_mnt_o(stt_mnt_o),
+      .stt_mnt_done_i(stt_mnt_done_i),
+      .sec_mnt_valid_o(sec_mnt_valid_o),
+      .sec_mnt_ready_i(sec_mnt_ready_i),
+      .sec_mnt_o(sec_mnt_o),
+      .sec_mnt_done_i(sec_mnt_done_i),
+      .sba_pool_reset_o(sba_pool_reset_o)
+  );
 
   // error capture, a new error in the cycle of a clear is kept
   logic    err_any;
@@ -575,7 +397,7 @@ module jg_ctl
     irq_set[IrqLow]     = sec_low_i && !sec_low_q;
     irq_set[IrqCrit]    = sec_crit_i;
     irq_set[IrqErr]     = err_any;
-    irq_set[IrqMntDone] = step_q == StDone;
+    irq_set[IrqMntDone] = mnt_done;
     irq_clear           = (write_ok && (word == RegIrqStatus)) ? pwdata_i[NumIrq-1:0] : '0;
   end
 
@@ -609,73 +431,57 @@ module jg_ctl
   };
   assign stat_clear = write_ok && (word == RegStatClear) && pwdata_i[0];
 
+  // Pulses and the clear are registered first, so each counter adds from flops alone. A read in
+  // the cycle after a clear already returns zero.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_pulse_q <= '0;
+      stat_clear_q <= 1'b0;
+    end else begin
+      stat_pulse_q <= stat_pulse;
+      stat_clear_q <= stat_clear;
+    end
+  end
+
   for (genvar i = 0; i < NumStats; i++) begin : g_stat
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stat_q[i] <= '0;
-      end else if (stat_clear) begin
+      end else if (stat_clear_q) begin
         stat_q[i] <= '0;
-      end else if (stat_pulse[i]) begin
+      end else if (stat_pulse_q[i]) begin
         stat_q[i] <= stat_q[i] + 1'b1;
       end
     end
   end
 
-  // write data above the widest field and the rounding bits of the line count
+  // write data above the widest field
   logic unused_inputs;
-  assign unused_inputs = ^{pwdata_i[30:SectorW], line_span[1:0]};
+  assign unused_inputs = ^pwdata_i[30:SectorW];
 
 `ifndef SYNTHESIS
   // the assertions sample the reset through disable iff, which is not a logic path
   /* verilator lint_off SYNCASYNCNET */
   a_clk_en_width :
   assert property (@(posedge clk_i) NumClkEn == Cfg.NumDcmp + Cfg.NumCmp + 1);
-  a_one_unit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {gbuf_mnt_valid_o, tag_mnt_valid_o, stt_mnt_valid_o, sec_mnt_valid_o}
-  ));
-  a_gbuf_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gbuf_mnt_valid_o && !gbuf_mnt_ready_i |=> gbuf_mnt_valid_o && $stable(
-      gbuf_mnt_o
-  ));
-  a_tag_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tag_mnt_valid_o && !tag_mnt_ready_i |=> tag_mnt_valid_o && $stable(
-      tag_mnt_o
-  ));
-  a_stt_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stt_mnt_valid_o && !stt_mnt_ready_i |=> stt_mnt_valid_o && $stable(
-      stt_mnt_o
-  ));
-  a_sec_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sec_mnt_valid_o && !sec_mnt_ready_i |=> sec_mnt_valid_o && $stable(
-      sec_mnt_o
-  ));
-  a_gbuf_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gbuf_mnt_done_i |-> unit_gbuf && (sent_q || step_fire));
-  a_tag_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tag_mnt_done_i |-> unit_tag && (sent_q || step_fire));
-  a_stt_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stt_mnt_done_i |-> unit_stt && (sent_q || step_fire));
-  a_sec_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sec_mnt_done_i |-> unit_sec && (sent_q || step_fire));
-  a_hold_commands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hold_q |-> (cmd_q == MntInvalidate) || (cmd_q == MntFormat));
   a_err_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni) err_any |-> err_first.code != ErrNone);
-  a_pool_reset_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sba_pool_reset_o |=> !sba_pool_reset_o);
-  a_remain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (step_q inside {StGbufZero, StTagZero, StGbufRezero, StSttZero}) |-> remain_q != '0);
+
+  // interrupt cover points
+  cp_irq_low :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_set[IrqLow]);
+  cp_irq_crit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_set[IrqCrit]);
+  cp_irq_err_more :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) err_any && err_many);
+  cp_irq_mnt_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_set[IrqMntDone]);
+  cp_irq_set_and_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (irq_set & irq_clear) != '0);
+  cp_irq_raised :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(irq_o));
+  cp_cmd_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) access && cmd_refused);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
