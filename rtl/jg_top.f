@@ -62,5 +62,6 @@ cmp/jg_cmp_sel.sv
 cmp/jg_cmp_pack.sv
 cmp/jg_cmp_eng.sv
 cmp/jg_cmp.sv
+ctl/jg_ctl_mnt.sv
 ctl/jg_ctl.sv
 top/jg_top.sv

@@ -322,6 +322,7 @@ module jg_top
       .s_rlast_o(s_rlast_o),
       .enable_i(regs.enable),
       .hold_i(trk_hold),
+      .park_i(claim_hold),
       .rd_idle_o(trk_rd_idle),
       .wr_idle_o(trk_wr_idle),
       .rd_req_valid_o(rd_req_valid),
