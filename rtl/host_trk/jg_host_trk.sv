@@ -160,6 +160,7 @@ module jg_host_trk
   logic [           WrIdxW-1:0] wr_issue_idx;
   logic                         wr_issue_blocked;
   logic [Cfg.WrOutstanding-1:0] wr_clear;
+  logic [Cfg.WrOutstanding-1:0] wr_cleared;
   logic                         rd_quiet;
   logic                         wr_idle;
 
@@ -184,6 +185,7 @@ module jg_host_trk
       .wr_issue_idx_i(wr_issue_idx),
       .wr_issue_blocked_o(wr_issue_blocked),
       .wr_clear_i(wr_clear),
+      .wr_cleared_i(wr_cleared),
       .park_i(park_i),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
@@ -222,6 +224,7 @@ module jg_host_trk
       .issue_idx_o(wr_issue_idx),
       .issue_blocked_i(wr_issue_blocked),
       .clear_o(wr_clear),
+      .cleared_o(wr_cleared),
       .s_wvalid_i(s_wvalid_i),
       .s_wready_o(s_wready_o),
       .s_wdata_i(s_wdata_i),

@@ -27,6 +27,7 @@ module jg_host_trk_rd
     input  logic    [           WrIdxW-1:0] wr_issue_idx_i,
     output logic                            wr_issue_blocked_o,
     input  logic    [Cfg.WrOutstanding-1:0] wr_clear_i,
+    input  logic    [Cfg.WrOutstanding-1:0] wr_cleared_i,
     input  logic                            park_i,
     // granule buffer
     output logic                            rd_req_valid_o,
@@ -118,7 +119,7 @@ module jg_host_trk_rd
     assign alloc_onehot[i] = alloc_valid_i && (free_idx_q == IdxW'(i));
     assign rsp_onehot[i] = rd_rsp_valid_i && (rd_rsp_i.slot == RdSlotW'(i));
     assign id_match[i] = valid_q[i] && id_tail_q[i] && (id_q[i] == alloc_id_i);
-    assign wait_clear[i] = wr_clear_i[wait_idx_q[i]];
+    assign wait_clear[i] = wr_clear_i[wait_idx_q[i]] || wr_cleared_i[wait_idx_q[i]];
   end
 
   assign alloc_has_prev = |id_match;
@@ -136,6 +137,7 @@ module jg_host_trk_rd
   logic                    issue_old;
   logic                    issue_new;
   logic                    issue_free;
+  logic                    issue_take;
   logic                    issue_fire;
   logic                    order_push;
   logic                    order_room;
@@ -157,7 +159,8 @@ module jg_host_trk_rd
   assign issue_old = order_valid || issue_late;
   assign issue_new = alloc_valid_i && !alloc_fake_i && !alloc_wait_i && !issue_old;
   assign issue_free = !rd_req_valid_q || rd_req_ready_i;
-  assign issue_fire = issue_free && !park_i && (issue_old || issue_new);
+  assign issue_take = issue_free && !park_i && issue_old;
+  assign issue_fire = issue_take || (issue_free && !park_i && issue_new);
   assign order_push = alloc_valid_i && !alloc_fake_i && !alloc_wait_i && !(issue_fire && issue_new);
 
   jg_fifo #(
@@ -170,7 +173,7 @@ module jg_host_trk_rd
       .push_ready_o(order_room),
       .push_data_i(free_idx_q),
       .pop_valid_o(order_valid),
-      .pop_ready_i(issue_fire),
+      .pop_ready_i(issue_take),
       .pop_data_o(order_head),
       .count_o(order_count)
   );
@@ -181,7 +184,7 @@ module jg_host_trk_rd
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(issue_req),
-      .advance_i(issue_fire && !order_valid),
+      .advance_i(issue_take && !order_valid),
       .gnt_o(issue_gnt),
       .gnt_idx_o(issue_idx)
   );
@@ -424,7 +427,7 @@ module jg_host_trk_rd
         if (wait_clear[i]) begin
           wait_q[i] <= 1'b0;
         end
-        if (issue_fire && issue_old && issue_onehot[i]) begin
+        if (issue_take && issue_onehot[i]) begin
           issued_q[i] <= 1'b1;
         end
         if (rsp_onehot[i]) begin
@@ -452,17 +455,26 @@ module jg_host_trk_rd
       - (IdxW + 1)'(bypass);
 
   // An entry that completes now is taken next, which keeps the streaming rate up. Otherwise the
-  // lowest entry free now is taken, and the search does not wait for this cycle's completions.
-  logic [Entries-1:0] taken;
-  assign taken = valid_q | alloc_onehot;
+  // lowest entry free now is taken. Both searches run on flops, with and without the entry that
+  // a read takes in this cycle, and the allocation only picks between them.
+  logic [Entries-1:0] skip_next;
+  logic [   IdxW-1:0] free_first;
+  logic [   IdxW-1:0] free_second;
 
   always_comb begin
-    free_idx_d = '0;
+    skip_next = '0;
+    skip_next[free_idx_q] = 1'b1;
+    free_first = '0;
+    free_second = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (!taken[i]) begin
-        free_idx_d = IdxW'(i);
+      if (!valid_q[i]) begin
+        free_first = IdxW'(i);
+      end
+      if (!valid_q[i] && !skip_next[i]) begin
+        free_second = IdxW'(i);
       end
     end
+    free_idx_d = alloc_valid_i ? free_second : free_first;
     if (bypass) begin
       free_idx_d = rsp_idx;
     end

@@ -27,6 +27,7 @@ module jg_host_trk_wr
     output logic    [     IdxW-1:0] issue_idx_o,
     input  logic                    issue_blocked_i,
     output logic    [  Entries-1:0] clear_o,
+    output logic    [  Entries-1:0] cleared_o,
     // W and B channels
     input  logic                    s_wvalid_i,
     output logic                    s_wready_o,
@@ -100,9 +101,11 @@ module jg_host_trk_wr
   assign alloc_slot_o = tail_q;
   assign issue_idx_o  = issue_q;
   assign clear_o      = clear;
+  assign cleared_o    = cleared_q;
 
-  // responses to one line may return in any order, so a write counts as cleared
-  // only once it and every older write to its line have been answered
+  // Responses to one line may return in any order, so a write counts as cleared only once it
+  // and every older write to its line have been answered. A read that links to a write
+  // clearing in the same cycle drops the wait on cleared_o in the next cycle.
   for (genvar i = 0; i < Entries; i++) begin : g_match
     assign rsp_onehot[i] = wr_rsp_valid_i && (wr_rsp_i.slot == WrSlotW'(i));
     assign clear[i]      = valid_q[i] && !fake_q[i] && !cleared_q[i] && !has_prev_q[i]
@@ -111,7 +114,7 @@ module jg_host_trk_wr
     assign aw_hit[i]     = alloc_valid_i && !alloc_fake_i && line_hit[i] && line_tail_q[i]
         && !cleared_q[i] && !clear[i];
     assign ar_hit[i]     = ar_valid_i && valid_q[i] && !fake_q[i] && line_tail_q[i]
-        && !cleared_q[i] && !clear[i] && (line_q[i] == ar_line_i);
+        && !cleared_q[i] && (line_q[i] == ar_line_i);
   end
 
   assign ar_wait_o     = |ar_hit;
