@@ -6,7 +6,9 @@ Design
 
 jg_ctl holds the APB3 register file of the interface specification, drives
 ``regs_o`` to the units, raises the level interrupt, counts statistics, captures
-errors and runs the maintenance commands as sequences of unit steps.
+errors and runs the maintenance commands as sequences of unit steps. The
+sequencer is the submodule ``jg_ctl_mnt``. Every output to another unit comes
+from a flop.
 
 APB access
 ----------
@@ -65,7 +67,10 @@ Maintenance sequencer
 
 A command runs as a list of steps. A unit step holds its valid until the unit
 takes the request and then waits for the unit's ``mnt_done`` pulse, which may
-come in the handshake cycle. Only one step is active at a time.
+come in the handshake cycle. The done pulses are registered, so a step ends one
+cycle after its done. Only one step is active at a time. The valid, the request
+and ``sba_pool_reset_o`` are registered from the next step, so the next
+request is valid in the cycle after a step ends.
 
 .. list-table::
    :header-rows: 1
@@ -79,7 +84,8 @@ come in the handshake cycle. Only one step is active at a time.
      - drain, the FLUSH steps, gbuf UnitDrop, tag UnitDrop,
        ``sba_pool_reset_o`` for one cycle, stt UnitDrop
    * - ZERO
-     - for each granule from ``RANGE_BASE``: gbuf UnitZero, tag UnitZero
+     - for each granule from ``RANGE_BASE``: gbuf UnitZero, tag UnitZero,
+       gbuf UnitZero
    * - FORMAT
      - drain, gbuf UnitDrop, tag UnitDrop, ``sba_pool_reset_o`` for one cycle,
        stt UnitDrop, sec UnitDrop, then stt UnitZero for each table line of the
@@ -87,19 +93,35 @@ come in the handshake cycle. Only one step is active at a time.
 
 ``trk_hold_o`` is high from the cycle after the ``CMD`` write to the end of an
 INVALIDATE or FORMAT. The drain step waits for ``trk_rd_idle_i`` and for
-``trk_wr_idle_i`` or ``gbuf_wr_held_i``. ``claim_hold_o`` is set when the drain
-ends and cleared with ``trk_hold_o``, and it keeps ``jg_sec`` from granting any
-claim in between. The buffer raises ``gbuf_wr_held_i`` only in cycles in which
-its claim request is refused, so a write held at the end of the drain can take
-no claim until the command ends and is not discarded by UnitDrop. ZERO walks the
-range with a granule counter and a remaining count, and FORMAT with a line
-counter and a line count of (``RANGE_BASE`` mod 4 + ``RANGE_COUNT`` + 3) / 4.
-Granule numbers wrap at 2^27. ZERO and FORMAT with ``RANGE_COUNT`` of 0 run no
-step and end at once with ``MNT_DONE``. ``STATUS.MNT_BUSY`` and ``CMD`` read
-back the command until its last cycle.
+``trk_wr_idle_i`` or ``gbuf_wr_held_i``. The tracker raises ``trk_rd_idle_i``
+also while its only reads wait for an unanswered write, so a read behind a write
+held on sectors does not keep the drain from ending. ``claim_hold_o`` is set
+when the drain ends and cleared with ``trk_hold_o``. It keeps ``jg_sec`` from
+granting any claim in between, and it also parks the tracker's reads, which
+then complete after the command in their order behind the held write. The
+buffer raises ``gbuf_wr_held_i`` only in cycles in which its claim request is
+refused, so a write held at the end of the drain can take no claim until the
+command ends and is not discarded by UnitDrop.
 
-Synthesis of the unit alone at the slow corner meets 2.5 ns by the layout
-estimate, with about 3,500 cells, 670 of them registers.
+ZERO walks the range with a granule counter and a remaining count, and FORMAT
+with a line counter and a line count of (``RANGE_BASE`` mod 4 +
+``RANGE_COUNT`` + 3) / 4, which is registered from the range registers in
+every cycle. Granule numbers wrap at 2^27. ZERO and FORMAT with
+``RANGE_COUNT`` of 0 run no step and end at once with ``MNT_DONE``.
+``STATUS.MNT_BUSY`` and ``CMD`` read back the command until its last cycle.
+
+Timing
+------
+
+Statistics pulses and the ``STAT_CLEAR`` write are registered before the
+counters, so every counter increments from flops. A read in the cycle after a
+clear returns zero.
+
+Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=jg_ctl``)
+meets 2.5 ns with 91 ps of worst slack before layout and 39 ps by the
+layout estimate. The longest path runs from the step register through the
+remaining-count decrement. The unit has 3,633 cells, 754 of them
+registers.
 
 Verification
 ------------
@@ -125,3 +147,34 @@ handshake cycle. Expected step lists are built from the command table above.
        hold, a refused ``CMD`` write, ``MNT_ERR`` and ``MNT_DONE``
    * - ``reset``
      - reset during a ZERO and an access in the first cycle after reset
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan that concern maintenance and the interrupt
+are ``cover property`` statements at the end of ``jg_ctl_mnt`` and ``jg_ctl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover property
+     - test plan cover point
+   * - ``cp_cmd_flush``, ``cp_cmd_invalidate``, ``cp_cmd_zero``, ``cp_cmd_format``
+     - each maintenance command
+   * - ``cp_cmd_empty_range``
+     - ZERO or FORMAT of an empty range
+   * - ``cp_drain_wait``
+     - INVALIDATE with reads and writes in flight
+   * - ``cp_drain_held_write``
+     - command with a held write
+   * - ``cp_done_in_handshake``
+     - unit done in the handshake cycle
+   * - ``cp_mnt_err``
+     - write error during a command
+   * - ``cp_cmd_refused``
+     - ``CMD`` write while a command runs
+   * - ``cp_irq_low``, ``cp_irq_crit``, ``cp_irq_err_more``, ``cp_irq_mnt_done``
+     - LOW, CRIT, errors with ``MORE`` and ``MNT_DONE``
+   * - ``cp_irq_set_and_clear``, ``cp_irq_raised``
+     - an event in the cycle of a W1C write, and the interrupt raised

@@ -52,9 +52,18 @@ with every entry in parallel:
        allocated. The write queue does not issue it until this read has its
        buffer response.
 
-Reads with no wait are picked round robin and registered into ``rd_req_o``. A
-read allocated with no wait can be picked in its allocation cycle, so the buffer
-request is valid two cycles after the AR handshake.
+The previous-read link is taken from the registered tail bits. When the tail
+sends its last beat in the allocation cycle, the new entry is still linked and
+drops the link one cycle later.
+
+Reads with no write wait are issued in arrival order. Their entry numbers enter
+a queue of ``Cfg.RdOutstanding`` places, and the head of the queue is registered
+into ``rd_req_o``. A new read with no wait skips the queue when the queue is
+empty and no other read is waiting to issue, so the buffer request is valid two
+cycles after the AR handshake. Reads that waited for a write are picked round
+robin once their write clears, after the queue has emptied. A new entry is
+allocated in the entry that sent its last beat in the previous cycle, or else
+in the lowest entry that was free in that cycle.
 
 Each read owns a 64-byte response slot in a ``jg_ram_1r1w`` of 64 lines. A
 buffer response that is next in its ID order is written straight into the
@@ -103,14 +112,26 @@ Error responses
 These requests keep their place in the per-ID R order and the AW order of B.
 They do not block or wait for other requests.
 
-Status
-------
+Status and maintenance
+----------------------
 
-``rd_idle_o`` is high when no read is in the address stage, the tracker, the
-slot pipeline or the R queue. ``wr_idle_o`` is high when no write is in the
-address stage or the queue and no B is pending. ``stat_o.host_rd`` and
-``stat_o.host_wr`` pulse one cycle after each accepted AR and AW, including
+``rd_idle_o``, ``wr_idle_o`` and ``stat_o`` come from flops. ``stat_o.host_rd``
+and ``stat_o.host_wr`` pulse one cycle after each accepted AR and AW, including
 requests answered with SLVERR.
+
+``wr_idle_o`` is high when no write is in the address stage or the queue and no
+B is pending. ``rd_idle_o`` is high when no read is in the address stage, the
+slot pipeline or the R queue, and every read left in the tracker either waits
+for a write or has its data and waits behind such a read of its ID. Such reads
+can only move once a write clears, and that write keeps ``wr_idle_o`` low. Both
+flags are low in the cycle after a request is accepted, so they are never late
+for the drain of a maintenance command.
+
+``hold_i`` keeps ``s_arready`` and ``s_awready`` low. ``park_i`` stops every
+read issue to the buffer. jg_ctl raises ``park_i`` when the drain of INVALIDATE
+or FORMAT ends with a write held on sectors, and lowers it with ``hold_i``. Reads
+behind that write then stay in the tracker during the command and are issued
+after it, in their order behind the write.
 
 Timing
 ------
@@ -130,11 +151,12 @@ Timing
    * - R beats and B responses per cycle, sustained
      - 1
 
-Synthesis of the unit alone at the slow corner, with the slot RAM macro as a
-black box, meets 2.5 ns by the layout estimate with about 50 ps to spare. The
-longest path runs from the AR address stage through the write-queue line compare
-and the issue arbiter into ``rd_req_o``. The unit has about 57,000 cells, 12,400
-of them registers.
+Synthesis of the unit alone at the slow corner (``make synth
+SYN_TOP=jg_host_trk``) meets 2.5 ns with 177 ps of worst slack before
+layout and 92 ps by the layout estimate, with the slot RAM macro as a black
+box. The longest path runs from the entry state through the R scheduler's round
+robin arbiter into the link check of a newly allocated read. The unit has 60,570 cells,
+13,031 of them registers.
 
 Verification
 ------------
@@ -146,7 +168,7 @@ that has a write in flight, and a write of a line that has a read in flight. The
 scoreboard computes each read from every write whose AW handshake came before
 the AR handshake, and checks per-ID R order and AW order of B. In every cycle it
 also checks that no more than 64 reads and 32 writes are accepted and not yet
-answered.
+answered, and that ``rd_idle_o`` is low while a read is open and no write is.
 
 .. list-table::
    :header-rows: 1
@@ -170,6 +192,10 @@ answered.
    * - ``limits``
      - with R and B stalled, exactly ``Cfg.RdOutstanding`` reads and
        ``Cfg.WrOutstanding`` writes are accepted, and the rest after the stall
+   * - ``park``
+     - a read behind a write whose response is held raises ``rd_idle_o`` while
+       ``wr_idle_o`` stays low, and with ``park_i`` high the read is not issued
+       after the write completes
    * - ``reset``
      - reset under traffic, with an AR and an AW waiting in the first cycle after
        reset
@@ -180,3 +206,37 @@ answered.
        and 0.9 B per cycle
    * - ``stream_one_id``
      - as ``stream`` with every read on one ID
+
+Cover points
+~~~~~~~~~~~~
+
+The tracker's cover points of the test plan are ``cover property`` statements at
+the end of ``jg_host_trk_rd`` and ``jg_host_trk_wr``. They are checked in the
+simulator and are not counted by ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover property
+     - test plan cover point
+   * - ``cp_same_id_chain``, ``cp_same_id_tail_done``
+     - same-ID chain, and a link to a tail that finishes in the allocation cycle
+   * - ``cp_read_behind_write``, ``cp_chain_behind_write``
+     - reads chained behind writes on one ID
+   * - ``cp_same_cycle_line``
+     - same-cycle AR and AW to one line
+   * - ``cp_write_blocked``, ``cp_same_line_writes``
+     - write behind a read or a write of its line
+   * - ``cp_response_before_older``
+     - write response before that of an older write to the line
+   * - ``cp_w_before_aw``, ``cp_queue_full``
+     - W before AW, 32 writes outstanding
+   * - ``cp_issue_backlog``, ``cp_late_behind_queue``
+     - reads waiting to issue
+   * - ``cp_half_busy_r_stalled``
+     - 32 entries busy, R stalled
+   * - ``cp_bypass``
+     - response next in ID order sent past its slot
+   * - ``cp_read_parked``
+     - read queued behind a held write
