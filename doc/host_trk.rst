@@ -61,7 +61,8 @@ a queue of ``Cfg.RdOutstanding`` places, and the head of the queue is registered
 into ``rd_req_o``. A new read with no wait skips the queue when the queue is
 empty and no other read is waiting to issue, so the buffer request is valid two
 cycles after the AR handshake. Reads that waited for a write are picked round
-robin once their write clears, after the queue has emptied. A new entry is
+robin once their write clears, ahead of the queue, so a stream of new reads
+cannot hold them back. A new entry is
 allocated in the entry that sent its last beat in the previous cycle, or else
 in the lowest entry that was free in that cycle.
 
@@ -232,7 +233,7 @@ simulator and are not counted by ``make coverage``.
      - write response before that of an older write to the line
    * - ``cp_w_before_aw``, ``cp_queue_full``
      - W before AW, 32 writes outstanding
-   * - ``cp_issue_backlog``, ``cp_late_behind_queue``
+   * - ``cp_issue_backlog``, ``cp_late_before_queue``
      - reads waiting to issue
    * - ``cp_half_busy_r_stalled``
      - 32 entries busy, R stalled

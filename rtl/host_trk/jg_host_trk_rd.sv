@@ -129,7 +129,8 @@ module jg_host_trk_rd
   // buffer request
   // Reads that need no write go to the buffer in arrival order, from a queue of entry numbers,
   // and a new read skips the queue when it is empty. A read that waited for a write is picked
-  // round robin once the write clears, after the queue.
+  // round robin once the write clears, ahead of the queue, so a stream of new reads cannot
+  // hold it back.
   logic    [  Entries-1:0] issue_req;
   logic    [  Entries-1:0] issue_gnt;
   logic    [     IdxW-1:0] issue_idx;
@@ -152,7 +153,7 @@ module jg_host_trk_rd
 
   for (genvar i = 0; i < Entries; i++) begin : g_issue_req
     assign issue_req[i] = valid_q[i] && late_q[i] && !issued_q[i] && !wait_q[i];
-    assign issue_onehot[i] = order_valid ? (order_head == IdxW'(i)) : issue_gnt[i];
+    assign issue_onehot[i] = issue_late ? issue_gnt[i] : (order_head == IdxW'(i));
   end
 
   assign issue_late = issue_req != '0;
@@ -173,7 +174,7 @@ module jg_host_trk_rd
       .push_ready_o(order_room),
       .push_data_i(free_idx_q),
       .pop_valid_o(order_valid),
-      .pop_ready_i(issue_take),
+      .pop_ready_i(issue_take && !issue_late),
       .pop_data_o(order_head),
       .count_o(order_count)
   );
@@ -184,7 +185,7 @@ module jg_host_trk_rd
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(issue_req),
-      .advance_i(issue_take && !order_valid),
+      .advance_i(issue_take),
       .gnt_o(issue_gnt),
       .gnt_idx_o(issue_idx)
   );
@@ -198,10 +199,10 @@ module jg_host_trk_rd
       issue_line = alloc_line_i;
     end
     issue_slot = '0;
-    if (order_valid) begin
-      issue_slot[IdxW-1:0] = order_head;
-    end else if (issue_late) begin
+    if (issue_late) begin
       issue_slot[IdxW-1:0] = issue_idx;
+    end else if (order_valid) begin
+      issue_slot[IdxW-1:0] = order_head;
     end else begin
       issue_slot[IdxW-1:0] = free_idx_q;
     end
@@ -598,7 +599,7 @@ module jg_host_trk_rd
   cp_issue_backlog :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i && !alloc_fake_i && !alloc_wait_i && issue_old);
-  cp_late_behind_queue :
+  cp_late_before_queue :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue_late && order_valid);
   cp_half_busy_r_stalled :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
