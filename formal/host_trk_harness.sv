@@ -235,8 +235,10 @@ module jg_host_trk_harness
   m_buffer_in_time :
   assume property (@(posedge clk_i) !rst_ni || buffer_in_time);
 
+`ifndef FORMAL_PROGRESS
   a_rd_rsp_ready :
   assert property (@(posedge clk_i) !rst_ni || rd_rsp_ready);
+`endif
 
   jg_host_trk #(
       .Cfg(Cfg)

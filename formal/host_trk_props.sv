@@ -254,6 +254,9 @@ module jg_host_trk_props
   m_aw_id_is_order :
   assume property (@(posedge clk_i) !rst_ni || !s_awvalid_i || (s_awid_i == HostIdW'(aw_seq_q)));
 
+  // The progress task proves the two time bounds alone, because the order checks make every
+  // cycle of depth far harder for the solver.
+`ifndef FORMAL_PROGRESS
   a_rd_known :
   assert property (@(posedge clk_i) !rst_ni || !rd_req_valid_o || rd_known);
   a_raw_clear :
@@ -268,6 +271,7 @@ module jg_host_trk_props
   assert property (@(posedge clk_i) !rst_ni || !s_rvalid_o || r_in_id_order);
   a_b_in_order :
   assert property (@(posedge clk_i) !rst_ni || !s_bvalid_o || b_in_order);
+`endif
   a_rd_in_time :
   assert property (@(posedge clk_i) !rst_ni || rd_in_time);
   a_wr_in_time :
