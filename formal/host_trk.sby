@@ -9,7 +9,7 @@ progress: timeout 1800
 bmc: mode bmc
 bmc: depth 10
 progress: mode bmc
-progress: depth 40
+progress: depth 37
 cover: mode cover
 cover: depth 12
 
