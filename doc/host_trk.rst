@@ -52,9 +52,10 @@ with every entry in parallel:
        allocated. The write queue does not issue it until this read has its
        buffer response.
 
-The previous-read link is taken from the registered tail bits. When the tail
-sends its last beat in the allocation cycle, the new entry is still linked and
-drops the link one cycle later.
+Both links are taken from registered state. When the tail of the ID sends its
+last beat in the allocation cycle, the new entry is still linked and drops the
+link one cycle later. Likewise, a read linked to a write that clears in the
+allocation cycle drops its wait one cycle later, on the write's cleared flag.
 
 Reads with no write wait are issued in arrival order. Their entry numbers enter
 a queue of ``Cfg.RdOutstanding`` places, and the head of the queue is registered
