@@ -235,8 +235,10 @@ module jg_host_trk_harness
   m_buffer_in_time :
   assume property (@(posedge clk_i) !rst_ni || buffer_in_time);
 
+`ifndef FORMAL_PROGRESS
   a_rd_rsp_ready :
   assert property (@(posedge clk_i) !rst_ni || rd_rsp_ready);
+`endif
 
   jg_host_trk #(
       .Cfg(Cfg)
@@ -274,6 +276,7 @@ module jg_host_trk_harness
       .s_rlast_o(s_rlast),
       .enable_i(1'b1),
       .hold_i(1'b0),
+      .park_i(1'b0),
       .rd_idle_o(rd_idle),
       .wr_idle_o(wr_idle),
       .rd_req_valid_o(rd_req_valid),
