@@ -197,20 +197,15 @@ only constants here, fold away.
      - no failure to 10 cycles
    * - ``a_rd_in_time``
      - every read has its last R beat within 32 cycles of AR
-     - no failure to 10 cycles
+     - no failure to 37 cycles (task progress)
    * - ``a_wr_in_time``
      - every write has its B within 32 cycles of AW
-     - no failure to 10 cycles
+     - no failure to 37 cycles (task progress)
    * - ``a_rd_rsp_ready``
      - ``rd_rsp_ready_o`` is always high
      - no failure to 10 cycles
 
-The engine is ``abc bmc3``. Each further cycle of depth past 10 took several
-times longer than the one before, and ``abc pdr`` did not converge in the run
-tried. A depth of 10 covers one read and one write round trip of a line, so
-the two bounds of 32 cycles are not reached and the progress properties are
-not yet meaningful at this depth. The cover task reaches a read issued after a
-write to the same line, and an R beat and a B in the same cycle.
+The order properties are checked by the task bmc with ``abc bmc3`` to 10 cycles. Each further cycle takes several times longer than the one before, and ``abc pdr`` did not converge in 25 minutes. The two time bounds are checked alone by the task progress, built with ``-D FORMAL_PROGRESS``. Its engine first merges registers that are equal in every reachable state (``scorr``), which takes the model from about 2,270 to 810 registers, and then runs ``abc bmc3`` to 37 cycles in about five minutes. Depth 37 covers the whole 32-cycle bound for the requests accepted in the first two cycles in which the tracker accepts requests, not for later ones. Memories are mapped to registers before uninitialized storage is set to zero. With a bound of 6 the task fails at cycle 10, so the check is not vacuous. With the buffer answering within 2 cycles, a bound of 16 fails at cycle 21. The cover task reaches a read issued after a write to the same line, and an R beat and a B in the same cycle.
 
 The checker's conventions (one outstanding read per line, AW ID equal to AW
 order, the line as read data) do not hold in the top-level testbench, so it is
