@@ -39,6 +39,9 @@ module jg_dcmp #(
   logic      [NumEng-1:0] eng_clk;
   logic      [NumEng-1:0] eng_en;
   logic      [NumEng-1:0] busy;
+  logic      [NumEng-1:0] idle_next;
+  logic      [NumEng-1:0] free_q;
+  logic      [NumEng-1:0] line_held;
   logic      [NumEng-1:0] start;
   logic      [NumEng-1:0] req_valid;
   sba_addr_t              req_addr       [NumEng];
@@ -63,17 +66,31 @@ module jg_dcmp #(
   end
 
   // dispatch to the lowest idle engine
+  // Ready and the idle flags are registered from the engines' next state, so ready leaves the
+  // unit from a flop. Ready is low in reset and in the first cycle after it.
+  logic job_ready_q;
+
   always_comb begin
     start = '0;
     for (int e = NumEng - 1; e >= 0; e--) begin
-      if (!busy[e]) begin
+      if (free_q[e]) begin
         start    = '0;
-        start[e] = job_valid_i && out_of_reset_q;
+        start[e] = job_valid_i && job_ready_q;
       end
     end
   end
 
-  assign job_ready_o = out_of_reset_q && !(&busy);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q      <= '0;
+      job_ready_q <= 1'b0;
+    end else begin
+      free_q      <= idle_next;
+      job_ready_q <= |idle_next;
+    end
+  end
+
+  assign job_ready_o = job_ready_q;
 
   // engines and their clock gates
   for (genvar e = 0; e < NumEng; e++) begin : g_eng
@@ -100,6 +117,8 @@ module jg_dcmp #(
         .start_i(start[e]),
         .job_i(job_i),
         .busy_o(busy[e]),
+        .idle_next_o(idle_next[e]),
+        .line_held_i(line_held[e]),
         .req_valid_o(req_valid[e]),
         .req_addr_o(req_addr[e]),
         .req_take_i(req_take[e]),
@@ -114,7 +133,17 @@ module jg_dcmp #(
     );
   end
 
-  assign clk_en_o = eng_en;
+  logic [NumEng-1:0] clk_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= '1;
+    end else begin
+      clk_en_q <= eng_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
 
   // sub-block requests, with the engine of every read kept until its response
   logic     [     NumEng-1:0] req_gnt;
@@ -173,13 +202,22 @@ module jg_dcmp #(
     rsp_valid[track_idx] = sba_rd_rsp_valid_i;
   end
 
-  // decoded lines, with the grant held while the granule buffer stalls
-  logic     [NumEng-1:0] line_gnt;
-  eng_idx_t              line_arb_idx;
-  eng_idx_t              line_sel;
-  logic                  line_hold_q;
-  eng_idx_t              line_hold_idx_q;
-  logic                  line_fire;
+  // decoded lines, through a register slice with the engine of each line kept beside it
+  typedef struct packed {
+    eng_idx_t eng;
+    line_t    line;
+  } line_slot_t;
+
+  localparam int unsigned HeldW = 2;
+
+  logic       [NumEng-1:0] line_gnt;
+  eng_idx_t                line_idx;
+  logic                    line_skid_ready;
+  logic                    line_push;
+  line_slot_t              line_in;
+  line_slot_t              line_out;
+  logic                    line_accept;
+  logic       [ HeldW-1:0] held_q      [NumEng];
 
   jg_rr_arb #(
       .N(NumEng)
@@ -187,28 +225,48 @@ module jg_dcmp #(
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(line_valid),
-      .advance_i(line_fire),
+      .advance_i(line_push),
       .gnt_o(line_gnt),
-      .gnt_idx_o(line_arb_idx)
+      .gnt_idx_o(line_idx)
   );
 
-  assign line_sel     = line_hold_q ? line_hold_idx_q : line_arb_idx;
-  assign line_valid_o = |line_valid;
-  assign line_o       = line[line_sel];
-  assign line_fire    = line_valid_o && line_ready_i;
+  assign line_push = (|line_valid) && line_skid_ready;
+  assign line_take = line_push ? line_gnt : '0;
+  assign line_in   = '{eng: line_idx, line: line[line_idx]};
 
-  always_comb begin
-    line_take = '0;
-    line_take[line_sel] = line_fire;
-  end
+  jg_skid #(
+      .T(line_slot_t)
+  ) u_line_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(line_push),
+      .in_ready_o(line_skid_ready),
+      .in_data_i(line_in),
+      .out_valid_o(line_valid_o),
+      .out_ready_i(line_ready_i),
+      .out_data_o(line_out)
+  );
 
+  assign line_o      = line_out.line;
+  assign line_accept = line_valid_o && line_ready_i;
+
+  // lines of each engine still in the slice, so its done waits for them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_hold_q     <= 1'b0;
-      line_hold_idx_q <= '0;
+      for (int e = 0; e < NumEng; e++) begin
+        held_q[e] <= '0;
+      end
     end else begin
-      line_hold_q     <= line_valid_o && !line_ready_i;
-      line_hold_idx_q <= line_sel;
+      for (int e = 0; e < NumEng; e++) begin
+        held_q[e] <= held_q[e] + HeldW'(line_take[e]) -
+                     HeldW'(line_accept && line_out.eng == eng_idx_t'(e));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEng; e++) begin
+      line_held[e] = held_q[e] != '0;
     end
   end
 
@@ -266,11 +324,12 @@ module jg_dcmp #(
     done_valid_o && !done_ready_i |=> done_valid_o && $stable(
       done_o
   ));
-  a_line_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_valid_o |-> line_valid[line_sel]);
-  a_line_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    line_valid_o && !line_hold_q |-> line_gnt[line_sel]);
+  for (genvar e = 0; e < NumEng; e++) begin : g_held
+    a_held_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[e] <= HeldW'(2));
+  end
+  a_ready_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ready_o |-> (free_q & ~busy) != '0);
   a_rsp_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> track_valid);
   a_rsp_to_busy :

@@ -59,9 +59,7 @@ module jg_dcmp_copy
   logic        [WordBytes-1:0] byte_lit;
   logic        [WordBytes-1:0] byte_fwd;
   logic        [          3:0] link_first  [WordBytes];
-  logic        [          3:0] link        [WordBytes];
   desc_t                       desc        [WordBytes];
-  desc_t                       desc_next   [WordBytes];
   logic        [          3:0] lit_line;
   logic                        lit_ok;
   logic                        go;
@@ -149,23 +147,6 @@ module jg_dcmp_copy
     end
   end
 
-  // a match that overlaps its own word copies an earlier byte of it, and the chain of such
-  // copies is followed by pointer doubling on the byte index alone, beside the literal and
-  // history selects
-  always_comb begin
-    logic [3:0] hop[WordBytes];
-    link = link_first;
-    for (int round = 0; round < LinkRounds; round++) begin
-      hop = link;
-      for (int j = 0; j < WordBytes; j++) begin
-        link[j] = hop[hop[j]];
-      end
-    end
-    for (int j = 0; j < WordBytes; j++) begin
-      desc_next[j] = desc[link[j]];
-    end
-  end
-
   assign go = active_q && !abort_i && (word_q < 7'(WordsPerGranule)) && covered && lit_ok &&
               ((word_q[1:0] != 2'd3) || line_room_i);
   assign pop_count_o = go ? pop_count : '0;
@@ -186,6 +167,9 @@ module jg_dcmp_copy
   logic                        c2_valid_q;
   logic  [       WordIdxW-1:0] c2_word_q;
   desc_t                       c2_desc_q  [WordBytes];
+  logic  [                3:0] c2_link_q  [WordBytes];
+  logic  [                3:0] link       [WordBytes];
+  desc_t                       desc_next  [WordBytes];
   logic  [                5:0] c2_row_q   [ CopySeqs];
   logic  [                3:0] c2_bnd_q   [ CopySeqs];
   logic  [                3:0] c2_line_q;
@@ -215,11 +199,29 @@ module jg_dcmp_copy
   // condition is late
   always_ff @(posedge clk_i) begin
     c2_word_q <= word_q[5:0];
-    c2_desc_q <= desc_next;
+    c2_desc_q <= desc;
+    c2_link_q <= link_first;
     c2_line_q <= lit_line;
     for (int i = 0; i < CopySeqs; i++) begin
       c2_row_q[i] <= match_src[i][9:4];
       c2_bnd_q[i] <= match_src[i][3:0];
+    end
+  end
+
+  // A match that overlaps its own word copies an earlier byte of it. The chain of such copies
+  // is followed by pointer doubling on the byte index in the back step, beside the history reads,
+  // to keep it off the front step's loop.
+  always_comb begin
+    logic [3:0] hop[WordBytes];
+    link = c2_link_q;
+    for (int round = 0; round < LinkRounds; round++) begin
+      hop = link;
+      for (int j = 0; j < WordBytes; j++) begin
+        link[j] = hop[hop[j]];
+      end
+    end
+    for (int j = 0; j < WordBytes; j++) begin
+      desc_next[j] = c2_desc_q[link[j]];
     end
   end
 
@@ -233,10 +235,14 @@ module jg_dcmp_copy
       end
     end
     for (int j = 0; j < WordBytes; j++) begin
-      if (c2_desc_q[j].kind == SrcLit) begin
-        out_word[j] = lit_win_i[c2_desc_q[j].sel];
+      logic [PortW-1:0] port;
+      port = PortW'(desc_next[j].sel[6:4]);
+      if (desc_next[j].kind == SrcLit) begin
+        out_word[j] = lit_win_i[desc_next[j].sel];
+      end else if (desc_next[j].sel[6:4] < 3'(CopySeqs)) begin
+        out_word[j] = port_data[port][desc_next[j].sel[3:0]];
       end else begin
-        out_word[j] = port_data[c2_desc_q[j].sel[6:4]][c2_desc_q[j].sel[3:0]];
+        out_word[j] = '0;
       end
     end
   end
@@ -261,10 +267,10 @@ module jg_dcmp_copy
   for (genvar j = 0; j < WordBytes; j++) begin : g_chk
     a_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c2_valid_q && c2_desc_q[j].kind == SrcHist |-> c2_desc_q[j].sel[6:4] < 3'(CopySeqs));
+      c2_valid_q && desc_next[j].kind == SrcHist |-> desc_next[j].sel[6:4] < 3'(CopySeqs));
     a_resolved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c2_valid_q |-> c2_desc_q[j].kind != SrcFwd);
+      c2_valid_q |-> desc_next[j].kind != SrcFwd);
     a_lit_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       go && byte_lit[j] |-> byte_addr[j][9:6] - lit_line <= 4'd1);
@@ -276,6 +282,12 @@ module jg_dcmp_copy
   end
   a_word_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_q <= 7'(WordsPerGranule));
+
+  // cover points
+  cp_overlap_in_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go && (byte_fwd != '0));
+  cp_five_sequences :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go && (in_word == '1));
 `endif
 
 endmodule

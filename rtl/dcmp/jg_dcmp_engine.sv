@@ -9,6 +9,8 @@ module jg_dcmp_engine #(
     input  logic             start_i,
     input  job_t             job_i,
     output logic             busy_o,
+    output logic             idle_next_o,
+    input  logic             line_held_i,
     output logic             req_valid_o,
     output sba_addr_t        req_addr_o,
     input  logic             req_take_i,
@@ -157,7 +159,8 @@ module jg_dcmp_engine #(
   end
 
   // parser and sequence queue
-  logic [           3:0]      parse_line;
+  logic [           4:0]      parse_line;
+  logic [           4:0]      parse_lines;
   logic [  WinBytes-1:0][7:0] parse_win;
   logic [ParseSlots-1:0]      push;
   seq_t [ParseSlots-1:0]      push_seq;
@@ -166,33 +169,34 @@ module jg_dcmp_engine #(
   seq_t [  CopySeqs-1:0]      head;
   logic [      PopW-1:0]      pop_count;
 
-  // lines not yet written read as zero, so the parser never sees stale bytes
-  function automatic logic [WinBytes-1:0][7:0] window(input line_data_t [LinesPerGranule-1:0] buf_q,
-                                                      input logic [3:0] line,
-                                                      input logic [4:0] arrived);
-    logic [WinBytes-1:0][7:0] win;
-    logic [3:0] next_line;
-    next_line = line + 4'd1;
-    win = '0;
-    if (5'(line) < arrived) begin
-      win[LineBytes-1:0] = buf_q[line];
+  // The parser loads its window register from two lines at its line register. A line that
+  // arrives in this cycle is taken from the response, and lines not yet written read as zero,
+  // so the parser never sees stale bytes.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      logic [4:0] line;
+      line = parse_line + 5'(k);
+      parse_win[k*LineBytes+:LineBytes] = '0;
+      if (line < 5'(LinesPerGranule)) begin
+        if (rsp_valid_i && rsp_count_q == line) begin
+          parse_win[k*LineBytes+:LineBytes] = rsp_data_i;
+        end else if (line < rsp_count_q) begin
+          parse_win[k*LineBytes+:LineBytes] = inbuf_q[line[3:0]];
+        end
+      end
     end
-    if (5'(next_line) < arrived && next_line != 4'd0) begin
-      win[WinBytes-1:LineBytes] = buf_q[next_line];
-    end
-    return win;
-  endfunction
+  end
 
-  assign parse_win = window(inbuf_q, parse_line, rsp_count_q);
+  assign parse_lines = rsp_count_q + 5'(rsp_valid_i);
 
   jg_dcmp_parse u_parse (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(parse_start),
       .length_i(length_q),
-      .lines_i(rsp_count_q),
+      .lines_i(parse_lines),
       .scan_line_o(parse_line),
-      .scan_win_i(parse_win),
+      .scan_lines_i(parse_win),
       .seq_free_i(seq_free),
       .push_o(push),
       .push_seq_o(push_seq),
@@ -297,7 +301,7 @@ module jg_dcmp_engine #(
   // completion
   assign fail     = bad_q || (lz4_q && parse_err);
   assign finished = lz4_q ? copy_done : (raw_count_q == 5'(LinesPerGranule));
-  assign drained  = (rsp_count_q == req_count_q) && (line_count == '0) && !copy_busy;
+  assign drained  = (rsp_count_q == req_count_q) && (line_count == '0) && !copy_busy && !line_held_i;
 
   always_comb begin
     done_o       = '0;
@@ -308,6 +312,7 @@ module jg_dcmp_engine #(
 
   assign done_valid_o = state_q == EngDone;
   assign busy_o       = state_q != EngIdle;
+  assign idle_next_o  = ((state_q == EngIdle) && !start_i) || ((state_q == EngDone) && done_take_i);
 
 `ifndef SYNTHESIS
   a_start_idle :
@@ -322,6 +327,16 @@ module jg_dcmp_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_take_i |-> req_valid_o);
   a_parse_before_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lz4_q && copy_done |-> parse_done);
+
+  // cover points
+  cp_raw_copy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    raw_push && (raw_count_q == 5'(LinesPerGranule - 1)));
+  cp_job_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && job_bad);
+  cp_error_drain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == EngRun) && fail && !drained);
 `endif
 
 endmodule

@@ -4,8 +4,8 @@ module jg_dcmp_parse (
     input  logic                                                         start_i,
     input  logic              [                               10:0]      length_i,
     input  logic              [                                4:0]      lines_i,
-    output logic              [                                3:0]      scan_line_o,
-    input  logic              [                              127:0][7:0] scan_win_i,
+    output logic              [                                4:0]      scan_line_o,
+    input  logic              [                              127:0][7:0] scan_lines_i,
     input  logic              [$clog2(jg_dcmp_pkg::SeqDepth+1)-1:0]      seq_free_i,
     output logic              [        jg_dcmp_pkg::ParseSlots-1:0]      push_o,
     output jg_dcmp_pkg::seq_t [        jg_dcmp_pkg::ParseSlots-1:0]      push_seq_o,
@@ -17,7 +17,7 @@ module jg_dcmp_parse (
 
   localparam int unsigned FreeW = $clog2(SeqDepth + 1);
   localparam logic [PosW-1:0] SplitRel = PosW'(WinBytes - 6);
-  localparam int unsigned LineBytes = WinBytes / 2;
+  localparam int unsigned FirstEnd = WinBytes - 8;
 
   typedef struct packed {
     logic       found;
@@ -78,7 +78,7 @@ module jg_dcmp_parse (
   endfunction
 
   function automatic slot_t parse_slot(
-      input logic [WinBytes-1:0][7:0] win, input ext_t [WinBytes-1:0] ext_tab,
+      input logic [WinBytes-1:0][7:0] win, input ext_t lit_ext_pre, input ext_t match_ext_pre,
       input logic [PosW-1:0] q, input logic [PosW-1:0] win_base,
       input logic [PosW-1:0] block_length, input logic [PosW-1:0] out_pos, input logic at_offset,
       input logic [3:0] match_code_saved, input logic short_only, input logic use_pre,
@@ -102,7 +102,7 @@ module jg_dcmp_parse (
     tok_abs  = win_base + q;
     token    = byte_at(win, q);
     lit_code = token[7:4];
-    lit_ext  = ext_at(ext_tab, q + PosW'(1));
+    lit_ext  = lit_ext_pre;
 
     // literal part
     if (at_offset) begin
@@ -159,7 +159,7 @@ module jg_dcmp_parse (
       end
     end else begin
       // match part
-      match_ext  = ext_at(ext_tab, off_rel + PosW'(2));
+      match_ext  = match_ext_pre;
       offset     = {byte_at(win, off_rel + PosW'(1)), byte_at(win, off_rel)};
       s.need_end = lit_end + PosW'(2);
       if (lit_end + PosW'(2) > block_length) begin
@@ -192,25 +192,33 @@ module jg_dcmp_parse (
 
   logic [PosW-1:0] length;
   logic [     4:0] lines_total;
-  logic            all_arrived;
-  logic [PosW-1:0] avail_end;
 
   assign length      = PosW'(length_i);
   assign lines_total = 5'((length + PosW'(63)) >> 6);
 
-  // slots wait for their bytes, so an error is only taken from data that has arrived
-  assign all_arrived = lines_i >= lines_total;
-  assign avail_end   = all_arrived ? length : {1'b0, lines_i, 6'b0};
+  function automatic logic [PosW-1:0] avail_from(input logic [4:0] lines, input logic [4:0] line,
+                                                 input logic all_in, input logic [PosW-1:0] len);
+    logic [PosW-1:0] win_base;
+    logic [PosW-1:0] avail_end;
+    win_base  = PosW'({line, 6'b0});
+    avail_end = all_in ? len : PosW'({lines, 6'b0});
+    return (avail_end > win_base) ? avail_end - win_base : '0;
+  endfunction
 
   // scan stage
   logic                       scan_active_q;
   logic                       scan_done_q;
   logic                       at_offset_q;
   logic [           3:0]      match_code_q;
+  logic [           4:0]      line_q;
+  logic [           4:0]      win_line_q;
   logic [      PosW-1:0]      pos_q;
+  logic                       win_valid_q;
+  logic [  WinBytes-1:0][7:0] win_q;
+  logic [      PosW-1:0]      length_rel_q;
+  logic [      PosW-1:0]      avail_rel_q;
+  logic                       all_arrived_q;
   logic [      PosW-1:0]      base;
-  logic [      PosW-1:0]      length_rel;
-  logic [      PosW-1:0]      avail_rel;
   logic                       err_q;
 
   logic [  WinBytes-1:0][7:0] next_tab;
@@ -218,19 +226,19 @@ module jg_dcmp_parse (
   logic [  WinBytes-1:0]      ok_tab;
   ext_t [  WinBytes-1:0]      scan_ext;
   logic [ParseSlots-1:0]      chain;
-  logic [      PosW-1:0]      pos_next;
+  logic [      PosW-1:0]      rel_next;
   logic                       done_next;
-  logic [      PosW-1:0]      off_tab          [ LineBytes];
-  logic [      PosW-1:0]      len_tab          [ LineBytes];
-  logic [      PosW-1:0]      rel_tab          [ LineBytes];
+  logic                       in_window;
+  logic [      PosW-1:0]      off_tab          [  WinBytes];
+  logic [      PosW-1:0]      len_tab          [  WinBytes];
+  logic [      PosW-1:0]      rel_tab          [  WinBytes];
   logic [      PosW-1:0]      first_next;
   logic [      PosW-1:0]      first_need;
   logic                       first_last;
   logic                       first_split;
-  // only the count of the match extension is used by the scan
-  /* verilator lint_off UNUSEDSIGNAL */
+  ext_t                       first_lit_ext;
   ext_t                       first_ext;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      PosW-1:0]      first_out_len;
   logic [           3:0]      first_match_code;
   logic                       first_simple;
   logic [ParseSlots-1:0]      take;
@@ -238,13 +246,20 @@ module jg_dcmp_parse (
   logic [     FreeW-1:0]      pending;
   logic                       go;
 
-  assign base        = {pos_q[PosW-1:6], 6'b0};
-  assign scan_line_o = pos_q[9:6];
+  assign base        = PosW'({win_line_q, 6'b0});
+  assign scan_line_o = line_q;
 
-  // the block end and the arrived bytes relative to the window, so every table entry compares
-  // small numbers
-  assign length_rel  = length - base;
-  assign avail_rel   = (avail_end > base) ? avail_end - base : '0;
+  // The window is a register, loaded in every cycle from the line of the current position, so
+  // the position loop starts and ends at flops and never selects lines. The window therefore
+  // trails the position by a cycle, and the position can lie in its second line. A position
+  // past the window, after a long literal run, waits one cycle for the window.
+  always_ff @(posedge clk_i) begin
+    win_q         <= scan_lines_i;
+    win_line_q    <= line_q;
+    length_rel_q  <= length - PosW'({line_q, 6'b0});
+    avail_rel_q   <= avail_from(lines_i, line_q, lines_i >= lines_total, length);
+    all_arrived_q <= lines_i >= lines_total;
+  end
 
   // every byte of the window taken as the token of a short sequence
   always_comb begin
@@ -252,31 +267,33 @@ module jg_dcmp_parse (
       logic [3:0] lit_code;
       logic [3:0] match_code;
       logic [PosW-1:0] lit_end;
-      lit_code    = scan_win_i[i][7:4];
-      match_code  = scan_win_i[i][3:0];
+      lit_code    = win_q[i][7:4];
+      match_code  = win_q[i][3:0];
       lit_end     = PosW'(i + 1) + PosW'(lit_code);
       next_tab[i] = 8'(i + 3) + 8'(lit_code);
-      last_tab[i] = lit_end == length_rel;
+      last_tab[i] = lit_end == length_rel_q;
       if (last_tab[i]) begin
-        ok_tab[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel);
+        ok_tab[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel_q);
       end else begin
         ok_tab[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
-                    (lit_end + PosW'(2) <= avail_rel);
+                    (lit_end + PosW'(2) <= avail_rel_q);
       end
     end
   end
 
   // literal length and start for a token at every position of the first line, so the first slot
   // only looks up where its offset lies, and the check stage takes both over
-  assign scan_ext = ext_table(scan_win_i);
+  assign scan_ext = ext_table(win_q);
 
   always_comb begin
-    for (int i = 0; i < LineBytes; i++) begin
-      if (scan_win_i[i][7:4] == 4'hf) begin
-        len_tab[i] = PosW'(15) + PosW'(scan_ext[i+1].sum);
-        rel_tab[i] = PosW'(i + 2) + PosW'(scan_ext[i+1].count);
+    for (int i = 0; i < WinBytes; i++) begin
+      ext_t lit_ext;
+      lit_ext = ext_at(scan_ext, PosW'(i + 1));
+      if (win_q[i][7:4] == 4'hf) begin
+        len_tab[i] = PosW'(15) + PosW'(lit_ext.sum);
+        rel_tab[i] = PosW'(i + 2) + PosW'(lit_ext.count);
       end else begin
-        len_tab[i] = PosW'(scan_win_i[i][7:4]);
+        len_tab[i] = PosW'(win_q[i][7:4]);
         rel_tab[i] = PosW'(i + 1);
       end
       off_tab[i] = rel_tab[i] + len_tab[i];
@@ -287,16 +304,17 @@ module jg_dcmp_parse (
   always_comb begin
     logic [PosW-1:0] off_rel;
     if (at_offset_q) begin
-      off_rel          = {6'b0, pos_q[5:0]};
+      off_rel          = {5'b0, pos_q[6:0]};
       first_need       = '0;
       first_match_code = match_code_q;
     end else begin
-      off_rel          = off_tab[pos_q[5:0]];
-      first_need       = rel_tab[pos_q[5:0]];
-      first_match_code = scan_win_i[pos_q[5:0]][3:0];
+      off_rel          = off_tab[pos_q[6:0]];
+      first_need       = rel_tab[pos_q[6:0]];
+      first_match_code = win_q[pos_q[6:0]][3:0];
     end
+    first_lit_ext = ext_at(scan_ext, PosW'(pos_q[6:0]) + PosW'(1));
     first_ext   = ext_at(scan_ext, off_rel + PosW'(2));
-    first_last  = !at_offset_q && (off_rel == length_rel);
+    first_last  = !at_offset_q && (off_rel == length_rel_q);
     first_split = !at_offset_q && !first_last && (off_rel > SplitRel);
     first_next  = off_rel;
     if (!first_last && !first_split) begin
@@ -309,16 +327,29 @@ module jg_dcmp_parse (
     end
   end
 
-  assign first_simple = !at_offset_q && ok_tab[{1'b0, pos_q[5:0]}];
-  assign go = scan_active_q && !scan_done_q && !err_q &&
+  // output bytes of the first slot's sequence, literals and match
+  always_comb begin
+    logic [PosW-1:0] lit_len;
+    logic [PosW-1:0] match_len;
+    lit_len   = at_offset_q ? '0 : len_tab[pos_q[6:0]];
+    match_len = (first_match_code == 4'hf) ? PosW'(19) + PosW'(first_ext.sum) :
+                PosW'(first_match_code) + PosW'(4);
+    first_out_len = (first_last || first_split) ? lit_len : lit_len + match_len;
+  end
+
+  // a sequence other than a short one needs its extension bytes inside the window
+  assign first_simple = !at_offset_q && ok_tab[pos_q[6:0]];
+  assign in_window    = (pos_q[PosW-1:7] == '0) &&
+                        (first_simple || (pos_q[6:0] < 7'(FirstEnd)));
+  assign go = scan_active_q && !scan_done_q && !err_q && win_valid_q && in_window &&
               (seq_free_i >= FreeW'(ParseSlots) + pending) &&
-              (first_simple || all_arrived || first_need <= avail_rel);
+              (first_simple || all_arrived_q || first_need <= avail_rel_q);
 
   // the chain is built without go, which only arrives late through the first slot's decode
   always_comb begin
     logic [7:0] at;
     logic       more;
-    at   = {2'b0, pos_q[5:0]};
+    at   = {1'b0, pos_q[6:0]};
     more = 1'b1;
     for (int k = 0; k < ParseSlots; k++) begin
       if (k > 0) begin
@@ -334,14 +365,14 @@ module jg_dcmp_parse (
 
   always_comb begin
     if (!first_simple) begin
-      pos_next  = base + first_next;
+      rel_next  = first_next;
       done_next = first_last;
     end else begin
-      pos_next  = '0;
+      rel_next  = '0;
       done_next = 1'b0;
       for (int k = 0; k < ParseSlots; k++) begin
         if (chain[k]) begin
-          pos_next  = base + PosW'(next_tab[scan_q[k][6:0]]);
+          rel_next  = PosW'(next_tab[scan_q[k][6:0]]);
           done_next = last_tab[scan_q[k][6:0]];
         end
       end
@@ -354,18 +385,28 @@ module jg_dcmp_parse (
       scan_done_q   <= 1'b0;
       at_offset_q   <= 1'b0;
       match_code_q  <= '0;
+      line_q        <= '0;
       pos_q         <= '0;
+      win_valid_q   <= 1'b0;
     end else if (start_i) begin
       scan_active_q <= 1'b1;
       scan_done_q   <= 1'b0;
       at_offset_q   <= 1'b0;
       match_code_q  <= '0;
+      line_q        <= '0;
       pos_q         <= '0;
-    end else if (go) begin
-      pos_q        <= pos_next;
-      scan_done_q  <= done_next;
-      at_offset_q  <= !first_simple && first_split;
-      match_code_q <= first_match_code;
+      win_valid_q   <= 1'b0;
+    end else begin
+      win_valid_q <= 1'b1;
+      if (go) begin
+        line_q       <= win_line_q + 5'(rel_next[PosW-1:6]);
+        pos_q        <= {rel_next[PosW-1:6] - pos_q[PosW-1:6], rel_next[5:0]};
+        scan_done_q  <= done_next;
+        at_offset_q  <= !first_simple && first_split;
+        match_code_q <= first_match_code;
+      end else begin
+        pos_q <= {{(PosW - 6) {1'b0}}, pos_q[5:0]};
+      end
     end
   end
 
@@ -383,7 +424,9 @@ module jg_dcmp_parse (
   logic  [      PosW-1:0]      out_pos_q;
   logic                        done_q;
 
-  ext_t  [  WinBytes-1:0]      check_ext;
+  ext_t                        check_lit_ext_q;
+  logic  [      PosW-1:0]      check_out_len_q;
+  ext_t                        check_match_ext_q;
 
   slot_t                       check_first;
   slot_t                       slot               [ParseSlots];
@@ -398,10 +441,10 @@ module jg_dcmp_parse (
     end
   end
 
-  assign check_ext = ext_table(check_win_q);
   assign check_first = parse_slot(
       check_win_q,
-      check_ext,
+      check_lit_ext_q,
+      check_match_ext_q,
       {
         4'b0, check_q_q[0]
       },
@@ -416,8 +459,9 @@ module jg_dcmp_parse (
       check_lit_rel_q
   );
 
-  // the slots after the first have no extension bytes, so their output positions follow from the
-  // first slot's end and their token lengths, without a chain through every slot's decode
+  // The slots after the first have no extension bytes, so their output positions follow from the
+  // first slot's output length, which the scan stage works out, and their token lengths. No
+  // chain runs through every slot's decode.
   always_comb begin
     logic [7:0] token;
     logic [6:0] short_sum;
@@ -428,13 +472,14 @@ module jg_dcmp_parse (
       end else begin
         slot[k] = parse_slot(
           check_win_q,
-          check_ext,
+          '0,
+          '0,
           {
             4'b0, check_q_q[k]
           },
           check_base_q,
           length,
-          check_first.out_next + PosW'(short_sum),
+          out_pos_q + check_out_len_q + PosW'(short_sum),
           1'b0,
           check_match_code_q,
           1'b1,
@@ -483,13 +528,16 @@ module jg_dcmp_parse (
 
   // loaded in every cycle, because the check stage only acts under check_valid_q
   always_ff @(posedge clk_i) begin
-    check_win_q        <= scan_win_i;
+    check_win_q        <= win_q;
     check_base_q       <= base;
     check_take_q       <= take;
     check_offset_q     <= at_offset_q;
     check_match_code_q <= match_code_q;
-    check_lit_len_q    <= len_tab[pos_q[5:0]];
-    check_lit_rel_q    <= rel_tab[pos_q[5:0]];
+    check_lit_len_q    <= len_tab[pos_q[6:0]];
+    check_lit_rel_q    <= rel_tab[pos_q[6:0]];
+    check_lit_ext_q    <= first_lit_ext;
+    check_match_ext_q  <= first_ext;
+    check_out_len_q    <= first_out_len;
     for (int k = 0; k < ParseSlots; k++) begin
       check_q_q[k] <= scan_q[k];
     end
@@ -510,6 +558,9 @@ module jg_dcmp_parse (
     done_q && !err_q |-> out_pos_q == PosW'(OutBytes));
   a_no_push_after_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q || err_q) |-> push_o == '0);
+  a_first_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_valid_q && !err_q && !bad[0] |-> slot[0].out_next == out_pos_q + check_out_len_q);
   a_slots_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_q && check_take_q[1] && !err_q |-> slot[0].simple);
@@ -519,6 +570,47 @@ module jg_dcmp_parse (
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       check_valid_q && check_take_q[k] && !err_q |-> slot[k].simple);
   end
+
+  // cover points
+  logic [ParseSlots-1:0] cover_overlap;
+  logic [ParseSlots-1:0] cover_start_limit;
+  logic [ParseSlots-1:0] cover_end_limit;
+
+  always_comb begin
+    for (int k = 0; k < ParseSlots; k++) begin
+      logic [10:0] match_len;
+      match_len = slot[k].seq.out_end - slot[k].seq.match_start;
+      cover_overlap[k] = push_o[k] && !bad[k] && (slot[k].seq.offset != '0) &&
+                         (11'(slot[k].seq.offset) < match_len);
+      cover_start_limit[k] = push_o[k] && !bad[k] && (match_len != '0) &&
+                             (slot[k].seq.match_start == 11'(MatchStartMax));
+      cover_end_limit[k] = push_o[k] && !bad[k] && !slot[k].seq.last &&
+                           (slot[k].seq.out_end == 11'(MatchEndMax));
+    end
+  end
+
+  cp_overlap_match :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |cover_overlap);
+  cp_match_start_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |cover_start_limit);
+  cp_match_end_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |cover_end_limit);
+  cp_block_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_valid_q && !err_q && (bad != '0));
+  cp_lit_extension :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !at_offset_q && (win_q[pos_q[6:0]][7:4] == 4'hf));
+  cp_lit_extension_255 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !at_offset_q && (win_q[pos_q[6:0]][7:4] == 4'hf) && (win_q[pos_q[6:0]+7'd1] == 8'hff));
+  cp_match_extension :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !first_simple && !first_split && !first_last && (first_match_code == 4'hf));
+  cp_split_literals :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go && !first_simple && first_split);
+  cp_window_jump :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    scan_active_q && win_valid_q && (pos_q[PosW-1:7] != '0));
 `endif
 
 endmodule

@@ -16,12 +16,14 @@ module jg_dcmp_seq_fifo #(
     output logic              [ CountW-1:0] free_o
 );
 
-  // entries shift towards the head, so the copy front reads its sequences straight from flops
+  localparam int unsigned PtrW = $clog2(Depth);
+
+  // a ring with head and tail pointers, so neither the pushes nor the late pop count move data
   jg_dcmp_pkg::seq_t [Depth-1:0] mem_q;
-  logic [Depth-1:0] full_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW-1:0] wr_ptr_q;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] push_count;
-  logic [CountW-1:0] kept;
 
   // pushes are a prefix of the slots
   always_comb begin
@@ -33,12 +35,10 @@ module jg_dcmp_seq_fifo #(
     end
   end
 
-  assign kept = count_q - CountW'(pop_count_i);
-
   always_comb begin
     for (int i = 0; i < PopW; i++) begin
-      head_valid_o[i] = full_q[i];
-      head_data_o[i]  = mem_q[i];
+      head_valid_o[i] = count_q > CountW'(i);
+      head_data_o[i]  = mem_q[rd_ptr_q+PtrW'(i)];
     end
   end
 
@@ -46,32 +46,24 @@ module jg_dcmp_seq_fifo #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      full_q  <= '0;
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
     end else if (clear_i) begin
-      count_q <= '0;
-      full_q  <= '0;
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
     end else begin
-      count_q <= kept + push_count;
-      for (int k = 0; k < Depth; k++) begin
-        full_q[k] <= CountW'(k) < kept + push_count;
-      end
+      rd_ptr_q <= rd_ptr_q + PtrW'(pop_count_i);
+      wr_ptr_q <= wr_ptr_q + PtrW'(push_count);
+      count_q  <= count_q - CountW'(pop_count_i) + push_count;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Depth; k++) begin
-      for (int p = 0; p <= PopW; p++) begin
-        if (pop_count_i == PopCntW'(p) && k + p < Depth) begin
-          mem_q[k] <= mem_q[k+p];
-        end
-      end
-      // every slot is written past the kept entries, pushed or not, to keep the parser's checks
-      // off the data path; only the count follows the pushes
-      for (int i = 0; i < PushW; i++) begin
-        if (CountW'(k) == kept + CountW'(i)) begin
-          mem_q[k] <= push_data_i[i];
-        end
+    for (int i = 0; i < PushW; i++) begin
+      if (push_i[i]) begin
+        mem_q[wr_ptr_q+PtrW'(i)] <= push_data_i[i];
       end
     end
   end
@@ -84,9 +76,11 @@ module jg_dcmp_seq_fifo #(
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !clear_i |-> CountW'(pop_count_i) <= count_q);
-  a_full_count :
+  a_pointers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    full_q == Depth'(((Depth + 1)'(1) << count_q) - (Depth + 1)'(1)));
+    PtrW'(wr_ptr_q - rd_ptr_q) == PtrW'(count_q));
+  a_power_of_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) Depth == (1 << PtrW));
 `endif
 
 endmodule
