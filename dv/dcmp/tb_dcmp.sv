@@ -15,8 +15,9 @@ module tb_dcmp;
   localparam int unsigned MaxJobs = 1024;
   localparam int unsigned JobWatchdog = 4000;
   localparam real TargetRate = 16.0;
-  localparam int unsigned DecodeBudget = 70;
+  localparam int unsigned GranulePeriod = 64;
   localparam int unsigned DrainBudget = 64;
+  localparam int unsigned SustainRounds = 3;
 
   `include "jg_lz4_dpi.svh"
 
@@ -578,16 +579,8 @@ module tb_dcmp;
         worst_name = cases[ci].name;
       end
       if (check_rate) begin
-        if (rate < TargetRate) begin
-          fail(test, $sformatf("%s %.2f B/cycle from first data to last line", cases[ci].name, rate
-               ));
-        end
         if (!cases[ci].raw && line_rate < TargetRate) begin
           fail(test, $sformatf("%s %.2f B/cycle from first to last line", cases[ci].name, line_rate
-               ));
-        end
-        if (span > int'(DecodeBudget)) begin
-          fail(test, $sformatf("%s last line %0d cycles after the first data", cases[ci].name, span
                ));
         end
         if (recs[r].t_done - recs[r].t_first_line > DrainBudget) begin
@@ -599,16 +592,72 @@ module tb_dcmp;
         end
       end
     end
-    $display("RATE %s engines=%0d: class count mean_from_data min_from_data min_line_to_line %s",
+    $display("LATENCY %s engines=%0d: class count mean_from_data min_from_data min_line_to_line %s",
              label, Engines,
              "max_data_to_last max_job_to_last max_data_to_first_line max_first_line_to_done");
     foreach (classes[k]) begin
       automatic string cls = classes[k];
-      $display("RATE %s %s %0d %.2f %.2f %.2f %0d %0d %0d %0d", label, cls, count[cls],
+      $display("LATENCY %s %s %0d %.2f %.2f %.2f %0d %0d %0d %0d", label, cls, count[cls],
                rate_sum[cls] / count[cls], rate_min[cls], line_min[cls], span_max[cls],
                job_max[cls], front_max[cls], drain_max[cls]);
     end
-    $display("RATE %s worst %s %.2f", label, worst_name, worst_rate);
+    $display("LATENCY %s worst %s %.2f", label, worst_name, worst_rate);
+  endtask
+
+  // Sustained rate: every case is queued as back-to-back jobs with every port ready. Job j and
+  // job j - Engines end on the same engine in turn, so the cycles between their last lines are
+  // one granule period of that engine. The first round only fills the engines and is skipped.
+  task automatic sustain(string test, string label, int list[$]);
+    int worst;
+    string worst_name;
+    int copies;
+    int period;
+    int rep[$];
+    longint first;
+    longint last;
+    longint bytes;
+    int sustain_failures;
+
+    cur_test = test;
+    worst    = 0;
+    sustain_failures = test_failures;
+    copies   = int'(SustainRounds) * Engines + Engines;
+    foreach (list[k]) begin
+      rep.delete();
+      repeat (copies) rep.push_back(list[k]);
+      clear_records();
+      run_cases(test, rep, 1'b0);
+      for (int j = Engines; j < recs.size(); j++) begin
+        if (!recs[j].finished || !recs[j-Engines].finished) continue;
+        period = int'(recs[j].t_last_line - recs[j-Engines].t_last_line);
+        if (period > worst) begin
+          worst      = period;
+          worst_name = cases[list[k]].name;
+        end
+        if (period > int'(GranulePeriod)) begin
+          fail(test, $sformatf("%s %0d cycles per granule per engine", cases[list[k]].name,
+                               period));
+          break;
+        end
+      end
+      sustain_failures += test_failures;
+    end
+    $display("RATE %s engines=%0d worst %0d cycles per granule per engine (%s), %.2f B/cycle",
+             label, Engines, worst, worst_name, 1024.0 * Engines / real'(worst));
+
+    // the whole list queued at once
+    clear_records();
+    run_cases(test, list, 1'b0);
+    first = recs[0].t_accept;
+    last  = 0;
+    bytes = 0;
+    foreach (recs[r]) begin
+      if (recs[r].t_last_line > last) last = recs[r].t_last_line;
+      if (recs[r].finished) bytes += 1024;
+    end
+    $display("RATE %s engines=%0d %0d jobs queued, %.2f B/cycle", label, Engines, list.size(),
+             real'(bytes) / real'(last - first + 1));
+    test_failures += sustain_failures;
   endtask
 
   // clock enables follow the jobs
@@ -741,17 +790,19 @@ module tb_dcmp;
       report("dcmp_blocks_bad");
     end
 
-    // rate of every valid case, measured alone with no backpressure
+    // latency of every valid case alone, then its sustained rate, with no backpressure
     if (selected("dcmp_review_worst")) begin
       clear_records();
       run_cases("dcmp_review_worst", list_review, 1'b1);
       measure("dcmp_review_worst", "review_worst", 1'b1);
+      sustain("dcmp_review_worst", "review_worst", list_review);
       report("dcmp_review_worst");
     end
     if (selected("dcmp_short_sequences")) begin
       clear_records();
       run_cases("dcmp_short_sequences", list_one, 1'b1);
       measure("dcmp_short_sequences", "short_sequences", 1'b1);
+      sustain("dcmp_short_sequences", "short_sequences", list_one);
       report("dcmp_short_sequences");
     end
     if (selected("dcmp_rate")) begin
@@ -769,20 +820,13 @@ module tb_dcmp;
       run_cases("dcmp_rate", list_ok, 1'b1);
       measure("dcmp_rate", "blocks", 1'b1);
       rate_failures += test_failures;
-
-      // every engine busy at once: figure only, the target is per engine
-      begin
-        longint first;
-        longint last;
-        clear_records();
-        run_cases("dcmp_rate", list_granules, 1'b0);
-        first = recs[0].t_accept;
-        last  = 0;
-        foreach (recs[r]) if (recs[r].t_last_line > last) last = recs[r].t_last_line;
-        $display("RATE all_engines engines=%0d %0d granules %.2f B/cycle", Engines,
-                 list_granules.size(), 1024.0 * list_granules.size() / real'(last - first + 1));
-      end
-      test_failures += rate_failures;
+      sustain("dcmp_rate", "granules", list_granules);
+      rate_failures += test_failures;
+      sustain("dcmp_rate", "raw", list_raw);
+      rate_failures += test_failures;
+      sustain("dcmp_rate", "blocks", list_ok);
+      rate_failures += test_failures;
+      test_failures = rate_failures;
       report("dcmp_rate");
     end
 

@@ -39,7 +39,8 @@ module jg_dcmp #(
   logic      [NumEng-1:0] eng_clk;
   logic      [NumEng-1:0] eng_en;
   logic      [NumEng-1:0] busy;
-  logic      [NumEng-1:0] idle_next;
+  logic      [NumEng-1:0] ready_next;
+  logic      [NumEng-1:0] line_last;
   logic      [NumEng-1:0] free_q;
   logic      [NumEng-1:0] line_held;
   logic      [NumEng-1:0] start;
@@ -65,8 +66,8 @@ module jg_dcmp #(
     end
   end
 
-  // dispatch to the lowest idle engine
-  // Ready and the idle flags are registered from the engines' next state, so ready leaves the
+  // dispatch to the lowest engine that can take a job
+  // Ready and the free flags are registered from the engines' acceptance, so ready leaves the
   // unit from a flop. Ready is low in reset and in the first cycle after it.
   logic job_ready_q;
 
@@ -85,8 +86,8 @@ module jg_dcmp #(
       free_q      <= '0;
       job_ready_q <= 1'b0;
     end else begin
-      free_q      <= idle_next;
-      job_ready_q <= |idle_next;
+      free_q      <= ready_next;
+      job_ready_q <= |ready_next;
     end
   end
 
@@ -117,8 +118,9 @@ module jg_dcmp #(
         .start_i(start[e]),
         .job_i(job_i),
         .busy_o(busy[e]),
-        .idle_next_o(idle_next[e]),
+        .ready_next_o(ready_next[e]),
         .line_held_i(line_held[e]),
+        .line_last_i(line_last[e]),
         .req_valid_o(req_valid[e]),
         .req_addr_o(req_addr[e]),
         .req_take_i(req_take[e]),
@@ -267,6 +269,8 @@ module jg_dcmp #(
   always_comb begin
     for (int e = 0; e < NumEng; e++) begin
       line_held[e] = held_q[e] != '0;
+      line_last[e] = line_accept && (line_out.eng == eng_idx_t'(e)) &&
+                     (line_out.line.line == 4'(jg_pkg::LinesPerGranule - 1));
     end
   end
 
@@ -329,15 +333,15 @@ module jg_dcmp #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[e] <= HeldW'(2));
   end
   a_ready_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ready_o |-> (free_q & ~busy) != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ready_o |-> free_q != '0);
   a_rsp_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> track_valid);
   a_rsp_to_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> busy[track_idx]);
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
-  a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (start & busy) == '0);
+  a_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start & ~free_q) == '0);
   a_track_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_count <= TrackCountW'(TrackDepth));
 `endif

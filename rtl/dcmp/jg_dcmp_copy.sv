@@ -3,20 +3,26 @@ module jg_dcmp_copy
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    input  logic                               start_i,
+    input  logic                               clear_i,
+    input  logic                               job_valid_i,
+    input  logic                               job_bank_i,
+    output logic                               job_take_o,
+    output logic                               bank_o,
     input  logic                               abort_i,
     input  logic [          CopySeqs-1:0]      head_valid_i,
     input  seq_t [          CopySeqs-1:0]      head_i,
     output logic [$clog2(CopySeqs+1)-1:0]      pop_count_o,
     input  logic [                   4:0]      lines_i,
     output logic [                   3:0]      lit_line_o,
+    output logic                               lit_bank_o,
     input  logic [          WinBytes-1:0][7:0] lit_win_i,
     input  logic                               line_room_i,
     output logic                               line_valid_o,
     output logic [                   3:0]      line_idx_o,
     output logic [                 511:0]      line_data_o,
     output logic                               busy_o,
-    output logic                               done_o
+    output logic                               done_o,
+    output logic                               done_bank_o
 );
 
   localparam int unsigned PopW = $clog2(CopySeqs + 1);
@@ -38,6 +44,7 @@ module jg_dcmp_copy
 
   // copy front
   logic                        active_q;
+  logic                        bank_q;
   logic        [          6:0] word_q;
 
   logic        [         10:0] word_base;
@@ -66,6 +73,16 @@ module jg_dcmp_copy
 
   assign word_base = {word_q, 4'b0};
 
+  // the next job's sequences can follow the last one in the queue and are not seen
+  logic [CopySeqs-1:0] head_valid;
+
+  always_comb begin
+    head_valid[0] = head_valid_i[0];
+    for (int i = 1; i < CopySeqs; i++) begin
+      head_valid[i] = head_valid_i[i] && head_valid[i-1] && !head_i[i-1].last;
+    end
+  end
+
   // every queued sequence carries its absolute positions, so no running sums are needed
   always_comb begin
     for (int i = 0; i < CopySeqs; i++) begin
@@ -76,15 +93,15 @@ module jg_dcmp_copy
       rel_match[i] = signed'({1'b0, head_i[i].match_start}) - signed'({1'b0, word_base});
       lit_base[i] = head_i[i].lit_end - head_i[i].match_start + word_base;
       match_src[i] = word_base[9:0] - head_i[i].offset;
-      reach[i] = head_valid_i[i] && (!end_here[i] || head_i[i].last);
-      done_seq[i] = head_valid_i[i] &&
+      reach[i] = head_valid[i] && (!end_here[i] || head_i[i].last);
+      done_seq[i] = head_valid[i] &&
                     (end_here[i] || (head_i[i].out_end == word_base + 11'(WordBytes)));
       need = (rel_match[i] > 12'sd16) ? lit_base[i] + 11'(WordBytes) : head_i[i].lit_end;
       lit_wait[i] = (rel_match[i] > 12'sd0) && (need > {lines_i, 6'b0});
     end
-    in_word[0] = head_valid_i[0];
+    in_word[0] = head_valid[0];
     for (int i = 1; i < CopySeqs; i++) begin
-      in_word[i] = head_valid_i[i] && end_here[i-1];
+      in_word[i] = head_valid[i] && end_here[i-1];
     end
   end
 
@@ -122,7 +139,7 @@ module jg_dcmp_copy
     for (int j = WordBytes - 1; j >= 0; j--) begin
       byte_seq[j] = '0;
       for (int i = 0; i < CopySeqs; i++) begin
-        if (head_valid_i[i] && end_here[i] && head_i[i].out_end[3:0] <= 4'(j)) begin
+        if (head_valid[i] && end_here[i] && head_i[i].out_end[3:0] <= 4'(j)) begin
           byte_seq[j] = PopW'(i + 1);
         end
       end
@@ -151,17 +168,30 @@ module jg_dcmp_copy
               ((word_q[1:0] != 2'd3) || line_room_i);
   assign pop_count_o = go ? pop_count : '0;
 
+  // The next job is taken in the cycle the last word of the current one goes, so jobs follow
+  // each other with no gap. Each job's literals come from its own input buffer bank.
+  assign job_take_o = job_valid_i && !clear_i &&
+                      (!active_q || (go && (word_q == 7'(WordsPerGranule - 1))));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      bank_q   <= 1'b0;
       word_q   <= '0;
-    end else if (start_i) begin
+    end else if (clear_i) begin
+      active_q <= 1'b0;
+      word_q   <= '0;
+    end else if (job_take_o) begin
       active_q <= 1'b1;
+      bank_q   <= job_bank_i;
       word_q   <= '0;
     end else if (go) begin
-      word_q <= word_q + 7'd1;
+      active_q <= word_q != 7'(WordsPerGranule - 1);
+      word_q   <= word_q + 7'd1;
     end
   end
+
+  assign bank_o = bank_q;
 
   // copy back
   logic                        c2_valid_q;
@@ -173,7 +203,9 @@ module jg_dcmp_copy
   logic  [                5:0] c2_row_q   [ CopySeqs];
   logic  [                3:0] c2_bnd_q   [ CopySeqs];
   logic  [                3:0] c2_line_q;
+  logic                        c2_bank_q;
   logic                        done_q;
+  logic                        done_bank_q;
   // history in flops, because every match slot reads its own row in each bank
   word_t [WordsPerGranule-1:0] hist_q;
   word_t                       line_q     [        3];
@@ -184,14 +216,12 @@ module jg_dcmp_copy
     if (!rst_ni) begin
       c2_valid_q <= 1'b0;
       done_q     <= 1'b0;
-    end else if (start_i) begin
+    end else if (clear_i) begin
       c2_valid_q <= 1'b0;
       done_q     <= 1'b0;
     end else begin
       c2_valid_q <= go;
-      if (c2_valid_q && c2_word_q == WordIdxW'(WordsPerGranule - 1)) begin
-        done_q <= 1'b1;
-      end
+      done_q     <= c2_valid_q && (c2_word_q == WordIdxW'(WordsPerGranule - 1));
     end
   end
 
@@ -202,6 +232,8 @@ module jg_dcmp_copy
     c2_desc_q <= desc;
     c2_link_q <= link_first;
     c2_line_q <= lit_line;
+    c2_bank_q <= bank_q;
+    done_bank_q <= c2_bank_q;
     for (int i = 0; i < CopySeqs; i++) begin
       c2_row_q[i] <= match_src[i][9:4];
       c2_bnd_q[i] <= match_src[i][3:0];
@@ -257,11 +289,13 @@ module jg_dcmp_copy
   end
 
   assign lit_line_o   = c2_line_q;
+  assign lit_bank_o   = c2_bank_q;
   assign line_valid_o = c2_valid_q && (c2_word_q[1:0] == 2'd3);
   assign line_idx_o   = c2_word_q[5:2];
   assign line_data_o  = {out_word, line_q[2], line_q[1], line_q[0]};
   assign busy_o       = c2_valid_q;
   assign done_o       = done_q;
+  assign done_bank_o  = done_bank_q;
 
 `ifndef SYNTHESIS
   for (genvar j = 0; j < WordBytes; j++) begin : g_chk
@@ -278,7 +312,7 @@ module jg_dcmp_copy
   for (genvar i = 0; i < CopySeqs; i++) begin : g_last
     a_last_ends_word :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      go && head_valid_i[i] && head_i[i].last |-> !end_here[i]);
+      go && head_valid[i] && head_i[i].last |-> !end_here[i]);
   end
   a_word_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_q <= 7'(WordsPerGranule));

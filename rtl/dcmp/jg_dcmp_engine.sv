@@ -9,8 +9,9 @@ module jg_dcmp_engine #(
     input  logic             start_i,
     input  job_t             job_i,
     output logic             busy_o,
-    output logic             idle_next_o,
+    output logic             ready_next_o,
     input  logic             line_held_i,
+    input  logic             line_last_i,
     output logic             req_valid_o,
     output sba_addr_t        req_addr_o,
     input  logic             req_take_i,
@@ -31,12 +32,7 @@ module jg_dcmp_engine #(
   localparam int unsigned LineCountW = $clog2(LineDepth + 1);
   localparam int unsigned FreeW = $clog2(SeqDepth + 1);
   localparam int unsigned PopW = $clog2(CopySeqs + 1);
-
-  typedef enum logic [1:0] {
-    EngIdle = 2'd0,
-    EngRun  = 2'd1,
-    EngDone = 2'd2
-  } eng_state_e;
+  localparam int unsigned Banks = 2;
 
   typedef logic [LineBytes-1:0][7:0] line_data_t;
   typedef logic [GbufIdxW-1:0] gbuf_idx_t;
@@ -44,30 +40,49 @@ module jg_dcmp_engine #(
   typedef logic [LenW-1:0] len_t;
   typedef logic [SbPerGranule-1:0][SbPtrW-1:0] ptr_t;
 
-  eng_state_e                       state_q;
-  gbuf_idx_t                        entry_q;
-  tag_idx_t                         tag_q;
-  len_t                             length_q;
-  ptr_t                             ptr_q;
-  logic                             lz4_q;
-  logic                             bad_q;
-  logic       [                4:0] lines_total_q;
-  logic       [                4:0] req_count_q;
-  logic       [                4:0] rsp_count_q;
-  logic       [                4:0] raw_count_q;
-  logic                             err_q;
+  // A job is loaded and parsed in the front while the job before it is copied in the back, each
+  // with its own bank of the input buffer. The front job is the newer one.
+  typedef struct packed {
+    gbuf_idx_t  entry;
+    tag_idx_t   tag;
+    len_t       length;
+    ptr_t       ptr;
+    logic       lz4;
+    logic       bad;
+    logic [4:0] lines_total;
+  } slot_t;
+
+  slot_t                                  slot_q        [Banks];
+  logic       [Banks-1:0]                 slot_busy_q;
+  logic       [Banks-1:0]                 slot_err_q;
+  logic       [Banks-1:0]                 handed_q;
+  logic       [Banks-1:0]                 copied_q;
+  logic       [    4:0]                   req_count_q   [Banks];
+  logic       [    4:0]                   rsp_count_q   [Banks];
+  logic                                   front_q;
+  logic                                   back_q;
+  logic       [    4:0]                   raw_count_q;
+  logic       [    1:0]                   lasts_q;
+  logic                                   done_valid_q;
+  done_t                                  done_q;
 
   // the whole block is kept in flops, so the parser and the copy stage read any two lines at once
-  line_data_t [LinesPerGranule-1:0] inbuf_q;
+  line_data_t [Banks-1:0][LinesPerGranule-1:0] inbuf_q;
 
-  logic                             job_lz4;
-  logic                             job_bad;
-  logic                             parse_start;
-  logic                             parse_done;
-  logic                             parse_err;
-  logic                             fail;
-  logic                             finished;
-  logic                             drained;
+  logic                                   job_lz4;
+  logic                                   job_bad;
+  logic                                   start_bank;
+  logic                                   parse_start;
+  logic                                   parse_done;
+  logic                                   parse_err;
+  logic                                   front_done;
+  logic                                   accept;
+  logic                                   rsp_bank;
+  logic                                   back_fail;
+  logic                                   back_ok;
+  logic                                   back_drained;
+  logic                                   finish;
+  logic                                   seq_clear;
 
   // job checks
   always_comb begin
@@ -82,79 +97,107 @@ module jg_dcmp_engine #(
     end
   end
 
+  // a new job takes the free bank, the back bank when the engine is empty
+  assign start_bank  = (slot_busy_q == '0) ? back_q : !front_q;
   assign parse_start = start_i && job_lz4 && !job_bad;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q       <= EngIdle;
-      entry_q       <= '0;
-      tag_q         <= '0;
-      length_q      <= '0;
-      ptr_q         <= '0;
-      lz4_q         <= 1'b0;
-      bad_q         <= 1'b0;
-      lines_total_q <= '0;
-      err_q         <= 1'b0;
+  // The front is done once every read is issued and, for LZ4, the parse has ended cleanly. A
+  // parse can end before the last literals have arrived.
+  always_comb begin
+    slot_t front;
+    front = slot_q[front_q];
+    if (front.bad) begin
+      front_done = 1'b1;
     end else begin
-      case (state_q)
-        EngIdle: begin
-          if (start_i) begin
-            state_q       <= EngRun;
-            entry_q       <= job_i.entry;
-            tag_q         <= job_i.tag;
-            length_q      <= job_i.length;
-            ptr_q         <= job_i.ptr;
-            lz4_q         <= job_lz4;
-            bad_q         <= job_bad;
-            lines_total_q <= job_bad ? 5'd0 : 5'((job_i.length + LenW'(LineBytes - 1)) >> 6);
-          end
-        end
-        EngRun: begin
-          if ((fail || finished) && drained) begin
-            state_q <= EngDone;
-            err_q   <= fail;
-          end
-        end
-        EngDone: begin
-          if (done_take_i) begin
-            state_q <= EngIdle;
-          end
-        end
-        default: state_q <= EngIdle;
-      endcase
+      front_done = (req_count_q[front_q] == front.lines_total) &&
+                   (!front.lz4 || (parse_done && !parse_err));
     end
   end
 
-  // sub-block reads
-  logic [3:0] req_half;
-
-  // the first half is requested in the cycle the job is taken, straight from the job
-  assign req_half = req_count_q[3:0];
-  assign req_valid_o     = ((state_q == EngRun) && !fail && (req_count_q < lines_total_q)) ||
-                           (start_i && !job_bad);
-  assign req_addr_o.ptr = start_i ? job_i.ptr[0] : ptr_q[req_half[3:1]];
-  assign req_addr_o.half = !start_i && req_half[0];
+  // Acceptance only turns true through state and false through a start, so a ready registered
+  // from this cycle's value is still true in the next.
+  assign accept       = (slot_busy_q == '0) || ((slot_busy_q != '1) && front_done);
+  assign ready_next_o = accept && !start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_count_q <= '0;
-      rsp_count_q <= '0;
-    end else if (start_i) begin
-      req_count_q <= 5'(req_take_i);
-      rsp_count_q <= '0;
+      slot_busy_q <= '0;
+      slot_err_q  <= '0;
+      front_q     <= 1'b0;
+      back_q      <= 1'b0;
+      for (int b = 0; b < Banks; b++) begin
+        slot_q[b] <= '0;
+      end
     end else begin
-      if (req_take_i) begin
-        req_count_q <= req_count_q + 5'd1;
+      if (finish) begin
+        slot_busy_q[back_q] <= 1'b0;
+        slot_err_q[back_q]  <= 1'b0;
+        back_q              <= !back_q;
+      end
+      if (parse_err && slot_busy_q[front_q] && slot_q[front_q].lz4) begin
+        slot_err_q[front_q] <= 1'b1;
+      end
+      if (start_i) begin
+        slot_busy_q[start_bank] <= 1'b1;
+        slot_err_q[start_bank]  <= 1'b0;
+        front_q                 <= start_bank;
+        if (slot_busy_q == '0) begin
+          back_q <= start_bank;
+        end
+        slot_q[start_bank].entry <= job_i.entry;
+        slot_q[start_bank].tag <= job_i.tag;
+        slot_q[start_bank].length <= job_i.length;
+        slot_q[start_bank].ptr <= job_i.ptr;
+        slot_q[start_bank].lz4 <= job_lz4;
+        slot_q[start_bank].bad <= job_bad;
+        slot_q[start_bank].lines_total <=
+            job_bad ? 5'd0 : 5'((job_i.length + LenW'(LineBytes - 1)) >> 6);
+      end
+    end
+  end
+
+  // sub-block reads, all of the front job
+  logic [3:0] req_half;
+  slot_t      front_slot;
+
+  assign front_slot = slot_q[front_q];
+  assign req_half   = req_count_q[front_q][3:0];
+
+  // the first half is requested in the cycle the job is taken, straight from the job
+  assign req_valid_o = (slot_busy_q[front_q] && !slot_err_q[front_q] &&
+                        !(parse_err && front_slot.lz4) &&
+                        (req_count_q[front_q] < front_slot.lines_total)) ||
+                       (start_i && !job_bad);
+  assign req_addr_o.ptr = start_i ? job_i.ptr[0] : front_slot.ptr[req_half[3:1]];
+  assign req_addr_o.half = !start_i && req_half[0];
+
+  // responses come in request order, so they fill the back job before the front one
+  assign rsp_bank = (slot_busy_q[back_q] && (rsp_count_q[back_q] != req_count_q[back_q])) ?
+      back_q : front_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < Banks; b++) begin
+        req_count_q[b] <= '0;
+        rsp_count_q[b] <= '0;
+      end
+    end else begin
+      if (req_take_i && !start_i) begin
+        req_count_q[front_q] <= req_count_q[front_q] + 5'd1;
       end
       if (rsp_valid_i) begin
-        rsp_count_q <= rsp_count_q + 5'd1;
+        rsp_count_q[rsp_bank] <= rsp_count_q[rsp_bank] + 5'd1;
+      end
+      if (start_i) begin
+        req_count_q[start_bank] <= 5'(req_take_i);
+        rsp_count_q[start_bank] <= '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rsp_valid_i) begin
-      inbuf_q[rsp_count_q[3:0]] <= rsp_data_i;
+      inbuf_q[rsp_bank][rsp_count_q[rsp_bank][3:0]] <= rsp_data_i;
     end
   end
 
@@ -162,6 +205,7 @@ module jg_dcmp_engine #(
   logic [           4:0]      parse_line;
   logic [           4:0]      parse_lines;
   logic [  WinBytes-1:0][7:0] parse_win;
+  logic                       rsp_front;
   logic [ParseSlots-1:0]      push;
   seq_t [ParseSlots-1:0]      push_seq;
   logic [     FreeW-1:0]      seq_free;
@@ -172,28 +216,30 @@ module jg_dcmp_engine #(
   // The parser loads its window register from two lines at its line register. A line that
   // arrives in this cycle is taken from the response, and lines not yet written read as zero,
   // so the parser never sees stale bytes.
+  assign rsp_front = rsp_valid_i && (rsp_bank == front_q);
+
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       logic [4:0] line;
       line = parse_line + 5'(k);
       parse_win[k*LineBytes+:LineBytes] = '0;
       if (line < 5'(LinesPerGranule)) begin
-        if (rsp_valid_i && rsp_count_q == line) begin
+        if (rsp_front && rsp_count_q[front_q] == line) begin
           parse_win[k*LineBytes+:LineBytes] = rsp_data_i;
-        end else if (line < rsp_count_q) begin
-          parse_win[k*LineBytes+:LineBytes] = inbuf_q[line[3:0]];
+        end else if (line < rsp_count_q[front_q]) begin
+          parse_win[k*LineBytes+:LineBytes] = inbuf_q[front_q][line[3:0]];
         end
       end
     end
   end
 
-  assign parse_lines = rsp_count_q + 5'(rsp_valid_i);
+  assign parse_lines = rsp_count_q[front_q] + 5'(rsp_front);
 
   jg_dcmp_parse u_parse (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(parse_start),
-      .length_i(length_q),
+      .length_i(front_slot.length),
       .lines_i(parse_lines),
       .scan_line_o(parse_line),
       .scan_lines_i(parse_win),
@@ -211,7 +257,7 @@ module jg_dcmp_engine #(
   ) u_seq_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(start_i),
+      .clear_i(seq_clear),
       .push_i(push),
       .push_data_i(push_seq),
       .pop_count_i(pop_count),
@@ -220,8 +266,14 @@ module jg_dcmp_engine #(
       .free_o(seq_free)
   );
 
-  // copy stage
+  // copy stage, handed the LZ4 jobs in order
+  logic                       copy_valid;
+  logic                       copy_bank;
+  logic                       copy_take;
+  logic                       copy_front_bank;
+  logic                       copy_abort;
   logic [           3:0]      lit_line;
+  logic                       lit_bank;
   logic [  WinBytes-1:0][7:0] lit_win;
   logic                       line_room;
   logic                       copy_line_valid;
@@ -229,42 +281,84 @@ module jg_dcmp_engine #(
   logic [         511:0]      copy_line_data;
   logic                       copy_busy;
   logic                       copy_done;
+  logic                       copy_done_bank;
   logic [LineCountW-1:0]      line_count;
 
-  assign lit_win   = {inbuf_q[lit_line+4'd1], inbuf_q[lit_line]};
-  assign line_room = (line_count + LineCountW'(copy_line_valid)) < LineCountW'(LineDepth);
+  function automatic logic copyable(input slot_t slot, input logic busy, input logic err);
+    return busy && slot.lz4 && !slot.bad && !err;
+  endfunction
+
+  always_comb begin
+    copy_valid = 1'b0;
+    copy_bank  = back_q;
+    if (!handed_q[back_q]) begin
+      copy_valid = copyable(slot_q[back_q], slot_busy_q[back_q], slot_err_q[back_q]);
+    end else if (front_q != back_q && !handed_q[front_q] && slot_q[back_q].lz4) begin
+      copy_valid = copyable(slot_q[front_q], slot_busy_q[front_q], slot_err_q[front_q]);
+      copy_bank  = front_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+      copied_q <= '0;
+    end else begin
+      if (finish) begin
+        handed_q[back_q] <= 1'b0;
+        copied_q[back_q] <= 1'b0;
+      end
+      if (copy_take) begin
+        handed_q[copy_bank] <= 1'b1;
+      end
+      if (copy_done) begin
+        copied_q[copy_done_bank] <= 1'b1;
+      end
+    end
+  end
+
+  // the error of the front job stops the copy in the cycle its bad sequence is queued
+  assign copy_abort = slot_err_q[copy_front_bank] || (parse_err && (copy_front_bank == front_q));
+  assign lit_win    = {inbuf_q[lit_bank][lit_line+4'd1], inbuf_q[lit_bank][lit_line]};
+  assign line_room  = (line_count + LineCountW'(copy_line_valid)) < LineCountW'(LineDepth);
 
   jg_dcmp_copy u_copy (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .start_i(parse_start),
-      .abort_i(parse_err),
+      .clear_i(seq_clear),
+      .job_valid_i(copy_valid),
+      .job_bank_i(copy_bank),
+      .job_take_o(copy_take),
+      .bank_o(copy_front_bank),
+      .abort_i(copy_abort),
       .head_valid_i(head_valid),
       .head_i(head),
       .pop_count_o(pop_count),
-      .lines_i(rsp_count_q),
+      .lines_i(rsp_count_q[copy_front_bank]),
       .lit_line_o(lit_line),
+      .lit_bank_o(lit_bank),
       .lit_win_i(lit_win),
       .line_room_i(line_room),
       .line_valid_o(copy_line_valid),
       .line_idx_o(copy_line_idx),
       .line_data_o(copy_line_data),
       .busy_o(copy_busy),
-      .done_o(copy_done)
+      .done_o(copy_done),
+      .done_bank_o(copy_done_bank)
   );
 
-  // raw copy path
+  // raw copy path, for the back job only
   logic  raw_push;
   logic  line_push_ready;
   line_t line_push_data;
 
-  assign raw_push = (state_q == EngRun) && !lz4_q && !bad_q && (raw_count_q < rsp_count_q) &&
-                    line_push_ready;
+  assign raw_push = slot_busy_q[back_q] && !slot_q[back_q].lz4 && !slot_q[back_q].bad &&
+                    (raw_count_q < rsp_count_q[back_q]) && line_push_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_count_q <= '0;
-    end else if (start_i) begin
+    end else if (finish) begin
       raw_count_q <= '0;
     end else if (raw_push) begin
       raw_count_q <= raw_count_q + 5'd1;
@@ -272,14 +366,15 @@ module jg_dcmp_engine #(
   end
 
   always_comb begin
-    line_push_data       = '0;
-    line_push_data.entry = entry_q;
-    if (lz4_q) begin
-      line_push_data.line = copy_line_idx;
-      line_push_data.data = copy_line_data;
+    line_push_data = '0;
+    if (copy_line_valid) begin
+      line_push_data.entry = slot_q[lit_bank].entry;
+      line_push_data.line  = copy_line_idx;
+      line_push_data.data  = copy_line_data;
     end else begin
-      line_push_data.line = raw_count_q[3:0];
-      line_push_data.data = inbuf_q[raw_count_q[3:0]];
+      line_push_data.entry = slot_q[back_q].entry;
+      line_push_data.line  = raw_count_q[3:0];
+      line_push_data.data  = inbuf_q[back_q][raw_count_q[3:0]];
     end
   end
 
@@ -298,35 +393,69 @@ module jg_dcmp_engine #(
       .count_o(line_count)
   );
 
-  // completion
-  assign fail     = bad_q || (lz4_q && parse_err);
-  assign finished = lz4_q ? copy_done : (raw_count_q == 5'(LinesPerGranule));
-  assign drained  = (rsp_count_q == req_count_q) && (line_count == '0) && !copy_busy && !line_held_i;
-
-  always_comb begin
-    done_o       = '0;
-    done_o.entry = entry_q;
-    done_o.tag   = tag_q;
-    done_o.err   = err_q;
+  // completion of the back job
+  // Lines leave in order, so the line 15 accepted at the port first since the back job began is
+  // its last. The count holds a second one when the next job ends while a done waits. A failed
+  // job has no next job behind it and drains every line instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lasts_q <= '0;
+    end else begin
+      lasts_q <= lasts_q + 2'(line_last_i) - 2'(finish && !back_fail);
+    end
   end
 
-  assign done_valid_o = state_q == EngDone;
-  assign busy_o       = state_q != EngIdle;
-  assign idle_next_o  = ((state_q == EngIdle) && !start_i) || ((state_q == EngDone) && done_take_i);
+  assign back_fail = slot_q[back_q].bad || slot_err_q[back_q];
+  assign back_ok = slot_q[back_q].lz4 ? copied_q[back_q] : (raw_count_q == 5'(LinesPerGranule));
+  assign back_drained = back_fail ?
+      ((rsp_count_q[back_q] == req_count_q[back_q]) && (line_count == '0) && !copy_busy &&
+       !line_held_i && !copy_take) :
+      (lasts_q != '0);
+  assign finish = slot_busy_q[back_q] && (back_fail || back_ok) && back_drained && !done_valid_q;
+
+  // a failed job leaves its sequences queued and the copy stopped, so both are cleared
+  assign seq_clear = finish && back_fail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+    end else if (finish) begin
+      done_valid_q <= 1'b1;
+      done_q.entry <= slot_q[back_q].entry;
+      done_q.tag   <= slot_q[back_q].tag;
+      done_q.err   <= back_fail;
+    end else if (done_take_i) begin
+      done_valid_q <= 1'b0;
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o       = done_q;
+  assign busy_o       = (slot_busy_q != '0) || done_valid_q;
 
 `ifndef SYNTHESIS
-  a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == EngIdle);
+  a_start_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> accept);
   a_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> rsp_count_q < req_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_i |-> rsp_count_q[rsp_bank] < req_count_q[rsp_bank]);
   a_line_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_line_valid |-> line_push_ready);
   a_one_line_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(copy_line_valid && raw_push));
   a_req_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_take_i |-> req_valid_o);
-  a_parse_before_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lz4_q && copy_done |-> parse_done);
+  a_back_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_busy_q != '0 |-> slot_busy_q[back_q]);
+  a_copy_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    copy_line_valid |-> slot_busy_q[lit_bank] && handed_q[lit_bank]);
+  a_lasts_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lasts_q <= 2'd2);
+  a_done_after_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> !done_valid_q);
 
   // cover points
   cp_raw_copy :
@@ -336,7 +465,10 @@ module jg_dcmp_engine #(
   cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && job_bad);
   cp_error_drain :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == EngRun) && fail && !drained);
+    slot_busy_q[back_q] && back_fail && !back_drained);
+  cp_job_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_take && copy_bank == front_q &&
+    front_q != back_q);
 `endif
 
 endmodule

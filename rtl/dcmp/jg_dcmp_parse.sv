@@ -253,51 +253,74 @@ module jg_dcmp_parse (
   // the position loop starts and ends at flops and never selects lines. The window therefore
   // trails the position by a cycle, and the position can lie in its second line. A position
   // past the window, after a long literal run, waits one cycle for the window.
-  always_ff @(posedge clk_i) begin
-    win_q         <= scan_lines_i;
-    win_line_q    <= line_q;
-    length_rel_q  <= length - PosW'({line_q, 6'b0});
-    avail_rel_q   <= avail_from(lines_i, line_q, lines_i >= lines_total, length);
-    all_arrived_q <= lines_i >= lines_total;
-  end
+  logic [PosW-1:0] length_rel;
+  logic [PosW-1:0] avail_rel;
+
+  assign length_rel = length - PosW'({line_q, 6'b0});
+  assign avail_rel  = avail_from(lines_i, line_q, lines_i >= lines_total, length);
 
   // every byte of the window taken as the token of a short sequence
+  logic [WinBytes-1:0][7:0] next_tab_d;
+  logic [WinBytes-1:0]      last_tab_d;
+  logic [WinBytes-1:0]      ok_tab_d;
+
   always_comb begin
     for (int i = 0; i < WinBytes; i++) begin
       logic [3:0] lit_code;
       logic [3:0] match_code;
       logic [PosW-1:0] lit_end;
-      lit_code    = win_q[i][7:4];
-      match_code  = win_q[i][3:0];
-      lit_end     = PosW'(i + 1) + PosW'(lit_code);
-      next_tab[i] = 8'(i + 3) + 8'(lit_code);
-      last_tab[i] = lit_end == length_rel_q;
-      if (last_tab[i]) begin
-        ok_tab[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel_q);
+      lit_code      = scan_lines_i[i][7:4];
+      match_code    = scan_lines_i[i][3:0];
+      lit_end       = PosW'(i + 1) + PosW'(lit_code);
+      next_tab_d[i] = 8'(i + 3) + 8'(lit_code);
+      last_tab_d[i] = lit_end == length_rel;
+      if (last_tab_d[i]) begin
+        ok_tab_d[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel);
       end else begin
-        ok_tab[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
-                    (lit_end + PosW'(2) <= avail_rel_q);
+        ok_tab_d[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
+                      (lit_end + PosW'(2) <= avail_rel);
       end
     end
   end
 
-  // literal length and start for a token at every position of the first line, so the first slot
-  // only looks up where its offset lies, and the check stage takes both over
-  assign scan_ext = ext_table(win_q);
+  // literal length and start for a token at every position, so the first slot only looks up
+  // where its offset lies, and the check stage takes both over
+  ext_t [WinBytes-1:0] scan_ext_d;
+  logic [    PosW-1:0] len_tab_d  [WinBytes];
+  logic [    PosW-1:0] rel_tab_d  [WinBytes];
+  logic [    PosW-1:0] off_tab_d  [WinBytes];
+
+  assign scan_ext_d = ext_table(scan_lines_i);
 
   always_comb begin
     for (int i = 0; i < WinBytes; i++) begin
       ext_t lit_ext;
-      lit_ext = ext_at(scan_ext, PosW'(i + 1));
-      if (win_q[i][7:4] == 4'hf) begin
-        len_tab[i] = PosW'(15) + PosW'(lit_ext.sum);
-        rel_tab[i] = PosW'(i + 2) + PosW'(lit_ext.count);
+      lit_ext = ext_at(scan_ext_d, PosW'(i + 1));
+      if (scan_lines_i[i][7:4] == 4'hf) begin
+        len_tab_d[i] = PosW'(15) + PosW'(lit_ext.sum);
+        rel_tab_d[i] = PosW'(i + 2) + PosW'(lit_ext.count);
       end else begin
-        len_tab[i] = PosW'(win_q[i][7:4]);
-        rel_tab[i] = PosW'(i + 1);
+        len_tab_d[i] = PosW'(scan_lines_i[i][7:4]);
+        rel_tab_d[i] = PosW'(i + 1);
       end
-      off_tab[i] = rel_tab[i] + len_tab[i];
+      off_tab_d[i] = rel_tab_d[i] + len_tab_d[i];
     end
+  end
+
+  // the tables are registered with the window, so the position loop starts from them
+  always_ff @(posedge clk_i) begin
+    win_q         <= scan_lines_i;
+    win_line_q    <= line_q;
+    length_rel_q  <= length_rel;
+    avail_rel_q   <= avail_rel;
+    all_arrived_q <= lines_i >= lines_total;
+    next_tab      <= next_tab_d;
+    last_tab      <= last_tab_d;
+    ok_tab        <= ok_tab_d;
+    scan_ext      <= scan_ext_d;
+    len_tab       <= len_tab_d;
+    rel_tab       <= rel_tab_d;
+    off_tab       <= off_tab_d;
   end
 
   // the first slot takes any sequence, but one with extension bytes goes alone
