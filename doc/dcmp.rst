@@ -1,7 +1,7 @@
 Decompression unit
 ==================
 
-``jg_dcmp`` holds ``Cfg.NumDcmp`` LZ4 decoders (four in the shipped build). Each engine takes one decode job at a time, reads the stored block from the sub-block array into its own input buffer, and writes the 16 lines of the granule to the granule buffer in order, line 0 first. A job of format RAW is copied line by line without parsing. The engines share one sub-block read port, one line port and one done port. Dispatch works for any engine count from 1 up.
+``jg_dcmp`` holds ``Cfg.NumDcmp`` LZ4 decoders (four in the shipped build). Each engine reads the stored block of a decode job from the sub-block array into its input buffer, and writes the 16 lines of the granule to the granule buffer in order, line 0 first. A job of format RAW is copied line by line without parsing. An engine holds two jobs at once: the newer one is loaded and parsed while the older one is copied, so the copy stage runs from one granule into the next without a gap. The engines share one sub-block read port, one line port and one done port. Dispatch works for any engine count from 1 up.
 
 Ports
 -----
@@ -15,7 +15,7 @@ Ports
      - function
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in
-     - decode job (``jg_dcmp_job_t``). Ready is high while an engine is idle, and low in reset and in the first cycle after it.
+     - decode job (``jg_dcmp_job_t``). Ready is high while an engine can take a job, and low in reset and in the first cycle after it.
    * - ``sba_rd_valid_o``, ``sba_rd_ready_i``, ``sba_rd_addr_o``
      - out
      - 64-B read of sub-block ``ptr``, upper half when ``half`` is set
@@ -24,7 +24,7 @@ Ports
      - read data in request order, no backpressure
    * - ``line_valid_o``, ``line_ready_i``, ``line_o``
      - out
-     - decoded line (``jg_line_wr_t``) for the job's buffer entry
+     - decoded line (``jg_line_wr_t``) for the job's buffer entry, lines of one job in order
    * - ``done_valid_o``, ``done_ready_i``, ``done_o``
      - out
      - job completion with ``err``, sent after the job's last line has been accepted
@@ -38,28 +38,34 @@ Ports
 Jobs and clocks
 ---------------
 
-A job goes to the lowest-numbered idle engine. The engine is busy from that cycle until its done is taken. Each engine runs on its own gated clock (``jg_clk_gate``), enabled while it is busy, in the cycle a job is handed to it, and while ``cg_force_i`` is high. The clock is also enabled while ``rst_ni`` is low and in the first cycle after reset, so that a check sampled on the engine clock that spans a reset is closed by an edge in reset. ``clk_en_o`` shows these enables.
+A job goes to the lowest-numbered engine that can take one. An engine can take a job when it holds none, or when it holds one whose reads have all been issued and whose parse has found no error. The new job then goes to the other bank of the input buffer. The engine is busy from the first job's start until the done of its last job is taken.
+
+Every output that leaves the unit comes from a flop. The engines' acceptance is registered, so ``job_ready_o`` and the choice of engine are one cycle behind it, which costs nothing when jobs queue because acceptance only changes through a start. Lines and completions leave through register slices, and ``clk_en_o`` is registered.
+
+Each engine runs on its own gated clock (``jg_clk_gate``), enabled while it is busy, in the cycle a job is handed to it, and while ``cg_force_i`` is high. The clock is also enabled while ``rst_ni`` is low and in the first cycle after reset, so that a check sampled on the engine clock that spans a reset is closed by an edge in reset. ``clk_en_o`` shows these enables one cycle later.
 
 At the start of a job the engine checks the length. An LZ4 job needs a length of 1 to 1,024 bytes and a RAW job exactly 1,024. Any other length, or the format ZERO or TRIVIAL, ends the job with ``err`` and no reads.
 
 Sub-block reads
 ---------------
 
-An engine reads the ``ceil(length/64)`` halves of its block in order: half ``h`` is sub-block ``ptr[h/2]``, upper half when ``h`` is odd. The first half is requested in the cycle the job is taken, with the pointer taken straight from the job. A round-robin arbiter picks one engine request per cycle and passes it through a register slice to the port. The engine number of every read is kept in a 16-entry tracking queue, and the port is only requested while this queue has room. Responses are routed to the engine at the head of the queue. Because an engine holds its whole block, it always has room for the data it asks for.
+An engine reads the ``ceil(length/64)`` halves of its newer job's block in order: half ``h`` is sub-block ``ptr[h/2]``, upper half when ``h`` is odd. The first half is requested in the cycle the job is taken, with the pointer taken straight from the job. Responses fill the older job's bank first while it still waits for some. A round-robin arbiter picks one engine request per cycle and passes it through a register slice to the port. The engine number of every read is kept in a 16-entry tracking queue, and the port is only requested while this queue has room. Responses are routed to the engine at the head of the queue. Because an engine holds its whole block, it always has room for the data it asks for.
 
 Input buffer
 ------------
 
-Each engine keeps the stored block in 16 line registers of 64 B, written as the responses arrive. The parser and the copy stage each read two neighbouring lines at once. Lines that have not arrived read as zero at the scan stage.
+Each engine keeps two banks of 16 line registers of 64 B, one block in each, written as the responses arrive. The parser and the copy stage each read two neighbouring lines of their own job's bank at once. Lines that have not arrived read as zero at the scan stage, and a line that arrives in a cycle is passed to the scan window in that cycle.
 
 Parser
 ------
 
-The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later. The scan stage reads a 128-B window of two input lines at its own position, and the check stage keeps a registered copy of that window.
+The parser takes the LZ4 jobs of its engine in order, one at a time. A job that starts on an empty engine is parsed from its first cycle, and a job loaded behind another waits until that parse has ended. The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later.
 
-The scan stage decodes every byte of its window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone. Starting at its position it follows this table for up to four sequences per cycle. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier.
+The scan window is a register of two input lines (128 B), loaded in every cycle from the line of the scan position, together with tables that decode every byte of the window. The position loop therefore runs from flops through table lookups only and never selects lines. Because the window follows the position one cycle late, the position can lie in either line of the window. A position past the window, after a literal run of more than a line, waits one cycle for the window.
 
-The check stage decodes each taken sequence and checks every rule of the block format (see Errors). Only the first slot has a full decoder. The other slots hold short sequences, so their output positions are the first slot's end plus the sums of their token lengths. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
+The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. From its position the scan stage follows these tables for up to five sequences per cycle, no more than two lookups deep for the fifth. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length and start of its token from the tables and the extension of its match from the window. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
+
+The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's extension lengths and output length from the scan stage. The other slots hold short sequences, so their output positions are the check stage's output position plus the first slot's output length and the sums of their token lengths. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
 
 A queued sequence holds absolute positions rather than lengths:
 
@@ -86,30 +92,30 @@ A queued sequence holds absolute positions rather than lengths:
      - 1
      - last sequence of the block
 
-The queue holds 16 sequences in a shift register, so the oldest five are read straight from flops. The scan stage runs only while the queue has room for the four sequences it may take and for those the check stage holds.
+The queue is a ring of 32 sequences with head and tail pointers, so neither a push nor the copy stage's pop count moves data. The copy stage reads the five oldest entries from the head pointer. The scan stage runs only while the queue has room for the five sequences it may take and for those the check stage holds. The sequences of the next job follow the last sequence of the current one in the queue, and the copy stage ignores every entry behind a last sequence.
 
 Copy stage
 ----------
 
-The copy stage builds one 16-B output word per cycle in two steps.
+The copy stage builds one 16-B output word per cycle in two steps. It is handed the LZ4 jobs of its engine in order and takes the next one in the cycle the last word of the current one leaves the front step.
 
-The front step looks at the first five queued sequences. For word ``w`` every byte ``16*w + j`` belongs to the first sequence whose ``out_end`` lies past it, and it is a literal byte when it lies before that sequence's ``match_start``. These tests compare the upper bits of the positions with ``w`` and the lower bits with the constant ``j``, so no running sums are formed. Because every match is at least 4 B long and a literal run that is queued alone is longer than 50 B, five sequences always cover the word. A literal byte takes the input address ``lit_end - match_start + 16*w + j``. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset of at most ``j``) copies that earlier byte. The chain of such copies is resolved by four rounds of pointer doubling on the byte index alone, and the index then selects the final source. The front step pops the sequences that end in the word.
+The front step looks at the first five queued sequences. For word ``w`` every byte ``16*w + j`` belongs to the first sequence whose ``out_end`` lies past it, and it is a literal byte when it lies before that sequence's ``match_start``. These tests compare the upper bits of the positions with ``w`` and the lower bits with the constant ``j``, so no running sums are formed. Every match is at least 4 B long, and a literal run that is queued alone is at least 3 B long and lies far in the input from the next one, so five sequences always cover the word. A literal byte takes the input address ``lit_end - match_start + 16*w + j``. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset of at most ``j``) copies that earlier byte. The front step pops the sequences that end in the word.
 
 The front step starts a word only when the literal bytes of the word have arrived. For each sequence in the word this is its ``lit_end``, or the address after byte 15 when its literals run past the word.
 
-The back step reads the sources and writes the word into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
+The back step first resolves the chains of copies inside the word by four rounds of pointer doubling on the byte index alone, and the index then selects the final source. It reads the sources and writes the word into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
 
 The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. Literal bytes are taken from the two input lines that start at the line of the word's first literal, which is found from the first sequence with literals in the word.
 
 RAW jobs
 --------
 
-A RAW job copies each input line to the line queue as soon as it has arrived, one line per cycle.
+A RAW job copies each input line to the line queue as soon as it has arrived and the job before it has ended, one line per cycle.
 
 Lines and completions
 ---------------------
 
-The line port takes the head of one engine's line queue at a time, chosen round-robin, and keeps that choice while ``line_ready_i`` is low. Completions pass through their own arbiter and register slice. An engine sends done when its last line has been accepted, every read it issued has returned, and its copy stage is empty.
+The line port is fed from a register slice, which takes the head of one engine's line queue per cycle, chosen round-robin. The slice records the engine of each line it holds. Completions pass through their own arbiter and register slice. An engine ends its older job when the port has accepted that job's line 15. Lines leave an engine in order, so the first line 15 accepted since the job became the older one is its own. The done is then held in the engine until the completion arbiter takes it.
 
 Errors
 ------
@@ -137,7 +143,7 @@ A block is malformed, and its job ends with ``err``, in each of these cases:
    * - length overflow
      - four extension bytes of 255 in one length
 
-Lines decoded before the error was found may already have been written. The engine stops reading, waits for the reads it has issued, drains its line queue and sends done with ``err``. It never writes a line index past 15 or a line of another entry.
+Lines decoded before the error was found may already have been written. The engine stops reading and takes no further job. Once the failed job is the older one, the engine waits for the reads it has issued and for every line of the engine to leave the unit, sends done with ``err``, and clears its sequence queue and copy stage. It never writes a line index past 15 or a line of another entry.
 
 The lz4 library's ``LZ4_decompress_safe`` accepts an offset of 0. The unit rejects it.
 

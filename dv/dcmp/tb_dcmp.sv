@@ -17,7 +17,7 @@ module tb_dcmp;
   localparam real TargetRate = 16.0;
   localparam int unsigned GranulePeriod = 64;
   localparam int unsigned DrainBudget = 64;
-  localparam int unsigned SustainRounds = 3;
+  localparam int unsigned SustainRounds = 4;
 
   `include "jg_lz4_dpi.svh"
 
@@ -604,15 +604,17 @@ module tb_dcmp;
     $display("LATENCY %s worst %s %.2f", label, worst_name, worst_rate);
   endtask
 
-  // Sustained rate: every case is queued as back-to-back jobs with every port ready. Job j and
-  // job j - Engines end on the same engine in turn, so the cycles between their last lines are
-  // one granule period of that engine. The first round only fills the engines and is skipped.
+  // Sustained rate: every case is queued as back-to-back jobs with every port ready. Between the
+  // k-th and the (k + 2 Engines)-th last line every engine turns two granules, so half of that
+  // span is one granule period of an engine. Spans that start in the first round are skipped,
+  // because that round only fills the engines.
   task automatic sustain(string test, string label, int list[$]);
     int worst;
     string worst_name;
     int copies;
-    int period;
+    int span;
     int rep[$];
+    longint ends[$];
     longint first;
     longint last;
     longint bytes;
@@ -627,16 +629,23 @@ module tb_dcmp;
       repeat (copies) rep.push_back(list[k]);
       clear_records();
       run_cases(test, rep, 1'b0);
-      for (int j = Engines; j < recs.size(); j++) begin
-        if (!recs[j].finished || !recs[j-Engines].finished) continue;
-        period = int'(recs[j].t_last_line - recs[j-Engines].t_last_line);
-        if (period > worst) begin
-          worst      = period;
+      ends.delete();
+      foreach (recs[r]) begin
+        if (recs[r].finished) ends.push_back(recs[r].t_last_line);
+      end
+      ends.sort();
+      if (ends.size() != copies) begin
+        fail(test, $sformatf("%s %0d of %0d jobs ended", cases[list[k]].name, ends.size(), copies));
+      end
+      for (int j = Engines; j + 2 * Engines < ends.size(); j++) begin
+        span = int'(ends[j+2*Engines] - ends[j]);
+        if (span > 2 * worst) begin
+          worst      = (span + 1) / 2;
           worst_name = cases[list[k]].name;
         end
-        if (period > int'(GranulePeriod)) begin
-          fail(test, $sformatf("%s %0d cycles per granule per engine", cases[list[k]].name,
-                               period));
+        if (span > 2 * int'(GranulePeriod)) begin
+          fail(test, $sformatf("%s %0d cycles for two granules per engine", cases[list[k]].name,
+                               span));
           break;
         end
       end

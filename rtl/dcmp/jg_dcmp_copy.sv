@@ -16,6 +16,7 @@ module jg_dcmp_copy
     output logic [                   3:0]      lit_line_o,
     output logic                               lit_bank_o,
     input  logic [          WinBytes-1:0][7:0] lit_win_i,
+    output logic                               line_bank_o,
     input  logic                               line_room_i,
     output logic                               line_valid_o,
     output logic [                   3:0]      line_idx_o,
@@ -77,9 +78,11 @@ module jg_dcmp_copy
   logic [CopySeqs-1:0] head_valid;
 
   always_comb begin
-    head_valid[0] = head_valid_i[0];
-    for (int i = 1; i < CopySeqs; i++) begin
-      head_valid[i] = head_valid_i[i] && head_valid[i-1] && !head_i[i-1].last;
+    logic after_last;
+    after_last = 1'b0;
+    for (int i = 0; i < CopySeqs; i++) begin
+      head_valid[i] = head_valid_i[i] && !after_last;
+      after_last    = after_last || head_i[i].last;
     end
   end
 
@@ -170,8 +173,7 @@ module jg_dcmp_copy
 
   // The next job is taken in the cycle the last word of the current one goes, so jobs follow
   // each other with no gap. Each job's literals come from its own input buffer bank.
-  assign job_take_o = job_valid_i && !clear_i &&
-                      (!active_q || (go && (word_q == 7'(WordsPerGranule - 1))));
+  assign job_take_o = job_valid_i && (!active_q || (go && (word_q == 7'(WordsPerGranule - 1))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +204,7 @@ module jg_dcmp_copy
   desc_t                       desc_next  [WordBytes];
   logic  [                5:0] c2_row_q   [ CopySeqs];
   logic  [                3:0] c2_bnd_q   [ CopySeqs];
-  logic  [                3:0] c2_line_q;
+  logic  [  WinBytes-1:0][7:0] c2_lit_q;
   logic                        c2_bank_q;
   logic                        done_q;
   logic                        done_bank_q;
@@ -231,7 +233,7 @@ module jg_dcmp_copy
     c2_word_q <= word_q[5:0];
     c2_desc_q <= desc;
     c2_link_q <= link_first;
-    c2_line_q <= lit_line;
+    c2_lit_q  <= lit_win_i;
     c2_bank_q <= bank_q;
     done_bank_q <= c2_bank_q;
     for (int i = 0; i < CopySeqs; i++) begin
@@ -270,7 +272,7 @@ module jg_dcmp_copy
       logic [PortW-1:0] port;
       port = PortW'(desc_next[j].sel[6:4]);
       if (desc_next[j].kind == SrcLit) begin
-        out_word[j] = lit_win_i[desc_next[j].sel];
+        out_word[j] = c2_lit_q[desc_next[j].sel];
       end else if (desc_next[j].sel[6:4] < 3'(CopySeqs)) begin
         out_word[j] = port_data[port][desc_next[j].sel[3:0]];
       end else begin
@@ -288,8 +290,11 @@ module jg_dcmp_copy
     end
   end
 
-  assign lit_line_o   = c2_line_q;
-  assign lit_bank_o   = c2_bank_q;
+  // the literal lines are read in the front step and registered, to keep the line select out of
+  // the back step
+  assign lit_line_o   = lit_line;
+  assign lit_bank_o   = bank_q;
+  assign line_bank_o  = c2_bank_q;
   assign line_valid_o = c2_valid_q && (c2_word_q[1:0] == 2'd3);
   assign line_idx_o   = c2_word_q[5:2];
   assign line_data_o  = {out_word, line_q[2], line_q[1], line_q[0]};

@@ -76,6 +76,11 @@ module jg_dcmp_engine #(
   logic                                   parse_done;
   logic                                   parse_err;
   logic                                   front_done;
+  logic                                   front_err;
+  logic                                   parse_bank_q;
+  logic       [Banks-1:0]                 parse_started_q;
+  logic                                   parse_bank;
+  logic                                   parse_err_here;
   logic                                   accept;
   logic                                   rsp_bank;
   logic                                   back_fail;
@@ -99,20 +104,63 @@ module jg_dcmp_engine #(
 
   // a new job takes the free bank, the back bank when the engine is empty
   assign start_bank  = (slot_busy_q == '0) ? back_q : !front_q;
-  assign parse_start = start_i && job_lz4 && !job_bad;
+  // The parser takes the LZ4 jobs in order. A job started on an empty engine is parsed from its
+  // first cycle, and a job loaded behind another one waits until that parse has ended.
+  logic parse_active;
+  logic [Banks-1:0] parse_ready;
 
-  // The front is done once every read is issued and, for LZ4, the parse has ended cleanly. A
-  // parse can end before the last literals have arrived.
+  assign parse_active = parse_started_q[parse_bank_q] && slot_busy_q[parse_bank_q] &&
+                        !parse_done && !parse_err;
+
   always_comb begin
-    slot_t front;
-    front = slot_q[front_q];
-    if (front.bad) begin
-      front_done = 1'b1;
-    end else begin
-      front_done = (req_count_q[front_q] == front.lines_total) &&
-                   (!front.lz4 || (parse_done && !parse_err));
+    logic back_parsed;
+    back_parsed = !slot_q[back_q].lz4 || slot_q[back_q].bad ||
+                  (parse_started_q[back_q] && !parse_active && !parse_err);
+    for (int b = 0; b < Banks; b++) begin
+      parse_ready[b] = slot_busy_q[b] && slot_q[b].lz4 && !slot_q[b].bad &&
+                       !parse_started_q[b] && !parse_active &&
+                       ((1'(b) == back_q) || back_parsed);
     end
   end
+
+  always_comb begin
+    parse_start = 1'b0;
+    parse_bank  = parse_bank_q;
+    if (start_i && (slot_busy_q == '0)) begin
+      parse_start = job_lz4 && !job_bad;
+      parse_bank  = start_bank;
+    end else if (parse_ready[back_q]) begin
+      parse_start = 1'b1;
+      parse_bank  = back_q;
+    end else if (parse_ready[front_q]) begin
+      parse_start = 1'b1;
+      parse_bank  = front_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parse_bank_q    <= 1'b0;
+      parse_started_q <= '0;
+    end else begin
+      if (finish) begin
+        parse_started_q[back_q] <= 1'b0;
+      end
+      if (start_i) begin
+        parse_started_q[start_bank] <= 1'b0;
+      end
+      if (parse_start) begin
+        parse_bank_q <= parse_bank;
+        parse_started_q[parse_bank] <= 1'b1;
+      end
+    end
+  end
+
+  assign parse_err_here = parse_err && parse_started_q[parse_bank_q] && slot_busy_q[parse_bank_q];
+
+  // the front is done once every read is issued, so the next job can load into the other bank
+  assign front_err  = slot_err_q[front_q] || (parse_err_here && (parse_bank_q == front_q));
+  assign front_done = (req_count_q[front_q] == slot_q[front_q].lines_total) && !front_err;
 
   // Acceptance only turns true through state and false through a start, so a ready registered
   // from this cycle's value is still true in the next.
@@ -134,8 +182,8 @@ module jg_dcmp_engine #(
         slot_err_q[back_q]  <= 1'b0;
         back_q              <= !back_q;
       end
-      if (parse_err && slot_busy_q[front_q] && slot_q[front_q].lz4) begin
-        slot_err_q[front_q] <= 1'b1;
+      if (parse_err_here) begin
+        slot_err_q[parse_bank_q] <= 1'b1;
       end
       if (start_i) begin
         slot_busy_q[start_bank] <= 1'b1;
@@ -158,17 +206,15 @@ module jg_dcmp_engine #(
 
   // sub-block reads, all of the front job
   logic [3:0] req_half;
-  slot_t      front_slot;
 
-  assign front_slot = slot_q[front_q];
-  assign req_half   = req_count_q[front_q][3:0];
+  assign req_half = req_count_q[front_q][3:0];
 
   // the first half is requested in the cycle the job is taken, straight from the job
   assign req_valid_o = (slot_busy_q[front_q] && !slot_err_q[front_q] &&
-                        !(parse_err && front_slot.lz4) &&
-                        (req_count_q[front_q] < front_slot.lines_total)) ||
+                        !front_err &&
+                        (req_count_q[front_q] < slot_q[front_q].lines_total)) ||
                        (start_i && !job_bad);
-  assign req_addr_o.ptr = start_i ? job_i.ptr[0] : front_slot.ptr[req_half[3:1]];
+  assign req_addr_o.ptr = start_i ? job_i.ptr[0] : slot_q[front_q].ptr[req_half[3:1]];
   assign req_addr_o.half = !start_i && req_half[0];
 
   // responses come in request order, so they fill the back job before the front one
@@ -216,7 +262,7 @@ module jg_dcmp_engine #(
   // The parser loads its window register from two lines at its line register. A line that
   // arrives in this cycle is taken from the response, and lines not yet written read as zero,
   // so the parser never sees stale bytes.
-  assign rsp_front = rsp_valid_i && (rsp_bank == front_q);
+  assign rsp_front = rsp_valid_i && (rsp_bank == parse_bank_q);
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -224,22 +270,22 @@ module jg_dcmp_engine #(
       line = parse_line + 5'(k);
       parse_win[k*LineBytes+:LineBytes] = '0;
       if (line < 5'(LinesPerGranule)) begin
-        if (rsp_front && rsp_count_q[front_q] == line) begin
+        if (rsp_front && rsp_count_q[parse_bank_q] == line) begin
           parse_win[k*LineBytes+:LineBytes] = rsp_data_i;
-        end else if (line < rsp_count_q[front_q]) begin
-          parse_win[k*LineBytes+:LineBytes] = inbuf_q[front_q][line[3:0]];
+        end else if (line < rsp_count_q[parse_bank_q]) begin
+          parse_win[k*LineBytes+:LineBytes] = inbuf_q[parse_bank_q][line[3:0]];
         end
       end
     end
   end
 
-  assign parse_lines = rsp_count_q[front_q] + 5'(rsp_front);
+  assign parse_lines = rsp_count_q[parse_bank_q] + 5'(rsp_front);
 
   jg_dcmp_parse u_parse (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(parse_start),
-      .length_i(front_slot.length),
+      .length_i(slot_q[parse_bank_q].length),
       .lines_i(parse_lines),
       .scan_line_o(parse_line),
       .scan_lines_i(parse_win),
@@ -274,6 +320,7 @@ module jg_dcmp_engine #(
   logic                       copy_abort;
   logic [           3:0]      lit_line;
   logic                       lit_bank;
+  logic                       line_bank;
   logic [  WinBytes-1:0][7:0] lit_win;
   logic                       line_room;
   logic                       copy_line_valid;
@@ -284,17 +331,21 @@ module jg_dcmp_engine #(
   logic                       copy_done_bank;
   logic [LineCountW-1:0]      line_count;
 
-  function automatic logic copyable(input slot_t slot, input logic busy, input logic err);
-    return busy && slot.lz4 && !slot.bad && !err;
-  endfunction
+  // nothing is handed over while a failed back job waits to end, because its end clears the copy
+  logic [Banks-1:0] copyable;
 
   always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      copyable[b] = slot_busy_q[b] && slot_q[b].lz4 && !slot_q[b].bad && !slot_err_q[b];
+    end
     copy_valid = 1'b0;
     copy_bank  = back_q;
-    if (!handed_q[back_q]) begin
-      copy_valid = copyable(slot_q[back_q], slot_busy_q[back_q], slot_err_q[back_q]);
+    if (slot_busy_q[back_q] && back_fail) begin
+      copy_valid = 1'b0;
+    end else if (!handed_q[back_q]) begin
+      copy_valid = copyable[back_q];
     end else if (front_q != back_q && !handed_q[front_q] && slot_q[back_q].lz4) begin
-      copy_valid = copyable(slot_q[front_q], slot_busy_q[front_q], slot_err_q[front_q]);
+      copy_valid = copyable[front_q];
       copy_bank  = front_q;
     end
   end
@@ -317,8 +368,9 @@ module jg_dcmp_engine #(
     end
   end
 
-  // the error of the front job stops the copy in the cycle its bad sequence is queued
-  assign copy_abort = slot_err_q[copy_front_bank] || (parse_err && (copy_front_bank == front_q));
+  // the error of a job stops its copy in the cycle its bad sequence is queued
+  assign copy_abort = slot_err_q[copy_front_bank] ||
+                      (parse_err_here && (copy_front_bank == parse_bank_q));
   assign lit_win    = {inbuf_q[lit_bank][lit_line+4'd1], inbuf_q[lit_bank][lit_line]};
   assign line_room  = (line_count + LineCountW'(copy_line_valid)) < LineCountW'(LineDepth);
 
@@ -337,6 +389,7 @@ module jg_dcmp_engine #(
       .lines_i(rsp_count_q[copy_front_bank]),
       .lit_line_o(lit_line),
       .lit_bank_o(lit_bank),
+      .line_bank_o(line_bank),
       .lit_win_i(lit_win),
       .line_room_i(line_room),
       .line_valid_o(copy_line_valid),
@@ -368,7 +421,7 @@ module jg_dcmp_engine #(
   always_comb begin
     line_push_data = '0;
     if (copy_line_valid) begin
-      line_push_data.entry = slot_q[lit_bank].entry;
+      line_push_data.entry = slot_q[line_bank].entry;
       line_push_data.line  = copy_line_idx;
       line_push_data.data  = copy_line_data;
     end else begin
@@ -409,7 +462,7 @@ module jg_dcmp_engine #(
   assign back_ok = slot_q[back_q].lz4 ? copied_q[back_q] : (raw_count_q == 5'(LinesPerGranule));
   assign back_drained = back_fail ?
       ((rsp_count_q[back_q] == req_count_q[back_q]) && (line_count == '0) && !copy_busy &&
-       !line_held_i && !copy_take) :
+       !line_held_i) :
       (lasts_q != '0);
   assign finish = slot_busy_q[back_q] && (back_fail || back_ok) && back_drained && !done_valid_q;
 
@@ -451,7 +504,7 @@ module jg_dcmp_engine #(
     slot_busy_q != '0 |-> slot_busy_q[back_q]);
   a_copy_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    copy_line_valid |-> slot_busy_q[lit_bank] && handed_q[lit_bank]);
+    copy_line_valid |-> slot_busy_q[line_bank] && handed_q[line_bank]);
   a_lasts_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lasts_q <= 2'd2);
   a_done_after_take :

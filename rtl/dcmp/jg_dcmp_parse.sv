@@ -222,6 +222,7 @@ module jg_dcmp_parse (
   logic                       err_q;
 
   logic [  WinBytes-1:0][7:0] next_tab;
+  logic [  WinBytes-1:0][7:0] next2_tab;
   logic [  WinBytes-1:0]      last_tab;
   logic [  WinBytes-1:0]      ok_tab;
   ext_t [  WinBytes-1:0]      scan_ext;
@@ -229,7 +230,6 @@ module jg_dcmp_parse (
   logic [      PosW-1:0]      rel_next;
   logic                       done_next;
   logic                       in_window;
-  logic [      PosW-1:0]      off_tab          [  WinBytes];
   logic [      PosW-1:0]      len_tab          [  WinBytes];
   logic [      PosW-1:0]      rel_tab          [  WinBytes];
   logic [      PosW-1:0]      first_next;
@@ -243,6 +243,7 @@ module jg_dcmp_parse (
   logic                       first_simple;
   logic [ParseSlots-1:0]      take;
   logic [           7:0]      scan_q           [ParseSlots];
+  logic [           7:0]      chain_at         [ParseSlots+1];
   logic [     FreeW-1:0]      pending;
   logic                       go;
 
@@ -261,6 +262,7 @@ module jg_dcmp_parse (
 
   // every byte of the window taken as the token of a short sequence
   logic [WinBytes-1:0][7:0] next_tab_d;
+  logic [WinBytes-1:0][7:0] next2_tab_d;
   logic [WinBytes-1:0]      last_tab_d;
   logic [WinBytes-1:0]      ok_tab_d;
 
@@ -273,6 +275,10 @@ module jg_dcmp_parse (
       match_code    = scan_lines_i[i][3:0];
       lit_end       = PosW'(i + 1) + PosW'(lit_code);
       next_tab_d[i] = 8'(i + 3) + 8'(lit_code);
+      next2_tab_d[i] = next_tab_d[i] + 8'd3;
+      if (i + 3 + int'(lit_code) < WinBytes) begin
+        next2_tab_d[i] = next2_tab_d[i] + 8'(scan_lines_i[i+3+int'(lit_code)][7:4]);
+      end
       last_tab_d[i] = lit_end == length_rel;
       if (last_tab_d[i]) begin
         ok_tab_d[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel);
@@ -288,22 +294,18 @@ module jg_dcmp_parse (
   ext_t [WinBytes-1:0] scan_ext_d;
   logic [    PosW-1:0] len_tab_d  [WinBytes];
   logic [    PosW-1:0] rel_tab_d  [WinBytes];
-  logic [    PosW-1:0] off_tab_d  [WinBytes];
 
   assign scan_ext_d = ext_table(scan_lines_i);
 
   always_comb begin
     for (int i = 0; i < WinBytes; i++) begin
-      ext_t lit_ext;
-      lit_ext = ext_at(scan_ext_d, PosW'(i + 1));
       if (scan_lines_i[i][7:4] == 4'hf) begin
-        len_tab_d[i] = PosW'(15) + PosW'(lit_ext.sum);
-        rel_tab_d[i] = PosW'(i + 2) + PosW'(lit_ext.count);
+        len_tab_d[i] = PosW'(15) + PosW'(ext_at(scan_ext_d, PosW'(i + 1)).sum);
+        rel_tab_d[i] = PosW'(i + 2) + PosW'(ext_at(scan_ext_d, PosW'(i + 1)).count);
       end else begin
         len_tab_d[i] = PosW'(scan_lines_i[i][7:4]);
         rel_tab_d[i] = PosW'(i + 1);
       end
-      off_tab_d[i] = rel_tab_d[i] + len_tab_d[i];
     end
   end
 
@@ -315,12 +317,12 @@ module jg_dcmp_parse (
     avail_rel_q   <= avail_rel;
     all_arrived_q <= lines_i >= lines_total;
     next_tab      <= next_tab_d;
+    next2_tab     <= next2_tab_d;
     last_tab      <= last_tab_d;
     ok_tab        <= ok_tab_d;
     scan_ext      <= scan_ext_d;
     len_tab       <= len_tab_d;
     rel_tab       <= rel_tab_d;
-    off_tab       <= off_tab_d;
   end
 
   // the first slot takes any sequence, but one with extension bytes goes alone
@@ -331,7 +333,7 @@ module jg_dcmp_parse (
       first_need       = '0;
       first_match_code = match_code_q;
     end else begin
-      off_rel          = off_tab[pos_q[6:0]];
+      off_rel          = rel_tab[pos_q[6:0]] + len_tab[pos_q[6:0]];
       first_need       = rel_tab[pos_q[6:0]];
       first_match_code = win_q[pos_q[6:0]][3:0];
     end
@@ -347,6 +349,23 @@ module jg_dcmp_parse (
         first_next = off_rel + PosW'(2);
       end
       first_need = first_next;
+    end
+  end
+
+  // Output bytes before each slot, from the first slot's output length and the token lengths of
+  // the short slots between, so the check stage adds one number to its output position.
+  logic [PosW-1:0] slot_pre[ParseSlots];
+
+  always_comb begin
+    logic [PosW-1:0] sum;
+    sum = first_out_len;
+    for (int k = 0; k < ParseSlots; k++) begin
+      logic [7:0] token;
+      token       = win_q[chain_at[k][6:0]];
+      slot_pre[k] = sum;
+      if (k > 0) begin
+        sum = sum + PosW'(token[7:4]) + PosW'(token[3:0]) + PosW'(4);
+      end
     end
   end
 
@@ -368,19 +387,23 @@ module jg_dcmp_parse (
               (seq_free_i >= FreeW'(ParseSlots) + pending) &&
               (first_simple || all_arrived_q || first_need <= avail_rel_q);
 
-  // the chain is built without go, which only arrives late through the first slot's decode
+  // The chain is built without go, which only arrives late through the first slot's decode. The
+  // token after next comes from its own table, so the position of slot k is two lookups deep
+  // at most for k up to 4.
   always_comb begin
-    logic [7:0] at;
-    logic       more;
-    at   = {1'b0, pos_q[6:0]};
+    logic more;
+    chain_at[0] = {1'b0, pos_q[6:0]};
+    chain_at[1] = next_tab[pos_q[6:0]];
+    for (int k = 2; k <= ParseSlots; k++) begin
+      chain_at[k] = next2_tab[chain_at[k-2][6:0]];
+    end
     more = 1'b1;
     for (int k = 0; k < ParseSlots; k++) begin
       if (k > 0) begin
-        more = more && (k > 1 || first_simple) && !last_tab[at[6:0]];
-        at   = next_tab[at[6:0]];
-        more = more && !at[7] && ok_tab[at[6:0]];
+        more = more && (k > 1 || first_simple) && !last_tab[chain_at[k-1][6:0]] &&
+               !chain_at[k][7] && ok_tab[chain_at[k][6:0]];
       end
-      scan_q[k] = at;
+      scan_q[k] = chain_at[k];
       chain[k]  = more;
       take[k]   = go && more;
     end
@@ -395,8 +418,8 @@ module jg_dcmp_parse (
       done_next = 1'b0;
       for (int k = 0; k < ParseSlots; k++) begin
         if (chain[k]) begin
-          rel_next  = PosW'(next_tab[scan_q[k][6:0]]);
-          done_next = last_tab[scan_q[k][6:0]];
+          rel_next  = PosW'(chain_at[k+1]);
+          done_next = last_tab[chain_at[k][6:0]];
         end
       end
     end
@@ -449,6 +472,7 @@ module jg_dcmp_parse (
 
   ext_t                        check_lit_ext_q;
   logic  [      PosW-1:0]      check_out_len_q;
+  logic  [      PosW-1:0]      check_pre_q        [ParseSlots];
   ext_t                        check_match_ext_q;
 
   slot_t                       check_first;
@@ -486,9 +510,6 @@ module jg_dcmp_parse (
   // first slot's output length, which the scan stage works out, and their token lengths. No
   // chain runs through every slot's decode.
   always_comb begin
-    logic [7:0] token;
-    logic [6:0] short_sum;
-    short_sum = '0;
     for (int k = 0; k < ParseSlots; k++) begin
       if (k == 0) begin
         slot[k] = check_first;
@@ -502,7 +523,7 @@ module jg_dcmp_parse (
           },
           check_base_q,
           length,
-          out_pos_q + check_out_len_q + PosW'(short_sum),
+          out_pos_q + check_pre_q[k],
           1'b0,
           check_match_code_q,
           1'b1,
@@ -510,8 +531,6 @@ module jg_dcmp_parse (
           '0,
           '0
         );
-        token = byte_at(check_win_q, {4'b0, check_q_q[k]});
-        short_sum = short_sum + 7'(token[7:4]) + 7'(token[3:0]) + 7'd4;
       end
       bad[k]        = check_take_q[k] && slot[k].err;
       push_seq_o[k] = slot[k].seq;
@@ -561,6 +580,7 @@ module jg_dcmp_parse (
     check_lit_ext_q    <= first_lit_ext;
     check_match_ext_q  <= first_ext;
     check_out_len_q    <= first_out_len;
+    check_pre_q        <= slot_pre;
     for (int k = 0; k < ParseSlots; k++) begin
       check_q_q[k] <= scan_q[k];
     end

@@ -5,9 +5,9 @@ package jg_dcmp_pkg;
   localparam int unsigned WordBytes = 16;
   localparam int unsigned WordsPerGranule = 64;
   localparam int unsigned WordIdxW = 6;
-  localparam int unsigned ParseSlots = 4;
+  localparam int unsigned ParseSlots = 5;
   localparam int unsigned CopySeqs = 5;
-  localparam int unsigned SeqDepth = 16;
+  localparam int unsigned SeqDepth = 32;
   localparam int unsigned ExtBytes = 4;
 
   // end-of-block rules for a 1 KB granule
