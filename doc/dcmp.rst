@@ -103,9 +103,9 @@ The front step looks at the first five queued sequences. For word ``w`` every by
 
 The front step starts a word only when the literal bytes of the word have arrived. For each sequence in the word this is its ``lit_end``, or the address after byte 15 when its literals run past the word.
 
-The back step first resolves the chains of copies inside the word by four rounds of pointer doubling on the byte index alone, and the index then selects the final source. It reads the sources and writes the word into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
+The back step reads every byte's own source, a literal or a history byte, and beside it resolves the chains of copies inside the word by four rounds of pointer doubling on the byte index alone. Each byte then takes the byte that its chain ends at. The word is written into the history and into the line being assembled. The literal bytes come from two input lines that the front step reads and registers. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
 
-The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. Literal bytes are taken from the two input lines that start at the line of the word's first literal, which is found from the first sequence with literals in the word.
+The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. The two input lines for the literals start at the line of the word's first literal, which is found from the first sequence with literals in the word.
 
 RAW jobs
 --------
@@ -150,50 +150,65 @@ The lz4 library's ``LZ4_decompress_safe`` accepts an offset of 0. The unit rejec
 Throughput and latency
 ----------------------
 
-The figures below were measured with ``make test`` (testbench ``tb_dcmp``, the same with four engines and with one), one job at a time, with every port ready on every cycle and a sub-block latency of 2 cycles. The rate from first data is 1,024 B divided by the cycles from the first sub-block response to the acceptance of the last line, both counted. The line-to-line rate is 960 B divided by the cycles from the first line to the last.
+The figures below were measured with ``make test`` (testbench ``tb_dcmp``, suites ``dcmp_e4`` and ``dcmp_e1`` with four engines and with one), with every port ready on every cycle and a sub-block latency of 2 cycles.
+
+The sustained rate is measured with every valid case queued as 20 back-to-back jobs (five per engine with four engines). Between the k-th and the (k + 2 ``NumDcmp``)-th last line every engine turns two granules, so half that span is one granule period of an engine. Spans that start in the first round of jobs are skipped, and the worst span of every case is checked. The tests ``dcmp_rate``, ``dcmp_review_worst`` and ``dcmp_short_sequences`` fail when any case takes more than 64 cycles per granule per engine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 16 14 16 16
+   :widths: 40 10 25 25
 
    * - cases
      - count
-     - B/cycle from first data (mean, min)
-     - B/cycle line to line (min)
-     - first data to last line (max, cycles)
-     - job to last line (max, cycles)
+     - worst cycles per granule per engine
+     - bytes per cycle, whole list queued, four engines
    * - corpus granules, LZ4
      - 152
-     - 14.8, 14.63
-     - 16.00
-     - 70
-     - 74
+     - 64
+     - 63.6
    * - corpus granules, RAW
      - 51
-     - 56.9, 56.89
-     - 64.00
-     - 18
-     - 22
+     - 64
+     - 63.5
    * - hand-built valid blocks
      - 54
-     - 14.8, 14.63
-     - 16.00
-     - 70
-     - 74
+     - 64
+     - 60.9
+
+With one engine the worst case is also 64 cycles per granule on every list. Four engines deliver 64 B per cycle on every block. A RAW granule with four engines is bound by the shared sub-block port, which then moves one 64-B half per cycle. The list figures include the cycles that fill the engines at the start, and the hand-built list holds short error-free blocks of very different kinds next to each other. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B.
+
+The single-job latency is measured with one job at a time, from the cycle the job is accepted to the cycle its last line is accepted, both counted:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 25 25
+
+   * - cases
+     - count
+     - job to last line (max, cycles)
+     - first data to first line (max, cycles)
+   * - corpus granules, LZ4
+     - 152
+     - 75
+     - 10
+   * - corpus granules, RAW
+     - 51
+     - 23
+     - 3
+   * - hand-built valid blocks
+     - 54
+     - 75
+     - 10
    * - 128 literals, then 111 matches of 8 B from 16-B aligned sources
      - 1
-     - 14.84
-     - 16.00
-     - 69
-     - 73
+     - 74
+     - 9
    * - 1 literal and a 4-B or 5-B match per sequence, and 4-B matches without literals
      - 3
-     - 14.84
-     - 16.00
-     - 69
-     - 73
+     - 74
+     - 9
 
-The copy stage writes one word in every cycle on every valid block tested, so the line-to-line rate is 16 B per cycle on all of them. The first line is accepted 8 or 9 cycles after the first sub-block data, and done follows the first line by 63 cycles. The rate from first data therefore stays below 16 B per cycle on every LZ4 block, because it includes these cycles before the first line. The first data arrives 4 cycles after the job is taken. The blocks that take 9 cycles to their first line start with a sequence that has extension bytes, which the scan stage takes alone.
+The first data arrives 4 cycles after the job is taken. A line is written every four cycles once the first has left, so 60 cycles pass from the first line to the last. The first line leaves 9 cycles after the first data: one cycle each for the scan, the check and the sequence queue, four words in the copy stage, and one cycle each in the engine's line queue and the unit's line slice. Blocks that start with a sequence whose bytes run into the second line wait one cycle more. Because the copy stage writes 16 B per cycle, the last line cannot leave earlier than 64 cycles after the first word, which with these pipeline stages gives 74 cycles.
 
 Synthesis
 ---------

@@ -201,7 +201,6 @@ module jg_dcmp_copy
   desc_t                       c2_desc_q  [WordBytes];
   logic  [                3:0] c2_link_q  [WordBytes];
   logic  [                3:0] link       [WordBytes];
-  desc_t                       desc_next  [WordBytes];
   logic  [                5:0] c2_row_q   [ CopySeqs];
   logic  [                3:0] c2_bnd_q   [ CopySeqs];
   logic  [  WinBytes-1:0][7:0] c2_lit_q;
@@ -243,8 +242,10 @@ module jg_dcmp_copy
   end
 
   // A match that overlaps its own word copies an earlier byte of it. The chain of such copies
-  // is followed by pointer doubling on the byte index in the back step, beside the history reads,
-  // to keep it off the front step's loop.
+  // is followed by pointer doubling on the byte index in the back step, and every byte's own
+  // source is read beside it, so the doubling only picks one of the word's bytes at the end.
+  word_t direct;
+
   always_comb begin
     logic [3:0] hop[WordBytes];
     link = c2_link_q;
@@ -253,9 +254,6 @@ module jg_dcmp_copy
       for (int j = 0; j < WordBytes; j++) begin
         link[j] = hop[hop[j]];
       end
-    end
-    for (int j = 0; j < WordBytes; j++) begin
-      desc_next[j] = c2_desc_q[link[j]];
     end
   end
 
@@ -270,14 +268,17 @@ module jg_dcmp_copy
     end
     for (int j = 0; j < WordBytes; j++) begin
       logic [PortW-1:0] port;
-      port = PortW'(desc_next[j].sel[6:4]);
-      if (desc_next[j].kind == SrcLit) begin
-        out_word[j] = c2_lit_q[desc_next[j].sel];
-      end else if (desc_next[j].sel[6:4] < 3'(CopySeqs)) begin
-        out_word[j] = port_data[port][desc_next[j].sel[3:0]];
+      port = PortW'(c2_desc_q[j].sel[6:4]);
+      if (c2_desc_q[j].kind == SrcLit) begin
+        direct[j] = c2_lit_q[c2_desc_q[j].sel];
+      end else if (c2_desc_q[j].sel[6:4] < 3'(CopySeqs)) begin
+        direct[j] = port_data[port][c2_desc_q[j].sel[3:0]];
       end else begin
-        out_word[j] = '0;
+        direct[j] = '0;
       end
+    end
+    for (int j = 0; j < WordBytes; j++) begin
+      out_word[j] = direct[link[j]];
     end
   end
 
@@ -303,6 +304,14 @@ module jg_dcmp_copy
   assign done_bank_o  = done_bank_q;
 
 `ifndef SYNTHESIS
+  desc_t desc_next[WordBytes];
+
+  always_comb begin
+    for (int j = 0; j < WordBytes; j++) begin
+      desc_next[j] = c2_desc_q[link[j]];
+    end
+  end
+
   for (genvar j = 0; j < WordBytes; j++) begin : g_chk
     a_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

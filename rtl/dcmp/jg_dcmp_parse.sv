@@ -223,11 +223,14 @@ module jg_dcmp_parse (
 
   logic [  WinBytes-1:0][7:0] next_tab;
   logic [  WinBytes-1:0][7:0] next2_tab;
+  logic [  WinBytes-1:0][5:0] olen_tab;
+  logic [  WinBytes-1:0][5:0] olen2_tab;
   logic [  WinBytes-1:0]      last_tab;
   logic [  WinBytes-1:0]      ok_tab;
   ext_t [  WinBytes-1:0]      scan_ext;
   logic [ParseSlots-1:0]      chain;
-  logic [      PosW-1:0]      rel_next;
+  logic [           4:0]      line_next;
+  logic [      PosW-1:0]      pos_next;
   logic                       done_next;
   logic                       in_window;
   logic [      PosW-1:0]      len_tab          [  WinBytes];
@@ -263,6 +266,8 @@ module jg_dcmp_parse (
   // every byte of the window taken as the token of a short sequence
   logic [WinBytes-1:0][7:0] next_tab_d;
   logic [WinBytes-1:0][7:0] next2_tab_d;
+  logic [WinBytes-1:0][5:0] olen_tab_d;
+  logic [WinBytes-1:0][5:0] olen2_tab_d;
   logic [WinBytes-1:0]      last_tab_d;
   logic [WinBytes-1:0]      ok_tab_d;
 
@@ -276,8 +281,12 @@ module jg_dcmp_parse (
       lit_end       = PosW'(i + 1) + PosW'(lit_code);
       next_tab_d[i] = 8'(i + 3) + 8'(lit_code);
       next2_tab_d[i] = next_tab_d[i] + 8'd3;
+      olen_tab_d[i] = 6'(lit_code) + 6'(match_code) + 6'd4;
+      olen2_tab_d[i] = olen_tab_d[i] + 6'd4;
       if (i + 3 + int'(lit_code) < WinBytes) begin
         next2_tab_d[i] = next2_tab_d[i] + 8'(scan_lines_i[i+3+int'(lit_code)][7:4]);
+        olen2_tab_d[i] = olen2_tab_d[i] + 6'(scan_lines_i[i+3+int'(lit_code)][7:4]) +
+                         6'(scan_lines_i[i+3+int'(lit_code)][3:0]);
       end
       last_tab_d[i] = lit_end == length_rel;
       if (last_tab_d[i]) begin
@@ -318,6 +327,8 @@ module jg_dcmp_parse (
     all_arrived_q <= lines_i >= lines_total;
     next_tab      <= next_tab_d;
     next2_tab     <= next2_tab_d;
+    olen_tab      <= olen_tab_d;
+    olen2_tab     <= olen2_tab_d;
     last_tab      <= last_tab_d;
     ok_tab        <= ok_tab_d;
     scan_ext      <= scan_ext_d;
@@ -352,20 +363,23 @@ module jg_dcmp_parse (
     end
   end
 
-  // Output bytes before each slot, from the first slot's output length and the token lengths of
-  // the short slots between, so the check stage adds one number to its output position.
+  // Output bytes before each slot, from the first slot's output length and the output lengths of
+  // the short slots between, which the tables give for one token and for two in a row. The check
+  // stage then adds one number to its output position.
   logic [PosW-1:0] slot_pre[ParseSlots];
 
   always_comb begin
-    logic [PosW-1:0] sum;
-    sum = first_out_len;
+    logic [5:0] one;
+    logic [6:0] two;
+    one = olen_tab[chain_at[1][6:0]];
+    two = 7'(olen2_tab[chain_at[1][6:0]]);
     for (int k = 0; k < ParseSlots; k++) begin
-      logic [7:0] token;
-      token       = win_q[chain_at[k][6:0]];
-      slot_pre[k] = sum;
-      if (k > 0) begin
-        sum = sum + PosW'(token[7:4]) + PosW'(token[3:0]) + PosW'(4);
-      end
+      case (k)
+        0, 1: slot_pre[k] = first_out_len;
+        2: slot_pre[k] = first_out_len + PosW'(one);
+        3: slot_pre[k] = first_out_len + PosW'(two);
+        default: slot_pre[k] = first_out_len + PosW'(one) + PosW'(olen2_tab[chain_at[2][6:0]]);
+      endcase
     end
   end
 
@@ -409,16 +423,27 @@ module jg_dcmp_parse (
     end
   end
 
+  // The next line and position are formed for every candidate before the choice, so the add
+  // of the window line and the position's own line stay off the end of the loop.
+  logic [4:0] line_plus[4];
+
   always_comb begin
-    if (!first_simple) begin
-      rel_next  = first_next;
-      done_next = first_last;
-    end else begin
-      rel_next  = '0;
-      done_next = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      line_plus[n] = win_line_q + 5'(n);
+    end
+  end
+
+  always_comb begin
+    logic [PosW-7:0] pos_line;
+    pos_line  = pos_q[PosW-1:6];
+    line_next = win_line_q + 5'(first_next[PosW-1:6]);
+    pos_next  = {first_next[PosW-1:6] - pos_line, first_next[5:0]};
+    done_next = first_last;
+    if (first_simple) begin
       for (int k = 0; k < ParseSlots; k++) begin
         if (chain[k]) begin
-          rel_next  = PosW'(chain_at[k+1]);
+          line_next = line_plus[chain_at[k+1][7:6]];
+          pos_next  = {(PosW - 8)'(0), chain_at[k+1][7:6] - {1'b0, pos_q[6]}, chain_at[k+1][5:0]};
           done_next = last_tab[chain_at[k][6:0]];
         end
       end
@@ -445,8 +470,8 @@ module jg_dcmp_parse (
     end else begin
       win_valid_q <= 1'b1;
       if (go) begin
-        line_q       <= win_line_q + 5'(rel_next[PosW-1:6]);
-        pos_q        <= {rel_next[PosW-1:6] - pos_q[PosW-1:6], rel_next[5:0]};
+        line_q       <= line_next;
+        pos_q        <= pos_next;
         scan_done_q  <= done_next;
         at_offset_q  <= !first_simple && first_split;
         match_code_q <= first_match_code;

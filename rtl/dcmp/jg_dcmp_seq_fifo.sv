@@ -18,11 +18,13 @@ module jg_dcmp_seq_fifo #(
 
   localparam int unsigned PtrW = $clog2(Depth);
 
-  // a ring with head and tail pointers, so neither the pushes nor the late pop count move data
+  // A ring with head and tail pointers, so neither the pushes nor the late pop count move data.
+  // The pointers carry a wrap bit and the count is their difference, so the pop count only
+  // feeds one add.
   jg_dcmp_pkg::seq_t [Depth-1:0] mem_q;
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] rd_ptr_q;
+  logic [CountW-1:0] wr_ptr_q;
+  logic [CountW-1:0] count;
   logic [CountW-1:0] push_count;
 
   // pushes are a prefix of the slots
@@ -37,33 +39,31 @@ module jg_dcmp_seq_fifo #(
 
   always_comb begin
     for (int i = 0; i < PopW; i++) begin
-      head_valid_o[i] = count_q > CountW'(i);
-      head_data_o[i]  = mem_q[rd_ptr_q+PtrW'(i)];
+      head_valid_o[i] = count > CountW'(i);
+      head_data_o[i]  = mem_q[rd_ptr_q[PtrW-1:0]+PtrW'(i)];
     end
   end
 
-  assign free_o = CountW'(Depth) - count_q;
+  assign count = wr_ptr_q - rd_ptr_q;
+  assign free_o  = CountW'(Depth) - count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
-      count_q  <= '0;
     end else if (clear_i) begin
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
-      count_q  <= '0;
     end else begin
-      rd_ptr_q <= rd_ptr_q + PtrW'(pop_count_i);
-      wr_ptr_q <= wr_ptr_q + PtrW'(push_count);
-      count_q  <= count_q - CountW'(pop_count_i) + push_count;
+      rd_ptr_q <= rd_ptr_q + CountW'(pop_count_i);
+      wr_ptr_q <= wr_ptr_q + push_count;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < PushW; i++) begin
       if (push_i[i]) begin
-        mem_q[wr_ptr_q+PtrW'(i)] <= push_data_i[i];
+        mem_q[wr_ptr_q[PtrW-1:0]+PtrW'(i)] <= push_data_i[i];
       end
     end
   end
@@ -75,10 +75,9 @@ module jg_dcmp_seq_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |-> push_count <= free_o);
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clear_i |-> CountW'(pop_count_i) <= count_q);
-  a_pointers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    PtrW'(wr_ptr_q - rd_ptr_q) == PtrW'(count_q));
+    !clear_i |-> CountW'(pop_count_i) <= count);
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count <= CountW'(Depth));
   a_power_of_two :
   assert property (@(posedge clk_i) disable iff (!rst_ni) Depth == (1 << PtrW));
 `endif
