@@ -38,7 +38,7 @@ Ports
 Jobs and clocks
 ---------------
 
-A job goes to the lowest-numbered engine that can take one. An engine can take a job when it holds none, or when it holds one whose reads have all been issued and whose parse has found no error. The new job then goes to the other bank of the input buffer. The engine is busy from the first job's start until the done of its last job is taken.
+A job goes to the lowest-numbered engine that can take one. An engine can take a job when it holds none, or when it holds one whose reads have all been issued and whose parse has found no error so far. The new job then goes to the other bank of the input buffer. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
 
 Every output that leaves the unit comes from a flop. The engines' acceptance is registered, so ``job_ready_o`` and the choice of engine are one cycle behind it, which costs nothing when jobs queue because acceptance only changes through a start. Lines and completions leave through register slices, and ``clk_en_o`` is registered.
 
@@ -54,7 +54,7 @@ An engine reads the ``ceil(length/64)`` halves of its newer job's block in order
 Input buffer
 ------------
 
-Each engine keeps two banks of 16 line registers of 64 B, one block in each, written as the responses arrive. The parser and the copy stage each read two neighbouring lines of their own job's bank at once. Lines that have not arrived read as zero at the scan stage, and a line that arrives in a cycle is passed to the scan window in that cycle.
+Each engine keeps two banks of 16 line registers of 64 B, one block in each, written as the responses arrive. The parser and the copy stage each read two neighbouring lines of their own job's bank at once. The scan window takes the line due next straight from the response port, so a line enters the window in the cycle it arrives. The scan stage reads no byte past the lines that have arrived.
 
 Parser
 ------
@@ -103,7 +103,7 @@ The front step looks at the first five queued sequences. For word ``w`` every by
 
 The front step starts a word only when the literal bytes of the word have arrived. For each sequence in the word this is its ``lit_end``, or the address after byte 15 when its literals run past the word.
 
-The back step reads every byte's own source, a literal or a history byte, and beside it resolves the chains of copies inside the word by four rounds of pointer doubling on the byte index alone. Each byte then takes the byte that its chain ends at. The word is written into the history and into the line being assembled. The literal bytes come from two input lines that the front step reads and registers. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
+The back step reads every byte's own source, a literal or a history byte, and beside it resolves the chains of copies inside the word by four rounds of pointer doubling on the byte index alone. Each byte then takes the byte that its chain ends at. The word is written into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
 
 The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. The two input lines for the literals start at the line of the word's first literal, which is found from the first sequence with literals in the word.
 
@@ -209,6 +209,61 @@ The single-job latency is measured with one job at a time, from the cycle the jo
      - 9
 
 The first data arrives 4 cycles after the job is taken. A line is written every four cycles once the first has left, so 60 cycles pass from the first line to the last. The first line leaves 9 cycles after the first data: one cycle each for the scan, the check and the sequence queue, four words in the copy stage, and one cycle each in the engine's line queue and the unit's line slice. Blocks that start with a sequence whose bytes run into the second line wait one cycle more. Because the copy stage writes 16 B per cycle, the last line cannot leave earlier than 64 cycles after the first word, which with these pipeline stages gives 74 cycles.
+
+Cover points
+------------
+
+The cover points below are SVA ``cover property`` statements at the end of the module that holds their signals. They stand for the decoder points of the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - cover point
+     - module
+     - test plan point
+   * - ``cp_overlap_match``
+     - parse
+     - back-reference that overlaps its own output (match longer than its offset)
+   * - ``cp_overlap_in_word``
+     - copy
+     - overlapping back-reference resolved inside one output word
+   * - ``cp_match_start_limit``
+     - parse
+     - match near the end of a block, starting at byte 1,012
+   * - ``cp_match_end_limit``
+     - parse
+     - match near the end of a block, ending at byte 1,019
+   * - ``cp_block_error``
+     - parse
+     - malformed block found by the check stage
+   * - ``cp_error_drain``
+     - engine
+     - malformed block, engine waiting for its reads and lines before done
+   * - ``cp_job_refused``
+     - engine
+     - malformed job refused on its length or format
+   * - ``cp_raw_copy``
+     - engine
+     - RAW copy of a whole granule
+   * - ``cp_lit_extension``, ``cp_lit_extension_255``
+     - parse
+     - extended literal length, and one with an extension byte of 255
+   * - ``cp_match_extension``
+     - parse
+     - extended match length
+   * - ``cp_split_literals``
+     - parse
+     - literal run past the scan window, queued alone
+   * - ``cp_window_jump``
+     - parse
+     - scan position past the window after a long literal run
+   * - ``cp_five_sequences``
+     - copy
+     - five sequences in one output word
+   * - ``cp_job_overlap``
+     - engine
+     - copy stage handed from one job to the next
 
 Synthesis
 ---------

@@ -16,7 +16,6 @@ module jg_dcmp_copy
     output logic [                   3:0]      lit_line_o,
     output logic                               lit_bank_o,
     input  logic [          WinBytes-1:0][7:0] lit_win_i,
-    output logic                               line_bank_o,
     input  logic                               line_room_i,
     output logic                               line_valid_o,
     output logic [                   3:0]      line_idx_o,
@@ -202,8 +201,9 @@ module jg_dcmp_copy
   logic  [                3:0] c2_link_q  [WordBytes];
   logic  [                3:0] link       [WordBytes];
   logic  [                5:0] c2_row_q   [ CopySeqs];
-  logic  [                3:0] c2_bnd_q   [ CopySeqs];
-  logic  [  WinBytes-1:0][7:0] c2_lit_q;
+  logic  [                5:0] c2_row1_q  [ CopySeqs];
+  logic  [WordBytes-1:0]       c2_roll_q  [ CopySeqs];
+  logic  [                3:0] c2_line_q;
   logic                        c2_bank_q;
   logic                        done_q;
   logic                        done_bank_q;
@@ -232,12 +232,15 @@ module jg_dcmp_copy
     c2_word_q <= word_q[5:0];
     c2_desc_q <= desc;
     c2_link_q <= link_first;
-    c2_lit_q  <= lit_win_i;
+    c2_line_q <= lit_line;
     c2_bank_q <= bank_q;
     done_bank_q <= c2_bank_q;
     for (int i = 0; i < CopySeqs; i++) begin
-      c2_row_q[i] <= match_src[i][9:4];
-      c2_bnd_q[i] <= match_src[i][3:0];
+      c2_row_q[i]  <= match_src[i][9:4];
+      c2_row1_q[i] <= match_src[i][9:4] + 6'd1;
+      for (int b = 0; b < WordBytes; b++) begin
+        c2_roll_q[i][b] <= 4'(b) < match_src[i][3:0];
+      end
     end
   end
 
@@ -262,7 +265,7 @@ module jg_dcmp_copy
     for (int i = 0; i < CopySeqs; i++) begin
       for (int b = 0; b < WordBytes; b++) begin
         logic [5:0] row;
-        row = (4'(b) < c2_bnd_q[i]) ? c2_row_q[i] + 6'd1 : c2_row_q[i];
+        row = c2_roll_q[i][b] ? c2_row1_q[i] : c2_row_q[i];
         port_data[i][b] = hist_q[row][b];
       end
     end
@@ -270,7 +273,7 @@ module jg_dcmp_copy
       logic [PortW-1:0] port;
       port = PortW'(c2_desc_q[j].sel[6:4]);
       if (c2_desc_q[j].kind == SrcLit) begin
-        direct[j] = c2_lit_q[c2_desc_q[j].sel];
+        direct[j] = lit_win_i[c2_desc_q[j].sel];
       end else if (c2_desc_q[j].sel[6:4] < 3'(CopySeqs)) begin
         direct[j] = port_data[port][c2_desc_q[j].sel[3:0]];
       end else begin
@@ -291,11 +294,8 @@ module jg_dcmp_copy
     end
   end
 
-  // the literal lines are read in the front step and registered, to keep the line select out of
-  // the back step
-  assign lit_line_o   = lit_line;
-  assign lit_bank_o   = bank_q;
-  assign line_bank_o  = c2_bank_q;
+  assign lit_line_o   = c2_line_q;
+  assign lit_bank_o   = c2_bank_q;
   assign line_valid_o = c2_valid_q && (c2_word_q[1:0] == 2'd3);
   assign line_idx_o   = c2_word_q[5:2];
   assign line_data_o  = {out_word, line_q[2], line_q[1], line_q[0]};

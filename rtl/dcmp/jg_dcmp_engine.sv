@@ -162,8 +162,8 @@ module jg_dcmp_engine #(
   assign front_err  = slot_err_q[front_q] || (parse_err_here && (parse_bank_q == front_q));
   assign front_done = (req_count_q[front_q] == slot_q[front_q].lines_total) && !front_err;
 
-  // Acceptance only turns true through state and false through a start, so a ready registered
-  // from this cycle's value is still true in the next.
+  // Acceptance only turns true through state, and false through a start or a parse error of the
+  // front job, so a ready registered from this cycle's value still finds a free bank in the next.
   assign accept       = (slot_busy_q == '0) || ((slot_busy_q != '1) && front_done);
   assign ready_next_o = accept && !start_i;
 
@@ -259,9 +259,10 @@ module jg_dcmp_engine #(
   seq_t [  CopySeqs-1:0]      head;
   logic [      PopW-1:0]      pop_count;
 
-  // The parser loads its window register from two lines at its line register. A line that
-  // arrives in this cycle is taken from the response, and lines not yet written read as zero,
-  // so the parser never sees stale bytes.
+  // The parser loads its window register from two lines at its line register. The line due
+  // next is taken from the response port whether or not it is valid, which keeps the valid off
+  // the window's select. The parser reads no byte past the lines that have arrived, so stale
+  // or unset bytes there are never used.
   assign rsp_front = rsp_valid_i && (rsp_bank == parse_bank_q);
 
   always_comb begin
@@ -270,9 +271,9 @@ module jg_dcmp_engine #(
       line = parse_line + 5'(k);
       parse_win[k*LineBytes+:LineBytes] = '0;
       if (line < 5'(LinesPerGranule)) begin
-        if (rsp_front && rsp_count_q[parse_bank_q] == line) begin
+        if (rsp_count_q[parse_bank_q] == line) begin
           parse_win[k*LineBytes+:LineBytes] = rsp_data_i;
-        end else if (line < rsp_count_q[parse_bank_q]) begin
+        end else begin
           parse_win[k*LineBytes+:LineBytes] = inbuf_q[parse_bank_q][line[3:0]];
         end
       end
@@ -320,7 +321,6 @@ module jg_dcmp_engine #(
   logic                       copy_abort;
   logic [           3:0]      lit_line;
   logic                       lit_bank;
-  logic                       line_bank;
   logic [  WinBytes-1:0][7:0] lit_win;
   logic                       line_room;
   logic                       copy_line_valid;
@@ -389,7 +389,6 @@ module jg_dcmp_engine #(
       .lines_i(rsp_count_q[copy_front_bank]),
       .lit_line_o(lit_line),
       .lit_bank_o(lit_bank),
-      .line_bank_o(line_bank),
       .lit_win_i(lit_win),
       .line_room_i(line_room),
       .line_valid_o(copy_line_valid),
@@ -421,7 +420,7 @@ module jg_dcmp_engine #(
   always_comb begin
     line_push_data = '0;
     if (copy_line_valid) begin
-      line_push_data.entry = slot_q[line_bank].entry;
+      line_push_data.entry = slot_q[lit_bank].entry;
       line_push_data.line  = copy_line_idx;
       line_push_data.data  = copy_line_data;
     end else begin
@@ -488,8 +487,9 @@ module jg_dcmp_engine #(
   assign busy_o       = (slot_busy_q != '0) || done_valid_q;
 
 `ifndef SYNTHESIS
-  a_start_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> accept);
+  // an error found in the cycle after acceptance can meet a start, which is then queued behind it
+  a_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> slot_busy_q != '1);
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_i |-> rsp_count_q[rsp_bank] < req_count_q[rsp_bank]);
@@ -504,7 +504,7 @@ module jg_dcmp_engine #(
     slot_busy_q != '0 |-> slot_busy_q[back_q]);
   a_copy_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    copy_line_valid |-> slot_busy_q[line_bank] && handed_q[line_bank]);
+    copy_line_valid |-> slot_busy_q[lit_bank] && handed_q[lit_bank]);
   a_lasts_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lasts_q <= 2'd2);
   a_done_after_take :

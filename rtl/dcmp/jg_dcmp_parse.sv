@@ -235,6 +235,8 @@ module jg_dcmp_parse (
   logic                       in_window;
   logic [      PosW-1:0]      len_tab          [  WinBytes];
   logic [      PosW-1:0]      rel_tab          [  WinBytes];
+  logic [      PosW-1:0]      off_tab          [  WinBytes];
+  logic [  WinBytes-1:0][1:0] mext_tab;
   logic [      PosW-1:0]      first_next;
   logic [      PosW-1:0]      first_need;
   logic                       first_last;
@@ -303,6 +305,8 @@ module jg_dcmp_parse (
   ext_t [WinBytes-1:0] scan_ext_d;
   logic [    PosW-1:0] len_tab_d  [WinBytes];
   logic [    PosW-1:0] rel_tab_d  [WinBytes];
+  logic [    PosW-1:0] off_tab_d  [WinBytes];
+  logic [WinBytes-1:0][1:0] mext_tab_d;
 
   assign scan_ext_d = ext_table(scan_lines_i);
 
@@ -315,6 +319,8 @@ module jg_dcmp_parse (
         len_tab_d[i] = PosW'(scan_lines_i[i][7:4]);
         rel_tab_d[i] = PosW'(i + 1);
       end
+      off_tab_d[i]  = rel_tab_d[i] + len_tab_d[i];
+      mext_tab_d[i] = ext_at(scan_ext_d, PosW'(i + 2)).count;
     end
   end
 
@@ -334,6 +340,8 @@ module jg_dcmp_parse (
     scan_ext      <= scan_ext_d;
     len_tab       <= len_tab_d;
     rel_tab       <= rel_tab_d;
+    off_tab       <= off_tab_d;
+    mext_tab      <= mext_tab_d;
   end
 
   // the first slot takes any sequence, but one with extension bytes goes alone
@@ -344,7 +352,7 @@ module jg_dcmp_parse (
       first_need       = '0;
       first_match_code = match_code_q;
     end else begin
-      off_rel          = rel_tab[pos_q[6:0]] + len_tab[pos_q[6:0]];
+      off_rel          = off_tab[pos_q[6:0]];
       first_need       = rel_tab[pos_q[6:0]];
       first_match_code = win_q[pos_q[6:0]][3:0];
     end
@@ -353,9 +361,11 @@ module jg_dcmp_parse (
     first_last  = !at_offset_q && (off_rel == length_rel_q);
     first_split = !at_offset_q && !first_last && (off_rel > SplitRel);
     first_next  = off_rel;
+    // the loop reads only the extension count of the match, from a table of its own
     if (!first_last && !first_split) begin
       if (first_match_code == 4'hf) begin
-        first_next = off_rel + PosW'(first_ext.count) + PosW'(3);
+        first_next = off_rel + PosW'(3) +
+                     ((off_rel < PosW'(WinBytes)) ? PosW'(mext_tab[off_rel[6:0]]) : '0);
       end else begin
         first_next = off_rel + PosW'(2);
       end
@@ -363,9 +373,8 @@ module jg_dcmp_parse (
     end
   end
 
-  // Output bytes before each slot, from the first slot's output length and the output lengths of
-  // the short slots between, which the tables give for one token and for two in a row. The check
-  // stage then adds one number to its output position.
+  // Output bytes of the short slots before each slot, which the tables give for one token and for
+  // two in a row. The check stage adds them and the first slot's output length to its position.
   logic [PosW-1:0] slot_pre[ParseSlots];
 
   always_comb begin
@@ -375,10 +384,10 @@ module jg_dcmp_parse (
     two = 7'(olen2_tab[chain_at[1][6:0]]);
     for (int k = 0; k < ParseSlots; k++) begin
       case (k)
-        0, 1: slot_pre[k] = first_out_len;
-        2: slot_pre[k] = first_out_len + PosW'(one);
-        3: slot_pre[k] = first_out_len + PosW'(two);
-        default: slot_pre[k] = first_out_len + PosW'(one) + PosW'(olen2_tab[chain_at[2][6:0]]);
+        0, 1: slot_pre[k] = '0;
+        2: slot_pre[k] = PosW'(one);
+        3: slot_pre[k] = PosW'(two);
+        default: slot_pre[k] = PosW'(one) + PosW'(olen2_tab[chain_at[2][6:0]]);
       endcase
     end
   end
@@ -498,6 +507,7 @@ module jg_dcmp_parse (
   ext_t                        check_lit_ext_q;
   logic  [      PosW-1:0]      check_out_len_q;
   logic  [      PosW-1:0]      check_pre_q        [ParseSlots];
+  logic  [           3:0]      check_lit_q        [ParseSlots];
   ext_t                        check_match_ext_q;
 
   slot_t                       check_first;
@@ -548,13 +558,13 @@ module jg_dcmp_parse (
           },
           check_base_q,
           length,
-          out_pos_q + check_pre_q[k],
+          out_pos_q + check_out_len_q + check_pre_q[k],
           1'b0,
           check_match_code_q,
           1'b1,
-          1'b0,
-          '0,
-          '0
+          1'b1,
+          PosW'(check_lit_q[k]),
+          PosW'(check_q_q[k]) + PosW'(1)
         );
       end
       bad[k]        = check_take_q[k] && slot[k].err;
@@ -606,6 +616,9 @@ module jg_dcmp_parse (
     check_match_ext_q  <= first_ext;
     check_out_len_q    <= first_out_len;
     check_pre_q        <= slot_pre;
+    for (int k = 0; k < ParseSlots; k++) begin
+      check_lit_q[k] <= win_q[chain_at[k][6:0]][7:4];
+    end
     for (int k = 0; k < ParseSlots; k++) begin
       check_q_q[k] <= scan_q[k];
     end
