@@ -82,7 +82,8 @@ module jg_dcmp_parse (
       input logic [PosW-1:0] q, input logic [PosW-1:0] win_base,
       input logic [PosW-1:0] block_length, input logic [PosW-1:0] out_pos, input logic at_offset,
       input logic [3:0] match_code_saved, input logic short_only, input logic use_pre,
-      input logic [PosW-1:0] lit_len_pre, input logic [PosW-1:0] lit_rel_pre);
+      input logic [PosW-1:0] lit_len_pre, input logic [PosW-1:0] lit_rel_pre,
+      input logic [PosW-1:0] off_pre);
     slot_t            s;
     logic  [PosW-1:0] tok_abs;
     logic  [PosW-1:0] lit_rel;
@@ -131,8 +132,8 @@ module jg_dcmp_parse (
         lit_rel = lit_rel_pre;
       end
     end
-    lit_end           = win_base + lit_rel + lit_len;
-    off_rel           = lit_rel + lit_len;
+    off_rel           = (use_pre && !at_offset) ? off_pre : lit_rel + lit_len;
+    lit_end           = win_base + off_rel;
     match_start       = out_pos + lit_len;
     s.seq.lit_end     = 11'(lit_end);
     s.seq.match_start = 11'(match_start);
@@ -242,6 +243,7 @@ module jg_dcmp_parse (
   logic                       first_last;
   logic                       first_split;
   ext_t                       first_lit_ext;
+  logic [      PosW-1:0]      first_off;
   ext_t                       first_ext;
   logic [      PosW-1:0]      first_out_len;
   logic [           3:0]      first_match_code;
@@ -356,6 +358,7 @@ module jg_dcmp_parse (
       first_need       = rel_tab[pos_q[6:0]];
       first_match_code = win_q[pos_q[6:0]][3:0];
     end
+    first_off     = off_rel;
     first_lit_ext = ext_at(scan_ext, PosW'(pos_q[6:0]) + PosW'(1));
     first_ext   = ext_at(scan_ext, off_rel + PosW'(2));
     first_last  = !at_offset_q && (off_rel == length_rel_q);
@@ -508,6 +511,7 @@ module jg_dcmp_parse (
   logic  [      PosW-1:0]      check_out_len_q;
   logic  [      PosW-1:0]      check_pre_q        [ParseSlots];
   logic  [           3:0]      check_lit_q        [ParseSlots];
+  logic  [      PosW-1:0]      check_off_q        [ParseSlots];
   ext_t                        check_match_ext_q;
 
   slot_t                       check_first;
@@ -538,7 +542,8 @@ module jg_dcmp_parse (
       1'b0,
       1'b1,
       check_lit_len_q,
-      check_lit_rel_q
+      check_lit_rel_q,
+      check_off_q[0]
   );
 
   // The slots after the first have no extension bytes, so their output positions follow from the
@@ -564,7 +569,8 @@ module jg_dcmp_parse (
           1'b1,
           1'b1,
           PosW'(check_lit_q[k]),
-          PosW'(check_q_q[k]) + PosW'(1)
+          PosW'(check_q_q[k]) + PosW'(1),
+          check_off_q[k]
         );
       end
       bad[k]        = check_take_q[k] && slot[k].err;
@@ -616,8 +622,12 @@ module jg_dcmp_parse (
     check_match_ext_q  <= first_ext;
     check_out_len_q    <= first_out_len;
     check_pre_q        <= slot_pre;
+    check_off_q[0]     <= first_off;
     for (int k = 0; k < ParseSlots; k++) begin
       check_lit_q[k] <= win_q[chain_at[k][6:0]][7:4];
+      if (k > 0) begin
+        check_off_q[k] <= PosW'(chain_at[k+1]) - PosW'(2);
+      end
     end
     for (int k = 0; k < ParseSlots; k++) begin
       check_q_q[k] <= scan_q[k];

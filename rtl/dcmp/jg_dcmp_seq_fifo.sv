@@ -20,12 +20,15 @@ module jg_dcmp_seq_fifo #(
 
   // A ring with head and tail pointers, so neither the pushes nor the late pop count move data.
   // The pointers carry a wrap bit and the count is their difference, so the pop count only
-  // feeds one add.
+  // feeds one add. Each head entry has its own copy of its index, to split the read select's
+  // load.
   jg_dcmp_pkg::seq_t [Depth-1:0] mem_q;
   logic [CountW-1:0] rd_ptr_q;
   logic [CountW-1:0] wr_ptr_q;
   logic [CountW-1:0] count;
   logic [CountW-1:0] push_count;
+  logic [CountW-1:0] rd_next;
+  logic [PtrW-1:0] head_idx_q[PopW];
 
   // pushes are a prefix of the slots
   always_comb begin
@@ -40,23 +43,27 @@ module jg_dcmp_seq_fifo #(
   always_comb begin
     for (int i = 0; i < PopW; i++) begin
       head_valid_o[i] = count > CountW'(i);
-      head_data_o[i]  = mem_q[rd_ptr_q[PtrW-1:0]+PtrW'(i)];
+      head_data_o[i]  = mem_q[head_idx_q[i]];
     end
   end
 
-  assign count = wr_ptr_q - rd_ptr_q;
+  assign count   = wr_ptr_q - rd_ptr_q;
+  assign rd_next = clear_i ? '0 : rd_ptr_q + CountW'(pop_count_i);
   assign free_o  = CountW'(Depth) - count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
-    end else if (clear_i) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
+      for (int i = 0; i < PopW; i++) begin
+        head_idx_q[i] <= PtrW'(i);
+      end
     end else begin
-      rd_ptr_q <= rd_ptr_q + CountW'(pop_count_i);
-      wr_ptr_q <= wr_ptr_q + push_count;
+      rd_ptr_q <= rd_next;
+      wr_ptr_q <= clear_i ? '0 : wr_ptr_q + push_count;
+      for (int i = 0; i < PopW; i++) begin
+        head_idx_q[i] <= rd_next[PtrW-1:0] + PtrW'(i);
+      end
     end
   end
 
@@ -80,6 +87,11 @@ module jg_dcmp_seq_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) count <= CountW'(Depth));
   a_power_of_two :
   assert property (@(posedge clk_i) disable iff (!rst_ni) Depth == (1 << PtrW));
+  for (genvar i = 0; i < PopW; i++) begin : g_head
+    a_head_idx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_idx_q[i] == rd_ptr_q[PtrW-1:0] + PtrW'(i));
+  end
 `endif
 
 endmodule
