@@ -868,8 +868,9 @@ module tb_dcmp;
       set_knobs(100, 100, 100, 0, 2, 2);
       check_idle_enables("dcmp_clock_enable");
       clear_records();
+      // an engine holds two jobs, so twice as many jobs as engines keep every engine busy
       fork
-        run_cases("dcmp_clock_enable", list_granules[0:Engines-1], 1'b0);
+        run_cases("dcmp_clock_enable", list_granules[0:2*Engines-1], 1'b0);
       join_none
       repeat (12) @(posedge clk);
       if (clk_en != '1)

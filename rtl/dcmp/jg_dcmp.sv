@@ -36,10 +36,18 @@ module jg_dcmp #(
 
   typedef logic [EngIdxW-1:0] eng_idx_t;
 
+  // an engine number past the last engine, possible when the count is not a power of two, reads
+  // engine 0
+  function automatic eng_idx_t eng_of(input eng_idx_t idx);
+    return (int'(idx) < NumEng) ? idx : '0;
+  endfunction
+
   logic      [NumEng-1:0] eng_clk;
   logic      [NumEng-1:0] eng_en;
   logic      [NumEng-1:0] busy;
   logic      [NumEng-1:0] ready_next;
+  logic      [NumEng-1:0] empty_next;
+  logic      [NumEng-1:0] empty_q;
   logic      [NumEng-1:0] line_last;
   logic      [NumEng-1:0] free_q;
   logic      [NumEng-1:0] line_held;
@@ -66,15 +74,18 @@ module jg_dcmp #(
     end
   end
 
-  // dispatch to the lowest engine that can take a job
+  // dispatch to the lowest empty engine, else to the lowest engine that can take a second job
   // Ready and the free flags are registered from the engines' acceptance, so ready leaves the
-  // unit from a flop. Ready is low in reset and in the first cycle after it.
+  // unit from a flop. Ready is low in reset and in the first cycle after it. An empty engine goes
+  // first, because a second job waits for the copy of the first.
   logic job_ready_q;
 
   always_comb begin
+    logic [NumEng-1:0] pick;
+    pick  = (empty_q != '0) ? empty_q : free_q;
     start = '0;
     for (int e = NumEng - 1; e >= 0; e--) begin
-      if (free_q[e]) begin
+      if (pick[e]) begin
         start    = '0;
         start[e] = job_valid_i && job_ready_q;
       end
@@ -84,9 +95,11 @@ module jg_dcmp #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q      <= '0;
+      empty_q     <= '0;
       job_ready_q <= 1'b0;
     end else begin
       free_q      <= ready_next;
+      empty_q     <= empty_next;
       job_ready_q <= |ready_next;
     end
   end
@@ -119,6 +132,7 @@ module jg_dcmp #(
         .job_i(job_i),
         .busy_o(busy[e]),
         .ready_next_o(ready_next[e]),
+        .empty_next_o(empty_next[e]),
         .line_held_i(line_held[e]),
         .line_last_i(line_last[e]),
         .req_valid_o(req_valid[e]),
@@ -178,7 +192,7 @@ module jg_dcmp #(
       .rst_ni(rst_ni),
       .in_valid_i(req_push),
       .in_ready_o(req_skid_ready),
-      .in_data_i(req_addr[req_idx]),
+      .in_data_i(req_addr[eng_of(req_idx)]),
       .out_valid_o(sba_rd_valid_o),
       .out_ready_i(sba_rd_ready_i),
       .out_data_o(sba_rd_addr_o)
@@ -201,7 +215,7 @@ module jg_dcmp #(
 
   always_comb begin
     rsp_valid = '0;
-    rsp_valid[track_idx] = sba_rd_rsp_valid_i;
+    rsp_valid[eng_of(track_idx)] = sba_rd_rsp_valid_i;
   end
 
   // decoded lines, through a register slice with the engine of each line kept beside it
@@ -234,7 +248,7 @@ module jg_dcmp #(
 
   assign line_push = (|line_valid) && line_skid_ready;
   assign line_take = line_push ? line_gnt : '0;
-  assign line_in   = '{eng: line_idx, line: line[line_idx]};
+  assign line_in   = '{eng: line_idx, line: line[eng_of(line_idx)]};
 
   jg_skid #(
       .T(line_slot_t)
@@ -301,7 +315,7 @@ module jg_dcmp #(
       .rst_ni(rst_ni),
       .in_valid_i(done_push),
       .in_ready_o(done_skid_ready),
-      .in_data_i(done[done_idx]),
+      .in_data_i(done[eng_of(done_idx)]),
       .out_valid_o(done_valid_o),
       .out_ready_i(done_ready_i),
       .out_data_o(done_o)
@@ -337,7 +351,8 @@ module jg_dcmp #(
   a_rsp_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> track_valid);
   a_rsp_to_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> busy[track_idx]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sba_rd_rsp_valid_i |-> busy[eng_of(track_idx)]);
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
   a_start_free :

@@ -8,6 +8,7 @@ module jg_dcmp_copy
     input  logic                               job_bank_i,
     output logic                               job_take_o,
     output logic                               bank_o,
+    output logic                               late_o,
     input  logic                               abort_i,
     input  logic [          CopySeqs-1:0]      head_valid_i,
     input  seq_t [          CopySeqs-1:0]      head_i,
@@ -28,6 +29,7 @@ module jg_dcmp_copy
   localparam int unsigned PopW = $clog2(CopySeqs + 1);
   localparam int unsigned PortW = $clog2(CopySeqs);
   localparam int unsigned LinkRounds = $clog2(WordBytes);
+  localparam int unsigned LateWord = 52;
 
   typedef enum logic [1:0] {
     SrcLit  = 2'd0,
@@ -93,7 +95,7 @@ module jg_dcmp_copy
       match_here[i] = head_i[i].match_start[10:4] == word_q;
       match_after[i] = head_i[i].match_start[10:4] > word_q;
       rel_match[i] = signed'({1'b0, head_i[i].match_start}) - signed'({1'b0, word_base});
-      lit_base[i] = head_i[i].lit_end - head_i[i].match_start + word_base;
+      lit_base[i] = head_i[i].lit_delta + word_base;
       match_src[i] = word_base[9:0] - head_i[i].offset;
       reach[i] = head_valid[i] && (!end_here[i] || head_i[i].last);
       done_seq[i] = head_valid[i] &&
@@ -127,7 +129,7 @@ module jg_dcmp_copy
         first_line   = lit_base[0][9:6];
         lit_first[i] = in_word[0] && (rel_match[0] > 12'sd0);
       end else begin
-        first_line   = 4'((head_i[i].lit_end - head_i[i].match_start + head_i[i-1].out_end) >> 6);
+        first_line   = 4'((head_i[i].lit_delta + head_i[i-1].out_end) >> 6);
         lit_first[i] = in_word[i] && (head_i[i].match_start != head_i[i-1].out_end);
       end
       if (lit_first[i]) begin
@@ -193,6 +195,7 @@ module jg_dcmp_copy
   end
 
   assign bank_o = bank_q;
+  assign late_o = active_q && (word_q >= 7'(LateWord));
 
   // copy back
   logic                        c2_valid_q;

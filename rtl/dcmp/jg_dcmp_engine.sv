@@ -10,6 +10,7 @@ module jg_dcmp_engine #(
     input  job_t             job_i,
     output logic             busy_o,
     output logic             ready_next_o,
+    output logic             empty_next_o,
     input  logic             line_held_i,
     input  logic             line_last_i,
     output logic             req_valid_o,
@@ -158,14 +159,22 @@ module jg_dcmp_engine #(
 
   assign parse_err_here = parse_err && parse_started_q[parse_bank_q] && slot_busy_q[parse_bank_q];
 
-  // the front is done once every read is issued, so the next job can load into the other bank
+  // The front is done once every read is issued and, for LZ4, its copy has passed word 40, so
+  // the next job can load into the other bank. A job taken earlier would wait long for the copy,
+  // where an engine about to empty would serve it sooner.
+  logic copy_late;
+  logic copy_front_bank;
+
   assign front_err  = slot_err_q[front_q] || (parse_err_here && (parse_bank_q == front_q));
-  assign front_done = (req_count_q[front_q] == slot_q[front_q].lines_total) && !front_err;
+  assign front_done = (req_count_q[front_q] == slot_q[front_q].lines_total) && !front_err &&
+                      (!slot_q[front_q].lz4 || slot_q[front_q].bad ||
+                       (copy_late && (copy_front_bank == front_q)));
 
   // Acceptance only turns true through state, and false through a start or a parse error of the
   // front job, so a ready registered from this cycle's value still finds a free bank in the next.
   assign accept       = (slot_busy_q == '0) || ((slot_busy_q != '1) && front_done);
   assign ready_next_o = accept && !start_i;
+  assign empty_next_o = (slot_busy_q == '0) && !start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,7 +326,6 @@ module jg_dcmp_engine #(
   logic                       copy_valid;
   logic                       copy_bank;
   logic                       copy_take;
-  logic                       copy_front_bank;
   logic                       copy_abort;
   logic [           3:0]      lit_line;
   logic                       lit_bank;
@@ -382,6 +390,7 @@ module jg_dcmp_engine #(
       .job_bank_i(copy_bank),
       .job_take_o(copy_take),
       .bank_o(copy_front_bank),
+      .late_o(copy_late),
       .abort_i(copy_abort),
       .head_valid_i(head_valid),
       .head_i(head),

@@ -512,6 +512,7 @@ module jg_dcmp_parse (
   logic  [      PosW-1:0]      check_pre_q        [ParseSlots];
   logic  [           3:0]      check_lit_q        [ParseSlots];
   logic  [      PosW-1:0]      check_off_q        [ParseSlots];
+  logic  [      PosW-1:0]      check_delta_q      [ParseSlots];
   ext_t                        check_match_ext_q;
 
   slot_t                       check_first;
@@ -575,6 +576,11 @@ module jg_dcmp_parse (
       end
       bad[k]        = check_take_q[k] && slot[k].err;
       push_seq_o[k] = slot[k].seq;
+      if (k == 0) begin
+        push_seq_o[k].lit_delta = 11'(check_delta_q[k] - out_pos_q);
+      end else begin
+        push_seq_o[k].lit_delta = 11'(check_delta_q[k] - out_pos_q - check_out_len_q);
+      end
     end
   end
 
@@ -623,10 +629,12 @@ module jg_dcmp_parse (
     check_out_len_q    <= first_out_len;
     check_pre_q        <= slot_pre;
     check_off_q[0]     <= first_off;
+    check_delta_q[0]   <= base + (at_offset_q ? PosW'(pos_q[6:0]) : rel_tab[pos_q[6:0]]);
     for (int k = 0; k < ParseSlots; k++) begin
       check_lit_q[k] <= win_q[chain_at[k][6:0]][7:4];
       if (k > 0) begin
-        check_off_q[k] <= PosW'(chain_at[k+1]) - PosW'(2);
+        check_off_q[k]   <= PosW'(chain_at[k+1]) - PosW'(2);
+        check_delta_q[k] <= base + PosW'(chain_at[k]) + PosW'(1) - slot_pre[k];
       end
     end
     for (int k = 0; k < ParseSlots; k++) begin
@@ -649,6 +657,12 @@ module jg_dcmp_parse (
     done_q && !err_q |-> out_pos_q == PosW'(OutBytes));
   a_no_push_after_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q || err_q) |-> push_o == '0);
+  for (genvar k = 0; k < ParseSlots; k++) begin : g_delta
+    a_lit_delta :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_o[k] && !bad[k] |->
+      push_seq_o[k].lit_delta == push_seq_o[k].lit_end - push_seq_o[k].match_start);
+  end
   a_first_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_q && !err_q && !bad[0] |-> slot[0].out_next == out_pos_q + check_out_len_q);

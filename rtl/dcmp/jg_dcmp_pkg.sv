@@ -15,9 +15,12 @@ package jg_dcmp_pkg;
   localparam int unsigned MatchStartMax = OutBytes - 12;
   localparam int unsigned MatchEndMax = OutBytes - 5;
 
-  // literals then a match, either of them possibly empty, with absolute input and output positions
+  // Literals then a match, either of them possibly empty, with absolute input and output
+  // positions. The difference of the literal input and output positions is kept as well, modulo
+  // 2,048, so the copy stage finds a literal's input byte with one add.
   typedef struct packed {
     logic [10:0] lit_end;
+    logic [10:0] lit_delta;
     logic [10:0] match_start;
     logic [10:0] out_end;
     logic [9:0]  offset;
