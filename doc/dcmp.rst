@@ -38,7 +38,7 @@ Ports
 Jobs and clocks
 ---------------
 
-A job goes to the lowest-numbered engine that can take one. An engine can take a job when it holds none, or when it holds one whose reads have all been issued and whose parse has found no error so far. The new job then goes to the other bank of the input buffer. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
+A job goes to the lowest-numbered empty engine, and to the lowest-numbered engine that can take a second job when none is empty. An engine can take a second job when the one it holds has issued all its reads and has found no error so far, and, for LZ4, when its copy has passed word 52 of 64. The new job then goes to the other bank of the input buffer. A second job taken earlier would wait long for the copy, while an engine about to empty would serve it sooner, which matters when the host streams one ID. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
 
 Every output that leaves the unit comes from a flop. The engines' acceptance is registered, so ``job_ready_o`` and the choice of engine are one cycle behind it, which costs nothing when jobs queue because acceptance only changes through a start. Lines and completions leave through register slices, and ``clk_en_o`` is registered.
 
@@ -79,6 +79,9 @@ A queued sequence holds absolute positions rather than lengths:
    * - ``lit_end``
      - 11
      - input byte after the last literal
+   * - ``lit_delta``
+     - 11
+     - ``lit_end - match_start`` modulo 2,048, the input address of output byte 0 of the literals
    * - ``match_start``
      - 11
      - output byte where the match starts (the end of the literals)
@@ -99,7 +102,7 @@ Copy stage
 
 The copy stage builds one 16-B output word per cycle in two steps. It is handed the LZ4 jobs of its engine in order and takes the next one in the cycle the last word of the current one leaves the front step.
 
-The front step looks at the first five queued sequences. For word ``w`` every byte ``16*w + j`` belongs to the first sequence whose ``out_end`` lies past it, and it is a literal byte when it lies before that sequence's ``match_start``. These tests compare the upper bits of the positions with ``w`` and the lower bits with the constant ``j``, so no running sums are formed. Every match is at least 4 B long, and a literal run that is queued alone is at least 3 B long and lies far in the input from the next one, so five sequences always cover the word. A literal byte takes the input address ``lit_end - match_start + 16*w + j``. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset of at most ``j``) copies that earlier byte. The front step pops the sequences that end in the word.
+The front step looks at the first five queued sequences. For word ``w`` every byte ``16*w + j`` belongs to the first sequence whose ``out_end`` lies past it, and it is a literal byte when it lies before that sequence's ``match_start``. These tests compare the upper bits of the positions with ``w`` and the lower bits with the constant ``j``, so no running sums are formed. Every match is at least 4 B long, and a literal run that is queued alone is at least 3 B long and lies far in the input from the next one, so five sequences always cover the word. A literal byte takes the input address ``lit_delta + 16*w + j``. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset of at most ``j``) copies that earlier byte. The front step pops the sequences that end in the word.
 
 The front step starts a word only when the literal bytes of the word have arrived. For each sequence in the word this is its ``lit_end``, or the address after byte 15 when its literals run past the word.
 

@@ -54,7 +54,7 @@ module jg_dcmp_copy
   logic        [ CopySeqs-1:0] match_here;
   logic        [ CopySeqs-1:0] match_after;
   logic        [ CopySeqs-1:0] lit_first;
-  logic signed [         11:0] rel_match   [ CopySeqs];
+  logic        [ CopySeqs-1:0] match_later;
   logic        [         10:0] lit_base    [ CopySeqs];
   logic        [          9:0] match_src   [ CopySeqs];
   logic        [ CopySeqs-1:0] in_word;
@@ -87,21 +87,29 @@ module jg_dcmp_copy
     end
   end
 
-  // every queued sequence carries its absolute positions, so no running sums are needed
+  // Every queued sequence carries its absolute positions, so no running sums are needed. The
+  // comparisons with the word's bounds use the word number, which is ready early.
+  logic [10:0] word_next_base;
+
+  assign word_next_base = {word_q + 7'd1, 4'b0};
+
   always_comb begin
     for (int i = 0; i < CopySeqs; i++) begin
       logic [10:0] need;
+      logic        match_past;
       end_here[i] = head_i[i].out_end[10:4] == word_q;
       match_here[i] = head_i[i].match_start[10:4] == word_q;
       match_after[i] = head_i[i].match_start[10:4] > word_q;
-      rel_match[i] = signed'({1'b0, head_i[i].match_start}) - signed'({1'b0, word_base});
       lit_base[i] = head_i[i].lit_delta + word_base;
       match_src[i] = word_base[9:0] - head_i[i].offset;
       reach[i] = head_valid[i] && (!end_here[i] || head_i[i].last);
-      done_seq[i] = head_valid[i] &&
-                    (end_here[i] || (head_i[i].out_end == word_base + 11'(WordBytes)));
-      need = (rel_match[i] > 12'sd16) ? lit_base[i] + 11'(WordBytes) : head_i[i].lit_end;
-      lit_wait[i] = (rel_match[i] > 12'sd0) && (need > {lines_i, 6'b0});
+      done_seq[i] = head_valid[i] && (end_here[i] || (head_i[i].out_end == word_next_base));
+      match_later[i] = match_after[i] || (match_here[i] && (head_i[i].match_start[3:0] != '0));
+      match_past = (head_i[i].match_start[10:4] > word_q + 7'd1) ||
+                   ((head_i[i].match_start[10:4] == word_q + 7'd1) &&
+                    (head_i[i].match_start[3:0] != '0));
+      need = match_past ? head_i[i].lit_delta + word_next_base : head_i[i].lit_end;
+      lit_wait[i] = match_later[i] && (need > {lines_i, 6'b0});
     end
     in_word[0] = head_valid[0];
     for (int i = 1; i < CopySeqs; i++) begin
@@ -127,7 +135,7 @@ module jg_dcmp_copy
     for (int i = CopySeqs - 1; i >= 0; i--) begin
       if (i == 0) begin
         first_line   = lit_base[0][9:6];
-        lit_first[i] = in_word[0] && (rel_match[0] > 12'sd0);
+        lit_first[i] = in_word[0] && match_later[0];
       end else begin
         first_line   = 4'((head_i[i].lit_delta + head_i[i-1].out_end) >> 6);
         lit_first[i] = in_word[i] && (head_i[i].match_start != head_i[i-1].out_end);

@@ -289,7 +289,7 @@ module jg_dcmp_engine #(
     end
   end
 
-  assign parse_lines = rsp_count_q[parse_bank_q] + 5'(rsp_front);
+  assign parse_lines = rsp_count_q[parse_bank_q];
 
   jg_dcmp_parse u_parse (
       .clk_i(clk_i),
@@ -297,6 +297,7 @@ module jg_dcmp_engine #(
       .start_i(parse_start),
       .length_i(slot_q[parse_bank_q].length),
       .lines_i(parse_lines),
+      .arrive_i(rsp_front),
       .scan_line_o(parse_line),
       .scan_lines_i(parse_win),
       .seq_free_i(seq_free),

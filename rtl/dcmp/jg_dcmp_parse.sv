@@ -4,6 +4,7 @@ module jg_dcmp_parse (
     input  logic                                                         start_i,
     input  logic              [                               10:0]      length_i,
     input  logic              [                                4:0]      lines_i,
+    input  logic                                                         arrive_i,
     output logic              [                                4:0]      scan_line_o,
     input  logic              [                              127:0][7:0] scan_lines_i,
     input  logic              [$clog2(jg_dcmp_pkg::SeqDepth+1)-1:0]      seq_free_i,
@@ -263,9 +264,15 @@ module jg_dcmp_parse (
   // past the window, after a long literal run, waits one cycle for the window.
   logic [PosW-1:0] length_rel;
   logic [PosW-1:0] avail_rel;
+  logic [PosW-1:0] avail_now;
+  logic [PosW-1:0] avail_next;
+  logic [     4:0] lines_next;
 
   assign length_rel = length - PosW'({line_q, 6'b0});
-  assign avail_rel  = avail_from(lines_i, line_q, lines_i >= lines_total, length);
+  assign lines_next = lines_i + 5'd1;
+  assign avail_now  = avail_from(lines_i, line_q, lines_i >= lines_total, length);
+  assign avail_next = avail_from(lines_next, line_q, lines_next >= lines_total, length);
+  assign avail_rel  = arrive_i ? avail_next : avail_now;
 
   // every byte of the window taken as the token of a short sequence
   logic [WinBytes-1:0][7:0] next_tab_d;
@@ -293,11 +300,14 @@ module jg_dcmp_parse (
                          6'(scan_lines_i[i+3+int'(lit_code)][3:0]);
       end
       last_tab_d[i] = lit_end == length_rel;
+      // formed for both arrival cases, so the response valid only picks one at the end
       if (last_tab_d[i]) begin
-        ok_tab_d[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel);
+        ok_tab_d[i] = (lit_code != 4'hf) &&
+                      (PosW'(i + 1) <= (arrive_i ? avail_next : avail_now));
       end else begin
         ok_tab_d[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
-                      (lit_end + PosW'(2) <= avail_rel);
+                      (arrive_i ? (lit_end + PosW'(2) <= avail_next) :
+                                  (lit_end + PosW'(2) <= avail_now));
       end
     end
   end
@@ -332,7 +342,7 @@ module jg_dcmp_parse (
     win_line_q    <= line_q;
     length_rel_q  <= length_rel;
     avail_rel_q   <= avail_rel;
-    all_arrived_q <= lines_i >= lines_total;
+    all_arrived_q <= arrive_i ? (lines_next >= lines_total) : (lines_i >= lines_total);
     next_tab      <= next_tab_d;
     next2_tab     <= next2_tab_d;
     olen_tab      <= olen_tab_d;
@@ -579,7 +589,8 @@ module jg_dcmp_parse (
       if (k == 0) begin
         push_seq_o[k].lit_delta = 11'(check_delta_q[k] - out_pos_q);
       end else begin
-        push_seq_o[k].lit_delta = 11'(check_delta_q[k] - out_pos_q - check_out_len_q);
+        push_seq_o[k].lit_delta = 11'(check_delta_q[k] - check_pre_q[k] - out_pos_q -
+                                      check_out_len_q);
       end
     end
   end
@@ -634,7 +645,7 @@ module jg_dcmp_parse (
       check_lit_q[k] <= win_q[chain_at[k][6:0]][7:4];
       if (k > 0) begin
         check_off_q[k]   <= PosW'(chain_at[k+1]) - PosW'(2);
-        check_delta_q[k] <= base + PosW'(chain_at[k]) + PosW'(1) - slot_pre[k];
+        check_delta_q[k] <= base + PosW'(chain_at[k]) + PosW'(1);
       end
     end
     for (int k = 0; k < ParseSlots; k++) begin

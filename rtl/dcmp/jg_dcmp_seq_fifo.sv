@@ -62,7 +62,7 @@ module jg_dcmp_seq_fifo #(
       rd_ptr_q <= rd_next;
       wr_ptr_q <= clear_i ? '0 : wr_ptr_q + push_count;
       for (int i = 0; i < PopW; i++) begin
-        head_idx_q[i] <= rd_next[PtrW-1:0] + PtrW'(i);
+        head_idx_q[i] <= clear_i ? PtrW'(i) : head_idx_q[i] + PtrW'(pop_count_i);
       end
     end
   end
