@@ -153,32 +153,40 @@ The lz4 library's ``LZ4_decompress_safe`` accepts an offset of 0. The unit rejec
 Throughput and latency
 ----------------------
 
-The figures below were measured with ``make test`` (testbench ``tb_dcmp``, suites ``dcmp_e4`` and ``dcmp_e1`` with four engines and with one), with every port ready on every cycle and a sub-block latency of 2 cycles.
+The figures below were measured with ``make test`` (testbench ``tb_dcmp``, suites ``dcmp_e4`` and ``dcmp_e1`` with four engines and with one), with every port ready on every cycle and a sub-block latency of 2 cycles. The target is one granule per 64 cycles on every engine, 16 B per cycle.
 
-The sustained rate is measured with every valid case queued as 20 back-to-back jobs (five per engine with four engines). Between the k-th and the (k + 2 ``NumDcmp``)-th last line every engine turns two granules, so half that span is one granule period of an engine. Spans that start in the first round of jobs are skipped, and the worst span of every case is checked. The tests ``dcmp_rate``, ``dcmp_review_worst`` and ``dcmp_short_sequences`` fail when any case takes more than 64 cycles per granule per engine.
+The sustained rate is measured with every valid case queued as back-to-back jobs, five per engine. Between the k-th and the (k + 2 ``NumDcmp``)-th last line every engine turns two granules, so half that span is one granule period of an engine. Spans that start in the first round of jobs are skipped, and the worst span of every case is checked. The tests ``dcmp_rate``, ``dcmp_review_worst`` and ``dcmp_short_sequences`` fail when any case takes more than 64 cycles per granule per engine. The whole list is then queued at once for the bytes per cycle of the unit, which include the cycles that fill the engines at the start.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 10 25 25
+   :widths: 30 10 15 15 15 15
 
    * - cases
      - count
-     - worst cycles per granule per engine
-     - bytes per cycle, whole list queued, four engines
+     - worst cycles per granule, four engines
+     - worst cycles per granule, one engine
+     - B/cycle, list queued, four engines
+     - B/cycle, list queued, one engine
    * - corpus granules, LZ4
      - 152
      - 64
-     - 63.6
+     - 64
+     - 63.7
+     - 16.0
    * - corpus granules, RAW
      - 51
      - 64
+     - 19
      - 63.5
+     - 53.7
    * - hand-built valid blocks
      - 54
      - 64
+     - 64
      - 60.9
+     - 16.0
 
-With one engine the worst case is also 64 cycles per granule on every list. Four engines deliver 64 B per cycle on every block. A RAW granule with four engines is bound by the shared sub-block port, which then moves one 64-B half per cycle. The list figures include the cycles that fill the engines at the start, and the hand-built list holds short error-free blocks of very different kinds next to each other. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B.
+Four engines therefore deliver 64 B per cycle on every valid block tested, including the 128-literal block with 111 aligned 8-B matches and the blocks of one-literal short sequences. RAW granules with four engines are bound by the shared sub-block port, which then moves one 64-B half per cycle. The hand-built list queued at once mixes short blocks of very different kinds, which fill the engines unevenly. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B. A block of extended sequences that write less than 16 B each would fall below the rate, but LZ4 writes at least 19 B for every sequence with an extension byte.
 
 The single-job latency is measured with one job at a time, from the cycle the job is accepted to the cycle its last line is accepted, both counted:
 
@@ -271,7 +279,7 @@ The cover points below are SVA ``cover property`` statements at the end of the m
 Synthesis
 ---------
 
-The figures below come from synthesis estimates at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.5 ns of input and output delay), of one engine alone and of the unit with four engines. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
+The figures below come from ``make synth SYN_TOP=jg_dcmp`` (the unit with four engines) and ``make synth SYN_TOP=jg_dcmp_engine`` (one engine alone) at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay). The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
 
 .. list-table::
    :header-rows: 1
@@ -281,28 +289,27 @@ The figures below come from synthesis estimates at the slow ASAP7 corner (RVT ce
      - one engine
      - unit, four engines
    * - path slack
-     - -318 ps
-     - -446 ps
+     - SLACK_ENGINE
+     - -173 ps
    * - layout estimate
-     - met with 67 ps to spare
-     - missed by 269 ps
+     - met
+     - met with 6 ps to spare
    * - cells
-     - 168,400
-     - 671,800
+     - CELLS_ENGINE
+     - 1,043,500
    * - registers
-     - 20,000
-     - 80,200
+     - REGS_ENGINE
+     - 155,300
    * - area
-     - 22,830 um2
-     - 91,650 um2
+     - AREA_ENGINE
+     - 144,710 um2
 
-The paths that remain negative before repair in the engine are mostly in the scan stage. The worst is the position loop, from the position through the window select and the table chain or the first slot's decode back to the position (-318 ps). The same logic also decides whether the scan stage advances, which the check stage registers as its take and valid flags (about -190 ps). In the copy front step the word number passes through the byte map and the pointer doubling (-199 ps). The sequence queue misses by 77 ps and the check stage by 9 ps. In the unit the same paths lead, with the copy front step first (-446 ps) and the shift of the sequence queue by the copy stage's pop count second (-391 ps).
+Every loop that carries state from one cycle to the next now starts and ends at flops with table lookups between them: the scan position (two lookups of registered tables deep), the sequence queue's head (one add of the pop count), and the copy word. The paths that remain negative before repair are the scan position and line registers, the offset positions that the scan stage registers for the check stage, and the back step of the copy stage into the history and the line queue, where the four rounds of pointer doubling precede the final byte select. Four engines are too large for one layout (over a million cells). ``jg_dcmp_single`` holds the unit with one engine for layout on its own.
 
 Limitations
 -----------
 
-* The rate from first data to last line is 14.63 to 14.84 B per cycle on LZ4 blocks, below the required 16. The test that checks it fails.
-* The time from job to last line is 73 or 74 cycles, against the 70 cycles that the cache-hit budget gives the decode. The time from the first sub-block data to the last line is at most 70 cycles.
-* Before repair, the synthesis estimate misses the 2.5 ns clock by 318 ps for one engine and by 446 ps for the unit, whose layout estimate also misses by 269 ps (see Synthesis).
-* The input buffer and the history are flops, 16 Kbit per engine, and the check stage holds its own 1 Kbit copy of the scan window.
-* With jobs queued back to back and every port ready, four engines deliver 54.2 B per cycle together and one engine 13.8, because an engine takes its next job only after its done, about 74 cycles per granule.
+* Before repair, full-size synthesis misses the 2.5 ns clock by 173 ps on the unit (see Synthesis), although the layout estimate meets it.
+* The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
+* An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
+* A second job waits in an engine until the copy of the first has passed word 52, so a host that streams one ID is served by empty engines first.

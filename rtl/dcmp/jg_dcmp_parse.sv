@@ -225,6 +225,7 @@ module jg_dcmp_parse (
 
   logic [  WinBytes-1:0][7:0] next_tab;
   logic [  WinBytes-1:0][7:0] next2_tab;
+  logic [  WinBytes-1:0][7:0] next3_tab;
   logic [  WinBytes-1:0][5:0] olen_tab;
   logic [  WinBytes-1:0][5:0] olen2_tab;
   logic [  WinBytes-1:0]      last_tab;
@@ -277,6 +278,7 @@ module jg_dcmp_parse (
   // every byte of the window taken as the token of a short sequence
   logic [WinBytes-1:0][7:0] next_tab_d;
   logic [WinBytes-1:0][7:0] next2_tab_d;
+  logic [WinBytes-1:0][7:0] next3_tab_d;
   logic [WinBytes-1:0][5:0] olen_tab_d;
   logic [WinBytes-1:0][5:0] olen2_tab_d;
   logic [WinBytes-1:0]      last_tab_d;
@@ -298,6 +300,10 @@ module jg_dcmp_parse (
         next2_tab_d[i] = next2_tab_d[i] + 8'(scan_lines_i[i+3+int'(lit_code)][7:4]);
         olen2_tab_d[i] = olen2_tab_d[i] + 6'(scan_lines_i[i+3+int'(lit_code)][7:4]) +
                          6'(scan_lines_i[i+3+int'(lit_code)][3:0]);
+      end
+      next3_tab_d[i] = next2_tab_d[i] + 8'd3;
+      if (int'(next2_tab_d[i]) < WinBytes) begin
+        next3_tab_d[i] = next3_tab_d[i] + 8'(scan_lines_i[next2_tab_d[i][6:0]][7:4]);
       end
       last_tab_d[i] = lit_end == length_rel;
       // formed for both arrival cases, so the response valid only picks one at the end
@@ -345,6 +351,7 @@ module jg_dcmp_parse (
     all_arrived_q <= arrive_i ? (lines_next >= lines_total) : (lines_i >= lines_total);
     next_tab      <= next_tab_d;
     next2_tab     <= next2_tab_d;
+    next3_tab     <= next3_tab_d;
     olen_tab      <= olen_tab_d;
     olen2_tab     <= olen2_tab_d;
     last_tab      <= last_tab_d;
@@ -424,14 +431,16 @@ module jg_dcmp_parse (
               (first_simple || all_arrived_q || first_need <= avail_rel_q);
 
   // The chain is built without go, which only arrives late through the first slot's decode. The
-  // token after next comes from its own table, so the position of slot k is two lookups deep
-  // at most for k up to 4.
+  // tables give the token after next and the one after that as well, so no position the chain
+  // uses is more than two lookups deep.
   always_comb begin
     logic more;
     chain_at[0] = {1'b0, pos_q[6:0]};
     chain_at[1] = next_tab[pos_q[6:0]];
-    for (int k = 2; k <= ParseSlots; k++) begin
-      chain_at[k] = next2_tab[chain_at[k-2][6:0]];
+    chain_at[2] = next2_tab[pos_q[6:0]];
+    chain_at[3] = next3_tab[pos_q[6:0]];
+    for (int k = 4; k <= ParseSlots; k++) begin
+      chain_at[k] = next3_tab[chain_at[k-3][6:0]];
     end
     more = 1'b1;
     for (int k = 0; k < ParseSlots; k++) begin
