@@ -301,10 +301,6 @@ module jg_dcmp_parse (
         olen2_tab_d[i] = olen2_tab_d[i] + 6'(scan_lines_i[i+3+int'(lit_code)][7:4]) +
                          6'(scan_lines_i[i+3+int'(lit_code)][3:0]);
       end
-      next3_tab_d[i] = next2_tab_d[i] + 8'd3;
-      if (int'(next2_tab_d[i]) < WinBytes) begin
-        next3_tab_d[i] = next3_tab_d[i] + 8'(scan_lines_i[next2_tab_d[i][6:0]][7:4]);
-      end
       last_tab_d[i] = lit_end == length_rel;
       // formed for both arrival cases, so the response valid only picks one at the end
       if (last_tab_d[i]) begin
@@ -314,6 +310,16 @@ module jg_dcmp_parse (
         ok_tab_d[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
                       (arrive_i ? (lit_end + PosW'(2) <= avail_next) :
                                   (lit_end + PosW'(2) <= avail_now));
+      end
+    end
+  end
+
+  // the token three ahead is the one two ahead of the next token, two short selects deep
+  always_comb begin
+    for (int i = 0; i < WinBytes; i++) begin
+      next3_tab_d[i] = 8'hff;
+      if (i + 3 + int'(scan_lines_i[i][7:4]) < WinBytes) begin
+        next3_tab_d[i] = next2_tab_d[i+3+int'(scan_lines_i[i][7:4])];
       end
     end
   end
