@@ -1,7 +1,7 @@
 Decompression unit
 ==================
 
-``jg_dcmp`` holds ``Cfg.NumDcmp`` LZ4 decoders (four in the shipped build). Each engine reads the stored block of a decode job from the sub-block array into its input buffer, and writes the 16 lines of the granule to the granule buffer in order, line 0 first. A job of format RAW is copied line by line without parsing. An engine holds two jobs at once: the newer one is loaded and parsed while the older one is copied, so the copy stage runs from one granule into the next without a gap. The engines share one sub-block read port, one line port and one done port. Dispatch works for any engine count from 1 up.
+``jg_dcmp`` holds ``Cfg.NumDcmp`` LZ4 decoders (four in the shipped build). Each engine reads the stored block of a decode job from the sub-block array into its input buffer, and writes the 16 lines of the granule to the granule buffer in order, line 0 first. A job of format RAW is copied line by line without parsing. An engine holds two jobs at once. The newer one is loaded and parsed while the older one is copied, so the copy stage runs from one granule into the next without a gap. The engines share one sub-block read port, one line port and one done port. Dispatch works for any engine count from 1 up.
 
 Ports
 -----
