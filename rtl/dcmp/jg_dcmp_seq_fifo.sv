@@ -29,6 +29,9 @@ module jg_dcmp_seq_fifo #(
   logic [CountW-1:0] push_count;
   logic [CountW-1:0] rd_next;
   logic [PtrW-1:0] head_idx_q[PopW];
+  logic [PopW-1:0] head_valid_q;
+  logic [PopW-1:0] head_valid_d;
+  logic [CountW-1:0] kept_base;
 
   // pushes are a prefix of the slots
   always_comb begin
@@ -42,23 +45,39 @@ module jg_dcmp_seq_fifo #(
 
   always_comb begin
     for (int i = 0; i < PopW; i++) begin
-      head_valid_o[i] = count > CountW'(i);
+      head_valid_o[i] = head_valid_q[i];
       head_data_o[i]  = mem_q[head_idx_q[i]];
     end
   end
 
   assign count   = wr_ptr_q - rd_ptr_q;
   assign rd_next = clear_i ? '0 : rd_ptr_q + CountW'(pop_count_i);
+
+  // the head flags are registered, formed for every pop count and picked by it at the end
+  assign kept_base = count + push_count;
+
+  always_comb begin
+    for (int i = 0; i < PopW; i++) begin
+      head_valid_d[i] = 1'b0;
+      for (int p = 0; p <= PopW; p++) begin
+        if (pop_count_i == PopCntW'(p)) begin
+          head_valid_d[i] = kept_base > CountW'(i + p);
+        end
+      end
+    end
+  end
   assign free_o  = CountW'(Depth) - count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      head_valid_q <= '0;
       for (int i = 0; i < PopW; i++) begin
         head_idx_q[i] <= PtrW'(i);
       end
     end else begin
+      head_valid_q <= clear_i ? '0 : head_valid_d;
       rd_ptr_q <= rd_next;
       wr_ptr_q <= clear_i ? '0 : wr_ptr_q + push_count;
       for (int i = 0; i < PopW; i++) begin
@@ -88,6 +107,9 @@ module jg_dcmp_seq_fifo #(
   a_power_of_two :
   assert property (@(posedge clk_i) disable iff (!rst_ni) Depth == (1 << PtrW));
   for (genvar i = 0; i < PopW; i++) begin : g_head
+    a_head_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_q[i] == (count > CountW'(i)));
     a_head_idx :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_idx_q[i] == rd_ptr_q[PtrW-1:0] + PtrW'(i));
