@@ -288,24 +288,24 @@ The figures below come from ``make synth SYN_TOP=jg_dcmp``, the unit with four e
    * - figure
      - unit, four engines
    * - worst path slack
-     - -187 ps
+     - -152 ps
    * - total negative slack
-     - -5,220 ps over 194 endpoints
+     - -3,310 ps over 111 endpoints
    * - layout estimate
-     - met with 30 ps to spare
+     - met with 37 ps to spare
    * - cells
-     - 1,070,800
+     - 1,084,400
    * - registers
      - 158,700
    * - area
-     - 148,950 um2
+     - 149,670 um2
 
-Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The paths that remain negative before repair are the copy front step from the queue pointers through the word's byte map (-187 ps), the scan position's line and the first slot's output length (about -90 ps), the back step of the copy stage into the line queue and the history (-80 ps to -40 ps), the check stage into the sequence queue (-64 ps) and the scan tables loaded from the input buffer (-21 ps). One engine is about a quarter of the unit. Four engines are too large for one layout, so ``jg_dcmp_single`` holds the unit with one engine for layout on its own.
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The paths that remain negative before repair are the scan position's line and position registers (-152 ps and -63 ps, through the first slot's offset and its match extension count), the check stage into the sequence queue (-68 ps), the values that the scan stage registers for the check stage (-43 ps to -30 ps), the scan tables loaded from the input buffer (-45 ps) and the copy back step into the line queue (-7 ps). One engine is about a quarter of the unit. Four engines are too large for one layout, so ``jg_dcmp_single`` holds the unit with one engine for layout on its own.
 
 Limitations
 -----------
 
-* Before repair, full-size synthesis misses the 2.5 ns clock by 187 ps on the unit (see Synthesis), although the layout estimate meets it. The unit has not been laid out.
+* Before repair, full-size synthesis misses the 2.5 ns clock by 152 ps on the unit (see Synthesis), although the layout estimate meets it. The unit has not been laid out.
 * The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
 * A second job waits in an engine until the copy of the first has passed word 52, so a host that streams one ID is served by empty engines first.
