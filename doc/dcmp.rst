@@ -1,7 +1,7 @@
 Decompression unit
 ==================
 
-``jg_dcmp`` holds ``Cfg.NumDcmp`` LZ4 decoders (four in the shipped build). Each engine takes one decode job at a time, reads the stored block from the sub-block array into its own input buffer, and writes the 16 lines of the granule to the granule buffer in order, line 0 first. A job of format RAW is copied line by line without parsing. The engines share one sub-block read port, one line port and one done port. Dispatch works for any engine count from 1 up.
+``jg_dcmp`` holds ``Cfg.NumDcmp`` LZ4 decoders (four in the shipped build). Each engine reads the stored block of a decode job from the sub-block array into its input buffer, and writes the 16 lines of the granule to the granule buffer in order, line 0 first. A job of format RAW is copied line by line without parsing. An engine holds two jobs at once. The newer one is loaded and parsed while the older one is copied, so the copy stage runs from one granule into the next without a gap. The engines share one sub-block read port, one line port and one done port. Dispatch works for any engine count from 1 up.
 
 Ports
 -----
@@ -15,7 +15,7 @@ Ports
      - function
    * - ``job_valid_i``, ``job_ready_o``, ``job_i``
      - in
-     - decode job (``jg_dcmp_job_t``). Ready is high while an engine is idle, and low in reset and in the first cycle after it.
+     - decode job (``jg_dcmp_job_t``). Ready is high while an engine can take a job, and low in reset and in the first cycle after it.
    * - ``sba_rd_valid_o``, ``sba_rd_ready_i``, ``sba_rd_addr_o``
      - out
      - 64-B read of sub-block ``ptr``, upper half when ``half`` is set
@@ -24,7 +24,7 @@ Ports
      - read data in request order, no backpressure
    * - ``line_valid_o``, ``line_ready_i``, ``line_o``
      - out
-     - decoded line (``jg_line_wr_t``) for the job's buffer entry
+     - decoded line (``jg_line_wr_t``) for the job's buffer entry, lines of one job in order
    * - ``done_valid_o``, ``done_ready_i``, ``done_o``
      - out
      - job completion with ``err``, sent after the job's last line has been accepted
@@ -38,28 +38,34 @@ Ports
 Jobs and clocks
 ---------------
 
-A job goes to the lowest-numbered idle engine. The engine is busy from that cycle until its done is taken. Each engine runs on its own gated clock (``jg_clk_gate``), enabled while it is busy, in the cycle a job is handed to it, and while ``cg_force_i`` is high. The clock is also enabled while ``rst_ni`` is low and in the first cycle after reset, so that a check sampled on the engine clock that spans a reset is closed by an edge in reset. ``clk_en_o`` shows these enables.
+A job goes to the lowest-numbered empty engine, and to the lowest-numbered engine that can take a second job when none is empty. An engine can take a second job when the one it holds has issued all its reads and has found no error so far, and, for LZ4, when its copy has passed word 52 of 64. The new job then goes to the other bank of the input buffer. A second job taken earlier would wait long for the copy, while an engine about to empty would serve it sooner, which matters when the host streams one ID. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
+
+Every output that leaves the unit comes from a flop. The engines' acceptance is registered, so ``job_ready_o`` and the choice of engine are one cycle behind it, which costs nothing when jobs queue because acceptance only changes through a start. Lines and completions leave through register slices, and ``clk_en_o`` is registered.
+
+Each engine runs on its own gated clock (``jg_clk_gate``), enabled while it is busy, in the cycle a job is handed to it, and while ``cg_force_i`` is high. The clock is also enabled while ``rst_ni`` is low and in the first cycle after reset, so that a check sampled on the engine clock that spans a reset is closed by an edge in reset. ``clk_en_o`` shows these enables one cycle later.
 
 At the start of a job the engine checks the length. An LZ4 job needs a length of 1 to 1,024 bytes and a RAW job exactly 1,024. Any other length, or the format ZERO or TRIVIAL, ends the job with ``err`` and no reads.
 
 Sub-block reads
 ---------------
 
-An engine reads the ``ceil(length/64)`` halves of its block in order: half ``h`` is sub-block ``ptr[h/2]``, upper half when ``h`` is odd. The first half is requested in the cycle the job is taken, with the pointer taken straight from the job. A round-robin arbiter picks one engine request per cycle and passes it through a register slice to the port. The engine number of every read is kept in a 16-entry tracking queue, and the port is only requested while this queue has room. Responses are routed to the engine at the head of the queue. Because an engine holds its whole block, it always has room for the data it asks for.
+An engine reads the ``ceil(length/64)`` halves of its newer job's block in order: half ``h`` is sub-block ``ptr[h/2]``, upper half when ``h`` is odd. The first half is requested in the cycle the job is taken, with the pointer taken straight from the job. Responses fill the older job's bank first while it still waits for some. A round-robin arbiter picks one engine request per cycle and passes it through a register slice to the port. The engine number of every read is kept in a 16-entry tracking queue, and the port is only requested while this queue has room. Responses are routed to the engine at the head of the queue. Because an engine holds its whole block, it always has room for the data it asks for.
 
 Input buffer
 ------------
 
-Each engine keeps the stored block in 16 line registers of 64 B, written as the responses arrive. The parser and the copy stage each read two neighbouring lines at once. Lines that have not arrived read as zero at the scan stage.
+Each engine keeps two banks of 16 line registers of 64 B, one block in each, written as the responses arrive. The parser and the copy stage each read two neighbouring lines of their own job's bank at once. The scan window takes the line due next straight from the response port, so a line enters the window in the cycle it arrives. The scan stage reads no byte past the lines that have arrived.
 
 Parser
 ------
 
-The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later. The scan stage reads a 128-B window of two input lines at its own position, and the check stage keeps a registered copy of that window.
+The parser takes the LZ4 jobs of its engine in order, one at a time. A job that starts on an empty engine is parsed from its first cycle, and a job loaded behind another waits until that parse has ended. The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later.
 
-The scan stage decodes every byte of its window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone. Starting at its position it follows this table for up to four sequences per cycle. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier.
+The scan window is a register of two input lines (128 B), loaded in every cycle from the line of the scan position, together with tables that decode every byte of the window. The position loop therefore runs from flops through table lookups only and never selects lines. Because the window follows the position one cycle late, the position can lie in either line of the window. A position past the window, after a literal run of more than a line, waits one cycle for the window.
 
-The check stage decodes each taken sequence and checks every rule of the block format (see Errors). Only the first slot has a full decoder. The other slots hold short sequences, so their output positions are the first slot's end plus the sums of their token lengths. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
+The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. From its position the scan stage follows these tables for up to five sequences per cycle, no more than two lookups deep for the fifth. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length and start of its token from the tables and the extension of its match from the window. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
+
+The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's extension lengths and output length from the scan stage. The other slots hold short sequences, so their output positions are the check stage's output position plus the first slot's output length and the sums of their token lengths. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
 
 A queued sequence holds absolute positions rather than lengths:
 
@@ -73,6 +79,9 @@ A queued sequence holds absolute positions rather than lengths:
    * - ``lit_end``
      - 11
      - input byte after the last literal
+   * - ``lit_delta``
+     - 11
+     - ``lit_end - match_start`` modulo 2,048, the input address of output byte 0 of the literals
    * - ``match_start``
      - 11
      - output byte where the match starts (the end of the literals)
@@ -86,30 +95,30 @@ A queued sequence holds absolute positions rather than lengths:
      - 1
      - last sequence of the block
 
-The queue holds 16 sequences in a shift register, so the oldest five are read straight from flops. The scan stage runs only while the queue has room for the four sequences it may take and for those the check stage holds.
+The queue is a ring of 32 sequences with head and tail pointers, so neither a push nor the copy stage's pop count moves data. The copy stage reads the five oldest entries from the head pointer. The scan stage runs only while the queue has room for the five sequences it may take and for those the check stage holds. The sequences of the next job follow the last sequence of the current one in the queue, and the copy stage ignores every entry behind a last sequence.
 
 Copy stage
 ----------
 
-The copy stage builds one 16-B output word per cycle in two steps.
+The copy stage builds one 16-B output word per cycle in two steps. It is handed the LZ4 jobs of its engine in order and takes the next one in the cycle the last word of the current one leaves the front step.
 
-The front step looks at the first five queued sequences. For word ``w`` every byte ``16*w + j`` belongs to the first sequence whose ``out_end`` lies past it, and it is a literal byte when it lies before that sequence's ``match_start``. These tests compare the upper bits of the positions with ``w`` and the lower bits with the constant ``j``, so no running sums are formed. Because every match is at least 4 B long and a literal run that is queued alone is longer than 50 B, five sequences always cover the word. A literal byte takes the input address ``lit_end - match_start + 16*w + j``. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset of at most ``j``) copies that earlier byte. The chain of such copies is resolved by four rounds of pointer doubling on the byte index alone, and the index then selects the final source. The front step pops the sequences that end in the word.
+The front step looks at the first five queued sequences. For word ``w`` every byte ``16*w + j`` belongs to the first sequence whose ``out_end`` lies past it, and it is a literal byte when it lies before that sequence's ``match_start``. These tests compare the upper bits of the positions with ``w`` and the lower bits with the constant ``j``, so no running sums are formed. Every match is at least 4 B long, and a literal run that is queued alone is at least 3 B long and lies far in the input from the next one, so five sequences always cover the word. A literal byte takes the input address ``lit_delta + 16*w + j``. A match byte whose source lies in an earlier word reads the history. A match byte whose source lies in the same word (an offset of at most ``j``) copies that earlier byte. The front step pops the sequences that end in the word.
 
 The front step starts a word only when the literal bytes of the word have arrived. For each sequence in the word this is its ``lit_end``, or the address after byte 15 when its literals run past the word.
 
-The back step reads the sources and writes the word into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
+The back step reads every byte's own source, a literal or a history byte, and beside it resolves the chains of copies inside the word by four rounds of pointer doubling on the byte index alone. Each byte then takes the byte that its chain ends at. The word is written into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
 
-The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. Literal bytes are taken from the two input lines that start at the line of the word's first literal, which is found from the first sequence with literals in the word.
+The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. The two input lines for the literals start at the line of the word's first literal, which is found from the first sequence with literals in the word.
 
 RAW jobs
 --------
 
-A RAW job copies each input line to the line queue as soon as it has arrived, one line per cycle.
+A RAW job copies each input line to the line queue as soon as it has arrived and the job before it has ended, one line per cycle.
 
 Lines and completions
 ---------------------
 
-The line port takes the head of one engine's line queue at a time, chosen round-robin, and keeps that choice while ``line_ready_i`` is low. Completions pass through their own arbiter and register slice. An engine sends done when its last line has been accepted, every read it issued has returned, and its copy stage is empty.
+The line port is fed from a register slice, which takes the head of one engine's line queue per cycle, chosen round-robin. The slice records the engine of each line it holds. Completions pass through their own arbiter and register slice. An engine ends its older job when the port has accepted that job's line 15. Lines leave an engine in order, so the first line 15 accepted since the job became the older one is its own. The done is then held in the engine until the completion arbiter takes it.
 
 Errors
 ------
@@ -137,93 +146,166 @@ A block is malformed, and its job ends with ``err``, in each of these cases:
    * - length overflow
      - four extension bytes of 255 in one length
 
-Lines decoded before the error was found may already have been written. The engine stops reading, waits for the reads it has issued, drains its line queue and sends done with ``err``. It never writes a line index past 15 or a line of another entry.
+Lines decoded before the error was found may already have been written. The engine stops reading and takes no further job. Once the failed job is the older one, the engine waits for the reads it has issued and for every line of the engine to leave the unit, sends done with ``err``, and clears its sequence queue and copy stage. It never writes a line index past 15 or a line of another entry.
 
 The lz4 library's ``LZ4_decompress_safe`` accepts an offset of 0. The unit rejects it.
 
 Throughput and latency
 ----------------------
 
-The figures below were measured with ``make test`` (testbench ``tb_dcmp``, the same with four engines and with one), one job at a time, with every port ready on every cycle and a sub-block latency of 2 cycles. The rate from first data is 1,024 B divided by the cycles from the first sub-block response to the acceptance of the last line, both counted. The line-to-line rate is 960 B divided by the cycles from the first line to the last.
+The figures below were measured with ``make test`` (testbench ``tb_dcmp``, suites ``dcmp_e4`` and ``dcmp_e1`` with four engines and with one), with every port ready on every cycle and a sub-block latency of 2 cycles. The target is one granule per 64 cycles on every engine, 16 B per cycle.
+
+The sustained rate is measured with every valid case queued as back-to-back jobs, five per engine. Between the k-th and the (k + 2 ``NumDcmp``)-th last line every engine turns two granules, so half that span is one granule period of an engine. Spans that start in the first round of jobs are skipped, and the worst span of every case is checked. The tests ``dcmp_rate``, ``dcmp_review_worst`` and ``dcmp_short_sequences`` fail when any case takes more than 64 cycles per granule per engine. The whole list is then queued at once for the bytes per cycle of the unit, which include the cycles that fill the engines at the start.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 16 14 16 16
+   :widths: 30 10 15 15 15 15
 
    * - cases
      - count
-     - B/cycle from first data (mean, min)
-     - B/cycle line to line (min)
-     - first data to last line (max, cycles)
-     - job to last line (max, cycles)
+     - worst cycles per granule, four engines
+     - worst cycles per granule, one engine
+     - B/cycle, list queued, four engines
+     - B/cycle, list queued, one engine
    * - corpus granules, LZ4
      - 152
-     - 14.8, 14.63
-     - 16.00
-     - 70
-     - 74
+     - 64
+     - 64
+     - 63.7
+     - 16.0
    * - corpus granules, RAW
      - 51
-     - 56.9, 56.89
-     - 64.00
-     - 18
-     - 22
+     - 64
+     - 19
+     - 63.5
+     - 53.7
    * - hand-built valid blocks
      - 54
-     - 14.8, 14.63
-     - 16.00
-     - 70
-     - 74
+     - 64
+     - 64
+     - 60.9
+     - 16.0
+
+Four engines therefore deliver 64 B per cycle on every valid block tested, including the 128-literal block with 111 aligned 8-B matches and the blocks of one-literal short sequences. RAW granules with four engines are bound by the shared sub-block port, which then moves one 64-B half per cycle. The hand-built list queued at once mixes short blocks of very different kinds, which fill the engines unevenly. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B. A block of extended sequences that write less than 16 B each would fall below the rate, but LZ4 writes at least 19 B for every sequence with an extension byte.
+
+The single-job latency is measured with one job at a time, from the cycle the job is accepted to the cycle its last line is accepted, both counted:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 25 25
+
+   * - cases
+     - count
+     - job to last line (max, cycles)
+     - first data to first line (max, cycles)
+   * - corpus granules, LZ4
+     - 152
+     - 75
+     - 10
+   * - corpus granules, RAW
+     - 51
+     - 23
+     - 3
+   * - hand-built valid blocks
+     - 54
+     - 75
+     - 10
    * - 128 literals, then 111 matches of 8 B from 16-B aligned sources
      - 1
-     - 14.84
-     - 16.00
-     - 69
-     - 73
+     - 74
+     - 9
    * - 1 literal and a 4-B or 5-B match per sequence, and 4-B matches without literals
      - 3
-     - 14.84
-     - 16.00
-     - 69
-     - 73
+     - 74
+     - 9
 
-The copy stage writes one word in every cycle on every valid block tested, so the line-to-line rate is 16 B per cycle on all of them. The first line is accepted 8 or 9 cycles after the first sub-block data, and done follows the first line by 63 cycles. The rate from first data therefore stays below 16 B per cycle on every LZ4 block, because it includes these cycles before the first line. The first data arrives 4 cycles after the job is taken. The blocks that take 9 cycles to their first line start with a sequence that has extension bytes, which the scan stage takes alone.
+The first data arrives 4 cycles after the job is taken. A line is written every four cycles once the first has left, so 60 cycles pass from the first line to the last. The first line leaves 9 cycles after the first data: one cycle each for the scan, the check and the sequence queue, four words in the copy stage, and one cycle each in the engine's line queue and the unit's line slice. Blocks that start with a sequence whose bytes run into the second line wait one cycle more. Because the copy stage writes 16 B per cycle, the last line cannot leave earlier than 64 cycles after the first word, which with these pipeline stages gives 74 cycles.
+
+Cover points
+------------
+
+The cover points below are SVA ``cover property`` statements at the end of the module that holds their signals. They stand for the decoder points of the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - cover point
+     - module
+     - test plan point
+   * - ``cp_overlap_match``
+     - parse
+     - back-reference that overlaps its own output (match longer than its offset)
+   * - ``cp_overlap_in_word``
+     - copy
+     - overlapping back-reference resolved inside one output word
+   * - ``cp_match_start_limit``
+     - parse
+     - match near the end of a block, starting at byte 1,012
+   * - ``cp_match_end_limit``
+     - parse
+     - match near the end of a block, ending at byte 1,019
+   * - ``cp_block_error``
+     - parse
+     - malformed block found by the check stage
+   * - ``cp_error_drain``
+     - engine
+     - malformed block, engine waiting for its reads and lines before done
+   * - ``cp_job_refused``
+     - engine
+     - malformed job refused on its length or format
+   * - ``cp_raw_copy``
+     - engine
+     - RAW copy of a whole granule
+   * - ``cp_lit_extension``, ``cp_lit_extension_255``
+     - parse
+     - extended literal length, and one with an extension byte of 255
+   * - ``cp_match_extension``
+     - parse
+     - extended match length
+   * - ``cp_split_literals``
+     - parse
+     - literal run past the scan window, queued alone
+   * - ``cp_window_jump``
+     - parse
+     - scan position past the window after a long literal run
+   * - ``cp_five_sequences``
+     - copy
+     - five sequences in one output word
+   * - ``cp_job_overlap``
+     - engine
+     - copy stage handed from one job to the next
 
 Synthesis
 ---------
 
-The figures below come from synthesis estimates at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.5 ns of input and output delay), of one engine alone and of the unit with four engines. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
+The figures below come from ``make synth SYN_TOP=jg_dcmp``, the unit with four engines, at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay). The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - figure
-     - one engine
      - unit, four engines
-   * - path slack
-     - -318 ps
-     - -446 ps
+   * - worst path slack
+     - -152 ps
+   * - total negative slack
+     - -3,310 ps over 111 endpoints
    * - layout estimate
-     - met with 67 ps to spare
-     - missed by 269 ps
+     - met with 37 ps to spare
    * - cells
-     - 168,400
-     - 671,800
+     - 1,084,400
    * - registers
-     - 20,000
-     - 80,200
+     - 158,700
    * - area
-     - 22,830 um2
-     - 91,650 um2
+     - 149,670 um2
 
-The paths that remain negative before repair in the engine are mostly in the scan stage. The worst is the position loop, from the position through the window select and the table chain or the first slot's decode back to the position (-318 ps). The same logic also decides whether the scan stage advances, which the check stage registers as its take and valid flags (about -190 ps). In the copy front step the word number passes through the byte map and the pointer doubling (-199 ps). The sequence queue misses by 77 ps and the check stage by 9 ps. In the unit the same paths lead, with the copy front step first (-446 ps) and the shift of the sequence queue by the copy stage's pop count second (-391 ps).
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The paths that remain negative before repair are the scan position's line and position registers (-152 ps and -63 ps, through the first slot's offset and its match extension count), the check stage into the sequence queue (-68 ps), the values that the scan stage registers for the check stage (-43 ps to -30 ps), the scan tables loaded from the input buffer (-45 ps) and the copy back step into the line queue (-7 ps). One engine is about a quarter of the unit. Four engines are too large for one layout, so ``jg_dcmp_single`` holds the unit with one engine for layout on its own.
 
 Limitations
 -----------
 
-* The rate from first data to last line is 14.63 to 14.84 B per cycle on LZ4 blocks, below the required 16. The test that checks it fails.
-* The time from job to last line is 73 or 74 cycles, against the 70 cycles that the cache-hit budget gives the decode. The time from the first sub-block data to the last line is at most 70 cycles.
-* Before repair, the synthesis estimate misses the 2.5 ns clock by 318 ps for one engine and by 446 ps for the unit, whose layout estimate also misses by 269 ps (see Synthesis).
-* The input buffer and the history are flops, 16 Kbit per engine, and the check stage holds its own 1 Kbit copy of the scan window.
-* With jobs queued back to back and every port ready, four engines deliver 54.2 B per cycle together and one engine 13.8, because an engine takes its next job only after its done, about 74 cycles per granule.
+* Before repair, full-size synthesis misses the 2.5 ns clock by 152 ps on the unit (see Synthesis), although the layout estimate meets it. The unit has not been laid out.
+* The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
+* An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
+* A second job waits in an engine until the copy of the first has passed word 52, so a host that streams one ID is served by empty engines first.

@@ -3,25 +3,33 @@ module jg_dcmp_copy
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    input  logic                               start_i,
+    input  logic                               clear_i,
+    input  logic                               job_valid_i,
+    input  logic                               job_bank_i,
+    output logic                               job_take_o,
+    output logic                               bank_o,
+    output logic                               late_o,
     input  logic                               abort_i,
     input  logic [          CopySeqs-1:0]      head_valid_i,
     input  seq_t [          CopySeqs-1:0]      head_i,
     output logic [$clog2(CopySeqs+1)-1:0]      pop_count_o,
     input  logic [                   4:0]      lines_i,
     output logic [                   3:0]      lit_line_o,
+    output logic                               lit_bank_o,
     input  logic [          WinBytes-1:0][7:0] lit_win_i,
     input  logic                               line_room_i,
     output logic                               line_valid_o,
     output logic [                   3:0]      line_idx_o,
     output logic [                 511:0]      line_data_o,
     output logic                               busy_o,
-    output logic                               done_o
+    output logic                               done_o,
+    output logic                               done_bank_o
 );
 
   localparam int unsigned PopW = $clog2(CopySeqs + 1);
   localparam int unsigned PortW = $clog2(CopySeqs);
   localparam int unsigned LinkRounds = $clog2(WordBytes);
+  localparam int unsigned LateWord = 52;
 
   typedef enum logic [1:0] {
     SrcLit  = 2'd0,
@@ -38,6 +46,7 @@ module jg_dcmp_copy
 
   // copy front
   logic                        active_q;
+  logic                        bank_q;
   logic        [          6:0] word_q;
 
   logic        [         10:0] word_base;
@@ -45,7 +54,7 @@ module jg_dcmp_copy
   logic        [ CopySeqs-1:0] match_here;
   logic        [ CopySeqs-1:0] match_after;
   logic        [ CopySeqs-1:0] lit_first;
-  logic signed [         11:0] rel_match   [ CopySeqs];
+  logic        [ CopySeqs-1:0] match_later;
   logic        [         10:0] lit_base    [ CopySeqs];
   logic        [          9:0] match_src   [ CopySeqs];
   logic        [ CopySeqs-1:0] in_word;
@@ -59,34 +68,52 @@ module jg_dcmp_copy
   logic        [WordBytes-1:0] byte_lit;
   logic        [WordBytes-1:0] byte_fwd;
   logic        [          3:0] link_first  [WordBytes];
-  logic        [          3:0] link        [WordBytes];
   desc_t                       desc        [WordBytes];
-  desc_t                       desc_next   [WordBytes];
   logic        [          3:0] lit_line;
   logic                        lit_ok;
   logic                        go;
 
   assign word_base = {word_q, 4'b0};
 
-  // every queued sequence carries its absolute positions, so no running sums are needed
+  // the next job's sequences can follow the last one in the queue and are not seen
+  logic [CopySeqs-1:0] head_valid;
+
+  always_comb begin
+    logic after_last;
+    after_last = 1'b0;
+    for (int i = 0; i < CopySeqs; i++) begin
+      head_valid[i] = head_valid_i[i] && !after_last;
+      after_last    = after_last || head_i[i].last;
+    end
+  end
+
+  // Every queued sequence carries its absolute positions, so no running sums are needed. The
+  // comparisons with the word's bounds use the word number, which is ready early.
+  logic [10:0] word_next_base;
+
+  assign word_next_base = {word_q + 7'd1, 4'b0};
+
   always_comb begin
     for (int i = 0; i < CopySeqs; i++) begin
       logic [10:0] need;
+      logic        match_past;
       end_here[i] = head_i[i].out_end[10:4] == word_q;
       match_here[i] = head_i[i].match_start[10:4] == word_q;
       match_after[i] = head_i[i].match_start[10:4] > word_q;
-      rel_match[i] = signed'({1'b0, head_i[i].match_start}) - signed'({1'b0, word_base});
-      lit_base[i] = head_i[i].lit_end - head_i[i].match_start + word_base;
+      lit_base[i] = head_i[i].lit_delta + word_base;
       match_src[i] = word_base[9:0] - head_i[i].offset;
-      reach[i] = head_valid_i[i] && (!end_here[i] || head_i[i].last);
-      done_seq[i] = head_valid_i[i] &&
-                    (end_here[i] || (head_i[i].out_end == word_base + 11'(WordBytes)));
-      need = (rel_match[i] > 12'sd16) ? lit_base[i] + 11'(WordBytes) : head_i[i].lit_end;
-      lit_wait[i] = (rel_match[i] > 12'sd0) && (need > {lines_i, 6'b0});
+      reach[i] = head_valid[i] && (!end_here[i] || head_i[i].last);
+      done_seq[i] = head_valid[i] && (end_here[i] || (head_i[i].out_end == word_next_base));
+      match_later[i] = match_after[i] || (match_here[i] && (head_i[i].match_start[3:0] != '0));
+      match_past = (head_i[i].match_start[10:4] > word_q + 7'd1) ||
+                   ((head_i[i].match_start[10:4] == word_q + 7'd1) &&
+                    (head_i[i].match_start[3:0] != '0));
+      need = match_past ? head_i[i].lit_delta + word_next_base : head_i[i].lit_end;
+      lit_wait[i] = match_later[i] && (need > {lines_i, 6'b0});
     end
-    in_word[0] = head_valid_i[0];
+    in_word[0] = head_valid[0];
     for (int i = 1; i < CopySeqs; i++) begin
-      in_word[i] = head_valid_i[i] && end_here[i-1];
+      in_word[i] = head_valid[i] && end_here[i-1];
     end
   end
 
@@ -108,9 +135,9 @@ module jg_dcmp_copy
     for (int i = CopySeqs - 1; i >= 0; i--) begin
       if (i == 0) begin
         first_line   = lit_base[0][9:6];
-        lit_first[i] = in_word[0] && (rel_match[0] > 12'sd0);
+        lit_first[i] = in_word[0] && match_later[0];
       end else begin
-        first_line   = 4'((head_i[i].lit_end - head_i[i].match_start + head_i[i-1].out_end) >> 6);
+        first_line   = 4'((head_i[i].lit_delta + head_i[i-1].out_end) >> 6);
         lit_first[i] = in_word[i] && (head_i[i].match_start != head_i[i-1].out_end);
       end
       if (lit_first[i]) begin
@@ -124,7 +151,7 @@ module jg_dcmp_copy
     for (int j = WordBytes - 1; j >= 0; j--) begin
       byte_seq[j] = '0;
       for (int i = 0; i < CopySeqs; i++) begin
-        if (head_valid_i[i] && end_here[i] && head_i[i].out_end[3:0] <= 4'(j)) begin
+        if (head_valid[i] && end_here[i] && head_i[i].out_end[3:0] <= 4'(j)) begin
           byte_seq[j] = PopW'(i + 1);
         end
       end
@@ -149,47 +176,48 @@ module jg_dcmp_copy
     end
   end
 
-  // a match that overlaps its own word copies an earlier byte of it, and the chain of such
-  // copies is followed by pointer doubling on the byte index alone, beside the literal and
-  // history selects
-  always_comb begin
-    logic [3:0] hop[WordBytes];
-    link = link_first;
-    for (int round = 0; round < LinkRounds; round++) begin
-      hop = link;
-      for (int j = 0; j < WordBytes; j++) begin
-        link[j] = hop[hop[j]];
-      end
-    end
-    for (int j = 0; j < WordBytes; j++) begin
-      desc_next[j] = desc[link[j]];
-    end
-  end
-
   assign go = active_q && !abort_i && (word_q < 7'(WordsPerGranule)) && covered && lit_ok &&
               ((word_q[1:0] != 2'd3) || line_room_i);
   assign pop_count_o = go ? pop_count : '0;
 
+  // The next job is taken in the cycle the last word of the current one goes, so jobs follow
+  // each other with no gap. Each job's literals come from its own input buffer bank.
+  assign job_take_o = job_valid_i && (!active_q || (go && (word_q == 7'(WordsPerGranule - 1))));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      bank_q   <= 1'b0;
       word_q   <= '0;
-    end else if (start_i) begin
+    end else if (clear_i) begin
+      active_q <= 1'b0;
+      word_q   <= '0;
+    end else if (job_take_o) begin
       active_q <= 1'b1;
+      bank_q   <= job_bank_i;
       word_q   <= '0;
     end else if (go) begin
-      word_q <= word_q + 7'd1;
+      active_q <= word_q != 7'(WordsPerGranule - 1);
+      word_q   <= word_q + 7'd1;
     end
   end
+
+  assign bank_o = bank_q;
+  assign late_o = active_q && (word_q >= 7'(LateWord));
 
   // copy back
   logic                        c2_valid_q;
   logic  [       WordIdxW-1:0] c2_word_q;
   desc_t                       c2_desc_q  [WordBytes];
+  logic  [                3:0] c2_link_q  [WordBytes];
+  logic  [                3:0] link       [WordBytes];
   logic  [                5:0] c2_row_q   [ CopySeqs];
-  logic  [                3:0] c2_bnd_q   [ CopySeqs];
+  logic  [                5:0] c2_row1_q  [ CopySeqs];
+  logic  [WordBytes-1:0]       c2_roll_q  [ CopySeqs];
   logic  [                3:0] c2_line_q;
+  logic                        c2_bank_q;
   logic                        done_q;
+  logic                        done_bank_q;
   // history in flops, because every match slot reads its own row in each bank
   word_t [WordsPerGranule-1:0] hist_q;
   word_t                       line_q     [        3];
@@ -200,14 +228,12 @@ module jg_dcmp_copy
     if (!rst_ni) begin
       c2_valid_q <= 1'b0;
       done_q     <= 1'b0;
-    end else if (start_i) begin
+    end else if (clear_i) begin
       c2_valid_q <= 1'b0;
       done_q     <= 1'b0;
     end else begin
       c2_valid_q <= go;
-      if (c2_valid_q && c2_word_q == WordIdxW'(WordsPerGranule - 1)) begin
-        done_q <= 1'b1;
-      end
+      done_q     <= c2_valid_q && (c2_word_q == WordIdxW'(WordsPerGranule - 1));
     end
   end
 
@@ -215,11 +241,33 @@ module jg_dcmp_copy
   // condition is late
   always_ff @(posedge clk_i) begin
     c2_word_q <= word_q[5:0];
-    c2_desc_q <= desc_next;
+    c2_desc_q <= desc;
+    c2_link_q <= link_first;
     c2_line_q <= lit_line;
+    c2_bank_q <= bank_q;
+    done_bank_q <= c2_bank_q;
     for (int i = 0; i < CopySeqs; i++) begin
-      c2_row_q[i] <= match_src[i][9:4];
-      c2_bnd_q[i] <= match_src[i][3:0];
+      c2_row_q[i]  <= match_src[i][9:4];
+      c2_row1_q[i] <= match_src[i][9:4] + 6'd1;
+      for (int b = 0; b < WordBytes; b++) begin
+        c2_roll_q[i][b] <= 4'(b) < match_src[i][3:0];
+      end
+    end
+  end
+
+  // A match that overlaps its own word copies an earlier byte of it. The chain of such copies
+  // is followed by pointer doubling on the byte index in the back step, and every byte's own
+  // source is read beside it, so the doubling only picks one of the word's bytes at the end.
+  word_t direct;
+
+  always_comb begin
+    logic [3:0] hop[WordBytes];
+    link = c2_link_q;
+    for (int round = 0; round < LinkRounds; round++) begin
+      hop = link;
+      for (int j = 0; j < WordBytes; j++) begin
+        link[j] = hop[hop[j]];
+      end
     end
   end
 
@@ -228,16 +276,23 @@ module jg_dcmp_copy
     for (int i = 0; i < CopySeqs; i++) begin
       for (int b = 0; b < WordBytes; b++) begin
         logic [5:0] row;
-        row = (4'(b) < c2_bnd_q[i]) ? c2_row_q[i] + 6'd1 : c2_row_q[i];
+        row = c2_roll_q[i][b] ? c2_row1_q[i] : c2_row_q[i];
         port_data[i][b] = hist_q[row][b];
       end
     end
     for (int j = 0; j < WordBytes; j++) begin
+      logic [PortW-1:0] port;
+      port = PortW'(c2_desc_q[j].sel[6:4]);
       if (c2_desc_q[j].kind == SrcLit) begin
-        out_word[j] = lit_win_i[c2_desc_q[j].sel];
+        direct[j] = lit_win_i[c2_desc_q[j].sel];
+      end else if (c2_desc_q[j].sel[6:4] < 3'(CopySeqs)) begin
+        direct[j] = port_data[port][c2_desc_q[j].sel[3:0]];
       end else begin
-        out_word[j] = port_data[c2_desc_q[j].sel[6:4]][c2_desc_q[j].sel[3:0]];
+        direct[j] = '0;
       end
+    end
+    for (int j = 0; j < WordBytes; j++) begin
+      out_word[j] = direct[link[j]];
     end
   end
 
@@ -251,20 +306,30 @@ module jg_dcmp_copy
   end
 
   assign lit_line_o   = c2_line_q;
+  assign lit_bank_o   = c2_bank_q;
   assign line_valid_o = c2_valid_q && (c2_word_q[1:0] == 2'd3);
   assign line_idx_o   = c2_word_q[5:2];
   assign line_data_o  = {out_word, line_q[2], line_q[1], line_q[0]};
   assign busy_o       = c2_valid_q;
   assign done_o       = done_q;
+  assign done_bank_o  = done_bank_q;
 
 `ifndef SYNTHESIS
+  desc_t desc_next[WordBytes];
+
+  always_comb begin
+    for (int j = 0; j < WordBytes; j++) begin
+      desc_next[j] = c2_desc_q[link[j]];
+    end
+  end
+
   for (genvar j = 0; j < WordBytes; j++) begin : g_chk
     a_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c2_valid_q && c2_desc_q[j].kind == SrcHist |-> c2_desc_q[j].sel[6:4] < 3'(CopySeqs));
+      c2_valid_q && desc_next[j].kind == SrcHist |-> desc_next[j].sel[6:4] < 3'(CopySeqs));
     a_resolved :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c2_valid_q |-> c2_desc_q[j].kind != SrcFwd);
+      c2_valid_q |-> desc_next[j].kind != SrcFwd);
     a_lit_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       go && byte_lit[j] |-> byte_addr[j][9:6] - lit_line <= 4'd1);
@@ -272,10 +337,16 @@ module jg_dcmp_copy
   for (genvar i = 0; i < CopySeqs; i++) begin : g_last
     a_last_ends_word :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      go && head_valid_i[i] && head_i[i].last |-> !end_here[i]);
+      go && head_valid[i] && head_i[i].last |-> !end_here[i]);
   end
   a_word_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) word_q <= 7'(WordsPerGranule));
+
+  // cover points
+  cp_overlap_in_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go && (byte_fwd != '0));
+  cp_five_sequences :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go && (in_word == '1));
 `endif
 
 endmodule

@@ -4,8 +4,9 @@ module jg_dcmp_parse (
     input  logic                                                         start_i,
     input  logic              [                               10:0]      length_i,
     input  logic              [                                4:0]      lines_i,
-    output logic              [                                3:0]      scan_line_o,
-    input  logic              [                              127:0][7:0] scan_win_i,
+    input  logic                                                         arrive_i,
+    output logic              [                                4:0]      scan_line_o,
+    input  logic              [                              127:0][7:0] scan_lines_i,
     input  logic              [$clog2(jg_dcmp_pkg::SeqDepth+1)-1:0]      seq_free_i,
     output logic              [        jg_dcmp_pkg::ParseSlots-1:0]      push_o,
     output jg_dcmp_pkg::seq_t [        jg_dcmp_pkg::ParseSlots-1:0]      push_seq_o,
@@ -17,7 +18,7 @@ module jg_dcmp_parse (
 
   localparam int unsigned FreeW = $clog2(SeqDepth + 1);
   localparam logic [PosW-1:0] SplitRel = PosW'(WinBytes - 6);
-  localparam int unsigned LineBytes = WinBytes / 2;
+  localparam int unsigned FirstEnd = WinBytes - 8;
 
   typedef struct packed {
     logic       found;
@@ -78,11 +79,12 @@ module jg_dcmp_parse (
   endfunction
 
   function automatic slot_t parse_slot(
-      input logic [WinBytes-1:0][7:0] win, input ext_t [WinBytes-1:0] ext_tab,
+      input logic [WinBytes-1:0][7:0] win, input ext_t lit_ext_pre, input ext_t match_ext_pre,
       input logic [PosW-1:0] q, input logic [PosW-1:0] win_base,
       input logic [PosW-1:0] block_length, input logic [PosW-1:0] out_pos, input logic at_offset,
       input logic [3:0] match_code_saved, input logic short_only, input logic use_pre,
-      input logic [PosW-1:0] lit_len_pre, input logic [PosW-1:0] lit_rel_pre);
+      input logic [PosW-1:0] lit_len_pre, input logic [PosW-1:0] lit_rel_pre,
+      input logic [PosW-1:0] off_pre);
     slot_t            s;
     logic  [PosW-1:0] tok_abs;
     logic  [PosW-1:0] lit_rel;
@@ -102,7 +104,7 @@ module jg_dcmp_parse (
     tok_abs  = win_base + q;
     token    = byte_at(win, q);
     lit_code = token[7:4];
-    lit_ext  = ext_at(ext_tab, q + PosW'(1));
+    lit_ext  = lit_ext_pre;
 
     // literal part
     if (at_offset) begin
@@ -131,8 +133,8 @@ module jg_dcmp_parse (
         lit_rel = lit_rel_pre;
       end
     end
-    lit_end           = win_base + lit_rel + lit_len;
-    off_rel           = lit_rel + lit_len;
+    off_rel           = (use_pre && !at_offset) ? off_pre : lit_rel + lit_len;
+    lit_end           = win_base + off_rel;
     match_start       = out_pos + lit_len;
     s.seq.lit_end     = 11'(lit_end);
     s.seq.match_start = 11'(match_start);
@@ -159,7 +161,7 @@ module jg_dcmp_parse (
       end
     end else begin
       // match part
-      match_ext  = ext_at(ext_tab, off_rel + PosW'(2));
+      match_ext  = match_ext_pre;
       offset     = {byte_at(win, off_rel + PosW'(1)), byte_at(win, off_rel)};
       s.need_end = lit_end + PosW'(2);
       if (lit_end + PosW'(2) > block_length) begin
@@ -192,116 +194,204 @@ module jg_dcmp_parse (
 
   logic [PosW-1:0] length;
   logic [     4:0] lines_total;
-  logic            all_arrived;
-  logic [PosW-1:0] avail_end;
 
   assign length      = PosW'(length_i);
   assign lines_total = 5'((length + PosW'(63)) >> 6);
 
-  // slots wait for their bytes, so an error is only taken from data that has arrived
-  assign all_arrived = lines_i >= lines_total;
-  assign avail_end   = all_arrived ? length : {1'b0, lines_i, 6'b0};
+  function automatic logic [PosW-1:0] avail_from(input logic [4:0] lines, input logic [4:0] line,
+                                                 input logic all_in, input logic [PosW-1:0] len);
+    logic [PosW-1:0] win_base;
+    logic [PosW-1:0] avail_end;
+    win_base  = PosW'({line, 6'b0});
+    avail_end = all_in ? len : PosW'({lines, 6'b0});
+    return (avail_end > win_base) ? avail_end - win_base : '0;
+  endfunction
 
   // scan stage
   logic                       scan_active_q;
   logic                       scan_done_q;
   logic                       at_offset_q;
   logic [           3:0]      match_code_q;
+  logic [           4:0]      line_q;
+  logic [           4:0]      win_line_q;
   logic [      PosW-1:0]      pos_q;
+  logic                       win_valid_q;
+  logic [  WinBytes-1:0][7:0] win_q;
+  logic [      PosW-1:0]      length_rel_q;
+  logic [      PosW-1:0]      avail_rel_q;
+  logic                       all_arrived_q;
   logic [      PosW-1:0]      base;
-  logic [      PosW-1:0]      length_rel;
-  logic [      PosW-1:0]      avail_rel;
   logic                       err_q;
 
   logic [  WinBytes-1:0][7:0] next_tab;
+  logic [  WinBytes-1:0][7:0] next2_tab;
+  logic [  WinBytes-1:0][7:0] next3_tab;
+  logic [  WinBytes-1:0][5:0] olen_tab;
+  logic [  WinBytes-1:0][5:0] olen2_tab;
   logic [  WinBytes-1:0]      last_tab;
   logic [  WinBytes-1:0]      ok_tab;
   ext_t [  WinBytes-1:0]      scan_ext;
   logic [ParseSlots-1:0]      chain;
+  logic [           4:0]      line_next;
   logic [      PosW-1:0]      pos_next;
   logic                       done_next;
-  logic [      PosW-1:0]      off_tab          [ LineBytes];
-  logic [      PosW-1:0]      len_tab          [ LineBytes];
-  logic [      PosW-1:0]      rel_tab          [ LineBytes];
+  logic                       in_window;
+  logic [      PosW-1:0]      len_tab          [  WinBytes];
+  logic [      PosW-1:0]      rel_tab          [  WinBytes];
+  logic [      PosW-1:0]      off_tab          [  WinBytes];
+  logic [  WinBytes-1:0][1:0] mext_tab;
   logic [      PosW-1:0]      first_next;
   logic [      PosW-1:0]      first_need;
   logic                       first_last;
   logic                       first_split;
-  // only the count of the match extension is used by the scan
-  /* verilator lint_off UNUSEDSIGNAL */
+  ext_t                       first_lit_ext;
+  logic [      PosW-1:0]      first_off;
   ext_t                       first_ext;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      PosW-1:0]      first_out_len;
   logic [           3:0]      first_match_code;
   logic                       first_simple;
   logic [ParseSlots-1:0]      take;
   logic [           7:0]      scan_q           [ParseSlots];
+  logic [           7:0]      chain_at         [ParseSlots+1];
   logic [     FreeW-1:0]      pending;
   logic                       go;
 
-  assign base        = {pos_q[PosW-1:6], 6'b0};
-  assign scan_line_o = pos_q[9:6];
+  assign base        = PosW'({win_line_q, 6'b0});
+  assign scan_line_o = line_q;
 
-  // the block end and the arrived bytes relative to the window, so every table entry compares
-  // small numbers
-  assign length_rel  = length - base;
-  assign avail_rel   = (avail_end > base) ? avail_end - base : '0;
+  // The window is a register, loaded in every cycle from the line of the current position, so
+  // the position loop starts and ends at flops and never selects lines. The window therefore
+  // trails the position by a cycle, and the position can lie in its second line. A position
+  // past the window, after a long literal run, waits one cycle for the window.
+  logic [PosW-1:0] length_rel;
+  logic [PosW-1:0] avail_rel;
+  logic [PosW-1:0] avail_now;
+  logic [PosW-1:0] avail_next;
+  logic [     4:0] lines_next;
+
+  assign length_rel = length - PosW'({line_q, 6'b0});
+  assign lines_next = lines_i + 5'd1;
+  assign avail_now  = avail_from(lines_i, line_q, lines_i >= lines_total, length);
+  assign avail_next = avail_from(lines_next, line_q, lines_next >= lines_total, length);
+  assign avail_rel  = arrive_i ? avail_next : avail_now;
 
   // every byte of the window taken as the token of a short sequence
+  logic [WinBytes-1:0][7:0] next_tab_d;
+  logic [WinBytes-1:0][7:0] next2_tab_d;
+  logic [WinBytes-1:0][7:0] next3_tab_d;
+  logic [WinBytes-1:0][5:0] olen_tab_d;
+  logic [WinBytes-1:0][5:0] olen2_tab_d;
+  logic [WinBytes-1:0]      last_tab_d;
+  logic [WinBytes-1:0]      ok_tab_d;
+
   always_comb begin
     for (int i = 0; i < WinBytes; i++) begin
       logic [3:0] lit_code;
       logic [3:0] match_code;
       logic [PosW-1:0] lit_end;
-      lit_code    = scan_win_i[i][7:4];
-      match_code  = scan_win_i[i][3:0];
-      lit_end     = PosW'(i + 1) + PosW'(lit_code);
-      next_tab[i] = 8'(i + 3) + 8'(lit_code);
-      last_tab[i] = lit_end == length_rel;
-      if (last_tab[i]) begin
-        ok_tab[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel);
+      lit_code      = scan_lines_i[i][7:4];
+      match_code    = scan_lines_i[i][3:0];
+      lit_end       = PosW'(i + 1) + PosW'(lit_code);
+      next_tab_d[i] = 8'(i + 3) + 8'(lit_code);
+      next2_tab_d[i] = next_tab_d[i] + 8'd3;
+      olen_tab_d[i] = 6'(lit_code) + 6'(match_code) + 6'd4;
+      olen2_tab_d[i] = olen_tab_d[i] + 6'd4;
+      if (i + 3 + int'(lit_code) < WinBytes) begin
+        next2_tab_d[i] = next2_tab_d[i] + 8'(scan_lines_i[i+3+int'(lit_code)][7:4]);
+        olen2_tab_d[i] = olen2_tab_d[i] + 6'(scan_lines_i[i+3+int'(lit_code)][7:4]) +
+                         6'(scan_lines_i[i+3+int'(lit_code)][3:0]);
+      end
+      last_tab_d[i] = lit_end == length_rel;
+      // formed for both arrival cases, so the response valid only picks one at the end
+      if (last_tab_d[i]) begin
+        ok_tab_d[i] = (lit_code != 4'hf) &&
+                      (PosW'(i + 1) <= (arrive_i ? avail_next : avail_now));
       end else begin
-        ok_tab[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
-                    (lit_end + PosW'(2) <= avail_rel);
+        ok_tab_d[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
+                      (arrive_i ? (lit_end + PosW'(2) <= avail_next) :
+                                  (lit_end + PosW'(2) <= avail_now));
       end
     end
   end
 
-  // literal length and start for a token at every position of the first line, so the first slot
-  // only looks up where its offset lies, and the check stage takes both over
-  assign scan_ext = ext_table(scan_win_i);
+  // the token three ahead is the one two ahead of the next token, two short selects deep
+  always_comb begin
+    for (int i = 0; i < WinBytes; i++) begin
+      next3_tab_d[i] = 8'hff;
+      if (i + 3 + int'(scan_lines_i[i][7:4]) < WinBytes) begin
+        next3_tab_d[i] = next2_tab_d[i+3+int'(scan_lines_i[i][7:4])];
+      end
+    end
+  end
+
+  // literal length and start for a token at every position, so the first slot only looks up
+  // where its offset lies, and the check stage takes both over
+  ext_t [WinBytes-1:0] scan_ext_d;
+  logic [    PosW-1:0] len_tab_d  [WinBytes];
+  logic [    PosW-1:0] rel_tab_d  [WinBytes];
+  logic [    PosW-1:0] off_tab_d  [WinBytes];
+  logic [WinBytes-1:0][1:0] mext_tab_d;
+
+  assign scan_ext_d = ext_table(scan_lines_i);
 
   always_comb begin
-    for (int i = 0; i < LineBytes; i++) begin
-      if (scan_win_i[i][7:4] == 4'hf) begin
-        len_tab[i] = PosW'(15) + PosW'(scan_ext[i+1].sum);
-        rel_tab[i] = PosW'(i + 2) + PosW'(scan_ext[i+1].count);
+    for (int i = 0; i < WinBytes; i++) begin
+      if (scan_lines_i[i][7:4] == 4'hf) begin
+        len_tab_d[i] = PosW'(15) + PosW'(ext_at(scan_ext_d, PosW'(i + 1)).sum);
+        rel_tab_d[i] = PosW'(i + 2) + PosW'(ext_at(scan_ext_d, PosW'(i + 1)).count);
       end else begin
-        len_tab[i] = PosW'(scan_win_i[i][7:4]);
-        rel_tab[i] = PosW'(i + 1);
+        len_tab_d[i] = PosW'(scan_lines_i[i][7:4]);
+        rel_tab_d[i] = PosW'(i + 1);
       end
-      off_tab[i] = rel_tab[i] + len_tab[i];
+      off_tab_d[i]  = rel_tab_d[i] + len_tab_d[i];
+      mext_tab_d[i] = ext_at(scan_ext_d, PosW'(i + 2)).count;
     end
+  end
+
+  // the tables are registered with the window, so the position loop starts from them
+  always_ff @(posedge clk_i) begin
+    win_q         <= scan_lines_i;
+    win_line_q    <= line_q;
+    length_rel_q  <= length_rel;
+    avail_rel_q   <= avail_rel;
+    all_arrived_q <= arrive_i ? (lines_next >= lines_total) : (lines_i >= lines_total);
+    next_tab      <= next_tab_d;
+    next2_tab     <= next2_tab_d;
+    next3_tab     <= next3_tab_d;
+    olen_tab      <= olen_tab_d;
+    olen2_tab     <= olen2_tab_d;
+    last_tab      <= last_tab_d;
+    ok_tab        <= ok_tab_d;
+    scan_ext      <= scan_ext_d;
+    len_tab       <= len_tab_d;
+    rel_tab       <= rel_tab_d;
+    off_tab       <= off_tab_d;
+    mext_tab      <= mext_tab_d;
   end
 
   // the first slot takes any sequence, but one with extension bytes goes alone
   always_comb begin
     logic [PosW-1:0] off_rel;
     if (at_offset_q) begin
-      off_rel          = {6'b0, pos_q[5:0]};
+      off_rel          = {5'b0, pos_q[6:0]};
       first_need       = '0;
       first_match_code = match_code_q;
     end else begin
-      off_rel          = off_tab[pos_q[5:0]];
-      first_need       = rel_tab[pos_q[5:0]];
-      first_match_code = scan_win_i[pos_q[5:0]][3:0];
+      off_rel          = off_tab[pos_q[6:0]];
+      first_need       = rel_tab[pos_q[6:0]];
+      first_match_code = win_q[pos_q[6:0]][3:0];
     end
+    first_off     = off_rel;
+    first_lit_ext = ext_at(scan_ext, PosW'(pos_q[6:0]) + PosW'(1));
     first_ext   = ext_at(scan_ext, off_rel + PosW'(2));
-    first_last  = !at_offset_q && (off_rel == length_rel);
+    first_last  = !at_offset_q && (off_rel == length_rel_q);
     first_split = !at_offset_q && !first_last && (off_rel > SplitRel);
     first_next  = off_rel;
+    // the loop reads only the extension count of the match, from a table of its own
     if (!first_last && !first_split) begin
       if (first_match_code == 4'hf) begin
-        first_next = off_rel + PosW'(first_ext.count) + PosW'(3);
+        first_next = off_rel + PosW'(3) +
+                     ((off_rel < PosW'(WinBytes)) ? PosW'(mext_tab[off_rel[6:0]]) : '0);
       end else begin
         first_next = off_rel + PosW'(2);
       end
@@ -309,40 +399,89 @@ module jg_dcmp_parse (
     end
   end
 
-  assign first_simple = !at_offset_q && ok_tab[{1'b0, pos_q[5:0]}];
-  assign go = scan_active_q && !scan_done_q && !err_q &&
-              (seq_free_i >= FreeW'(ParseSlots) + pending) &&
-              (first_simple || all_arrived || first_need <= avail_rel);
+  // Output bytes of the short slots before each slot, which the tables give for one token and for
+  // two in a row. The check stage adds them and the first slot's output length to its position.
+  logic [PosW-1:0] slot_pre[ParseSlots];
 
-  // the chain is built without go, which only arrives late through the first slot's decode
   always_comb begin
-    logic [7:0] at;
-    logic       more;
-    at   = {2'b0, pos_q[5:0]};
+    logic [5:0] one;
+    logic [6:0] two;
+    one = olen_tab[chain_at[1][6:0]];
+    two = 7'(olen2_tab[chain_at[1][6:0]]);
+    for (int k = 0; k < ParseSlots; k++) begin
+      case (k)
+        0, 1: slot_pre[k] = '0;
+        2: slot_pre[k] = PosW'(one);
+        3: slot_pre[k] = PosW'(two);
+        default: slot_pre[k] = PosW'(one) + PosW'(olen2_tab[chain_at[2][6:0]]);
+      endcase
+    end
+  end
+
+  // output bytes of the first slot's sequence, literals and match
+  always_comb begin
+    logic [PosW-1:0] lit_len;
+    logic [PosW-1:0] match_len;
+    lit_len   = at_offset_q ? '0 : len_tab[pos_q[6:0]];
+    match_len = (first_match_code == 4'hf) ? PosW'(19) + PosW'(first_ext.sum) :
+                PosW'(first_match_code) + PosW'(4);
+    first_out_len = (first_last || first_split) ? lit_len : lit_len + match_len;
+  end
+
+  // a sequence other than a short one needs its extension bytes inside the window
+  assign first_simple = !at_offset_q && ok_tab[pos_q[6:0]];
+  assign in_window    = (pos_q[PosW-1:7] == '0) &&
+                        (first_simple || (pos_q[6:0] < 7'(FirstEnd)));
+  assign go = scan_active_q && !scan_done_q && !err_q && win_valid_q && in_window &&
+              (seq_free_i >= FreeW'(ParseSlots) + pending) &&
+              (first_simple || all_arrived_q || first_need <= avail_rel_q);
+
+  // The chain is built without go, which only arrives late through the first slot's decode. The
+  // tables give the token after next and the one after that as well, so no position the chain
+  // uses is more than two lookups deep.
+  always_comb begin
+    logic more;
+    chain_at[0] = {1'b0, pos_q[6:0]};
+    chain_at[1] = next_tab[pos_q[6:0]];
+    chain_at[2] = next2_tab[pos_q[6:0]];
+    chain_at[3] = next3_tab[pos_q[6:0]];
+    for (int k = 4; k <= ParseSlots; k++) begin
+      chain_at[k] = next3_tab[chain_at[k-3][6:0]];
+    end
     more = 1'b1;
     for (int k = 0; k < ParseSlots; k++) begin
       if (k > 0) begin
-        more = more && (k > 1 || first_simple) && !last_tab[at[6:0]];
-        at   = next_tab[at[6:0]];
-        more = more && !at[7] && ok_tab[at[6:0]];
+        more = more && (k > 1 || first_simple) && !last_tab[chain_at[k-1][6:0]] &&
+               !chain_at[k][7] && ok_tab[chain_at[k][6:0]];
       end
-      scan_q[k] = at;
+      scan_q[k] = chain_at[k];
       chain[k]  = more;
       take[k]   = go && more;
     end
   end
 
+  // The next line and position are formed for every candidate before the choice, so the add
+  // of the window line and the position's own line stay off the end of the loop.
+  logic [4:0] line_plus[4];
+
   always_comb begin
-    if (!first_simple) begin
-      pos_next  = base + first_next;
-      done_next = first_last;
-    end else begin
-      pos_next  = '0;
-      done_next = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      line_plus[n] = win_line_q + 5'(n);
+    end
+  end
+
+  always_comb begin
+    logic [PosW-7:0] pos_line;
+    pos_line  = pos_q[PosW-1:6];
+    line_next = win_line_q + 5'(first_next[PosW-1:6]);
+    pos_next  = {first_next[PosW-1:6] - pos_line, first_next[5:0]};
+    done_next = first_last;
+    if (first_simple) begin
       for (int k = 0; k < ParseSlots; k++) begin
         if (chain[k]) begin
-          pos_next  = base + PosW'(next_tab[scan_q[k][6:0]]);
-          done_next = last_tab[scan_q[k][6:0]];
+          line_next = line_plus[chain_at[k+1][7:6]];
+          pos_next  = {(PosW - 8)'(0), chain_at[k+1][7:6] - {1'b0, pos_q[6]}, chain_at[k+1][5:0]};
+          done_next = last_tab[chain_at[k][6:0]];
         end
       end
     end
@@ -354,18 +493,28 @@ module jg_dcmp_parse (
       scan_done_q   <= 1'b0;
       at_offset_q   <= 1'b0;
       match_code_q  <= '0;
+      line_q        <= '0;
       pos_q         <= '0;
+      win_valid_q   <= 1'b0;
     end else if (start_i) begin
       scan_active_q <= 1'b1;
       scan_done_q   <= 1'b0;
       at_offset_q   <= 1'b0;
       match_code_q  <= '0;
+      line_q        <= '0;
       pos_q         <= '0;
-    end else if (go) begin
-      pos_q        <= pos_next;
-      scan_done_q  <= done_next;
-      at_offset_q  <= !first_simple && first_split;
-      match_code_q <= first_match_code;
+      win_valid_q   <= 1'b0;
+    end else begin
+      win_valid_q <= 1'b1;
+      if (go) begin
+        line_q       <= line_next;
+        pos_q        <= pos_next;
+        scan_done_q  <= done_next;
+        at_offset_q  <= !first_simple && first_split;
+        match_code_q <= first_match_code;
+      end else begin
+        pos_q <= {{(PosW - 6) {1'b0}}, pos_q[5:0]};
+      end
     end
   end
 
@@ -383,7 +532,13 @@ module jg_dcmp_parse (
   logic  [      PosW-1:0]      out_pos_q;
   logic                        done_q;
 
-  ext_t  [  WinBytes-1:0]      check_ext;
+  ext_t                        check_lit_ext_q;
+  logic  [      PosW-1:0]      check_out_len_q;
+  logic  [      PosW-1:0]      check_pre_q        [ParseSlots];
+  logic  [           3:0]      check_lit_q        [ParseSlots];
+  logic  [      PosW-1:0]      check_off_q        [ParseSlots];
+  logic  [      PosW-1:0]      check_delta_q      [ParseSlots];
+  ext_t                        check_match_ext_q;
 
   slot_t                       check_first;
   slot_t                       slot               [ParseSlots];
@@ -398,10 +553,10 @@ module jg_dcmp_parse (
     end
   end
 
-  assign check_ext = ext_table(check_win_q);
   assign check_first = parse_slot(
       check_win_q,
-      check_ext,
+      check_lit_ext_q,
+      check_match_ext_q,
       {
         4'b0, check_q_q[0]
       },
@@ -413,40 +568,45 @@ module jg_dcmp_parse (
       1'b0,
       1'b1,
       check_lit_len_q,
-      check_lit_rel_q
+      check_lit_rel_q,
+      check_off_q[0]
   );
 
-  // the slots after the first have no extension bytes, so their output positions follow from the
-  // first slot's end and their token lengths, without a chain through every slot's decode
+  // The slots after the first have no extension bytes, so their output positions follow from the
+  // first slot's output length, which the scan stage works out, and their token lengths. No
+  // chain runs through every slot's decode.
   always_comb begin
-    logic [7:0] token;
-    logic [6:0] short_sum;
-    short_sum = '0;
     for (int k = 0; k < ParseSlots; k++) begin
       if (k == 0) begin
         slot[k] = check_first;
       end else begin
         slot[k] = parse_slot(
           check_win_q,
-          check_ext,
+          '0,
+          '0,
           {
             4'b0, check_q_q[k]
           },
           check_base_q,
           length,
-          check_first.out_next + PosW'(short_sum),
+          out_pos_q + check_out_len_q + check_pre_q[k],
           1'b0,
           check_match_code_q,
           1'b1,
-          1'b0,
-          '0,
-          '0
+          1'b1,
+          PosW'(check_lit_q[k]),
+          PosW'(check_q_q[k]) + PosW'(1),
+          check_off_q[k]
         );
-        token = byte_at(check_win_q, {4'b0, check_q_q[k]});
-        short_sum = short_sum + 7'(token[7:4]) + 7'(token[3:0]) + 7'd4;
       end
       bad[k]        = check_take_q[k] && slot[k].err;
       push_seq_o[k] = slot[k].seq;
+      if (k == 0) begin
+        push_seq_o[k].lit_delta = 11'(check_delta_q[k] - out_pos_q);
+      end else begin
+        push_seq_o[k].lit_delta = 11'(check_delta_q[k] - check_pre_q[k] - out_pos_q -
+                                      check_out_len_q);
+      end
     end
   end
 
@@ -483,13 +643,26 @@ module jg_dcmp_parse (
 
   // loaded in every cycle, because the check stage only acts under check_valid_q
   always_ff @(posedge clk_i) begin
-    check_win_q        <= scan_win_i;
+    check_win_q        <= win_q;
     check_base_q       <= base;
     check_take_q       <= take;
     check_offset_q     <= at_offset_q;
     check_match_code_q <= match_code_q;
-    check_lit_len_q    <= len_tab[pos_q[5:0]];
-    check_lit_rel_q    <= rel_tab[pos_q[5:0]];
+    check_lit_len_q    <= len_tab[pos_q[6:0]];
+    check_lit_rel_q    <= rel_tab[pos_q[6:0]];
+    check_lit_ext_q    <= first_lit_ext;
+    check_match_ext_q  <= first_ext;
+    check_out_len_q    <= first_out_len;
+    check_pre_q        <= slot_pre;
+    check_off_q[0]     <= first_off;
+    check_delta_q[0]   <= base + (at_offset_q ? PosW'(pos_q[6:0]) : rel_tab[pos_q[6:0]]);
+    for (int k = 0; k < ParseSlots; k++) begin
+      check_lit_q[k] <= win_q[chain_at[k][6:0]][7:4];
+      if (k > 0) begin
+        check_off_q[k]   <= PosW'(chain_at[k+1]) - PosW'(2);
+        check_delta_q[k] <= base + PosW'(chain_at[k]) + PosW'(1);
+      end
+    end
     for (int k = 0; k < ParseSlots; k++) begin
       check_q_q[k] <= scan_q[k];
     end
@@ -510,6 +683,15 @@ module jg_dcmp_parse (
     done_q && !err_q |-> out_pos_q == PosW'(OutBytes));
   a_no_push_after_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q || err_q) |-> push_o == '0);
+  for (genvar k = 0; k < ParseSlots; k++) begin : g_delta
+    a_lit_delta :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_o[k] && !bad[k] |->
+      push_seq_o[k].lit_delta == push_seq_o[k].lit_end - push_seq_o[k].match_start);
+  end
+  a_first_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_valid_q && !err_q && !bad[0] |-> slot[0].out_next == out_pos_q + check_out_len_q);
   a_slots_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_q && check_take_q[1] && !err_q |-> slot[0].simple);
@@ -519,6 +701,47 @@ module jg_dcmp_parse (
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       check_valid_q && check_take_q[k] && !err_q |-> slot[k].simple);
   end
+
+  // cover points
+  logic [ParseSlots-1:0] cover_overlap;
+  logic [ParseSlots-1:0] cover_start_limit;
+  logic [ParseSlots-1:0] cover_end_limit;
+
+  always_comb begin
+    for (int k = 0; k < ParseSlots; k++) begin
+      logic [10:0] match_len;
+      match_len = slot[k].seq.out_end - slot[k].seq.match_start;
+      cover_overlap[k] = push_o[k] && !bad[k] && (slot[k].seq.offset != '0) &&
+                         (11'(slot[k].seq.offset) < match_len);
+      cover_start_limit[k] = push_o[k] && !bad[k] && (match_len != '0) &&
+                             (slot[k].seq.match_start == 11'(MatchStartMax));
+      cover_end_limit[k] = push_o[k] && !bad[k] && !slot[k].seq.last &&
+                           (slot[k].seq.out_end == 11'(MatchEndMax));
+    end
+  end
+
+  cp_overlap_match :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |cover_overlap);
+  cp_match_start_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |cover_start_limit);
+  cp_match_end_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |cover_end_limit);
+  cp_block_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_valid_q && !err_q && (bad != '0));
+  cp_lit_extension :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !at_offset_q && (win_q[pos_q[6:0]][7:4] == 4'hf));
+  cp_lit_extension_255 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !at_offset_q && (win_q[pos_q[6:0]][7:4] == 4'hf) && (win_q[pos_q[6:0]+7'd1] == 8'hff));
+  cp_match_extension :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    go && !first_simple && !first_split && !first_last && (first_match_code == 4'hf));
+  cp_split_literals :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) go && !first_simple && first_split);
+  cp_window_jump :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    scan_active_q && win_valid_q && (pos_q[PosW-1:7] != '0));
 `endif
 
 endmodule

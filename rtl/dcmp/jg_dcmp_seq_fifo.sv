@@ -16,12 +16,22 @@ module jg_dcmp_seq_fifo #(
     output logic              [ CountW-1:0] free_o
 );
 
-  // entries shift towards the head, so the copy front reads its sequences straight from flops
+  localparam int unsigned PtrW = $clog2(Depth);
+
+  // A ring with head and tail pointers, so neither the pushes nor the late pop count move data.
+  // The pointers carry a wrap bit and the count is their difference, so the pop count only
+  // feeds one add. Each head entry has its own copy of its index, to split the read select's
+  // load.
   jg_dcmp_pkg::seq_t [Depth-1:0] mem_q;
-  logic [Depth-1:0] full_q;
-  logic [CountW-1:0] count_q;
+  logic [CountW-1:0] rd_ptr_q;
+  logic [CountW-1:0] wr_ptr_q;
+  logic [CountW-1:0] count;
   logic [CountW-1:0] push_count;
-  logic [CountW-1:0] kept;
+  logic [CountW-1:0] rd_next;
+  logic [PtrW-1:0] head_idx_q[PopW];
+  logic [PopW-1:0] head_valid_q;
+  logic [PopW-1:0] head_valid_d;
+  logic [CountW-1:0] kept_base;
 
   // pushes are a prefix of the slots
   always_comb begin
@@ -33,45 +43,53 @@ module jg_dcmp_seq_fifo #(
     end
   end
 
-  assign kept = count_q - CountW'(pop_count_i);
-
   always_comb begin
     for (int i = 0; i < PopW; i++) begin
-      head_valid_o[i] = full_q[i];
-      head_data_o[i]  = mem_q[i];
+      head_valid_o[i] = head_valid_q[i];
+      head_data_o[i]  = mem_q[head_idx_q[i]];
     end
   end
 
-  assign free_o = CountW'(Depth) - count_q;
+  assign count   = wr_ptr_q - rd_ptr_q;
+  assign rd_next = clear_i ? '0 : rd_ptr_q + CountW'(pop_count_i);
+
+  // the head flags are registered, formed for every pop count and picked by it at the end
+  assign kept_base = count + push_count;
+
+  always_comb begin
+    for (int i = 0; i < PopW; i++) begin
+      head_valid_d[i] = 1'b0;
+      for (int p = 0; p <= PopW; p++) begin
+        if (pop_count_i == PopCntW'(p)) begin
+          head_valid_d[i] = kept_base > CountW'(i + p);
+        end
+      end
+    end
+  end
+  assign free_o  = CountW'(Depth) - count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      full_q  <= '0;
-    end else if (clear_i) begin
-      count_q <= '0;
-      full_q  <= '0;
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      head_valid_q <= '0;
+      for (int i = 0; i < PopW; i++) begin
+        head_idx_q[i] <= PtrW'(i);
+      end
     end else begin
-      count_q <= kept + push_count;
-      for (int k = 0; k < Depth; k++) begin
-        full_q[k] <= CountW'(k) < kept + push_count;
+      head_valid_q <= clear_i ? '0 : head_valid_d;
+      rd_ptr_q <= rd_next;
+      wr_ptr_q <= clear_i ? '0 : wr_ptr_q + push_count;
+      for (int i = 0; i < PopW; i++) begin
+        head_idx_q[i] <= clear_i ? PtrW'(i) : head_idx_q[i] + PtrW'(pop_count_i);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < Depth; k++) begin
-      for (int p = 0; p <= PopW; p++) begin
-        if (pop_count_i == PopCntW'(p) && k + p < Depth) begin
-          mem_q[k] <= mem_q[k+p];
-        end
-      end
-      // every slot is written past the kept entries, pushed or not, to keep the parser's checks
-      // off the data path; only the count follows the pushes
-      for (int i = 0; i < PushW; i++) begin
-        if (CountW'(k) == kept + CountW'(i)) begin
-          mem_q[k] <= push_data_i[i];
-        end
+    for (int i = 0; i < PushW; i++) begin
+      if (push_i[i]) begin
+        mem_q[wr_ptr_q[PtrW-1:0]+PtrW'(i)] <= push_data_i[i];
       end
     end
   end
@@ -83,10 +101,19 @@ module jg_dcmp_seq_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_i |-> push_count <= free_o);
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clear_i |-> CountW'(pop_count_i) <= count_q);
-  a_full_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    full_q == Depth'(((Depth + 1)'(1) << count_q) - (Depth + 1)'(1)));
+    !clear_i |-> CountW'(pop_count_i) <= count);
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count <= CountW'(Depth));
+  a_power_of_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) Depth == (1 << PtrW));
+  for (genvar i = 0; i < PopW; i++) begin : g_head
+    a_head_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_q[i] == (count > CountW'(i)));
+    a_head_idx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_idx_q[i] == rd_ptr_q[PtrW-1:0] + PtrW'(i));
+  end
 `endif
 
 endmodule
