@@ -300,7 +300,7 @@ The figures below come from ``make synth SYN_TOP=jg_dcmp``, the unit with four e
    * - area
      - 149,670 um2
 
-Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The paths that remain negative before repair are the scan position's line and position registers (-152 ps and -63 ps, through the first slot's offset and its match extension count), the check stage into the sequence queue (-68 ps), the values that the scan stage registers for the check stage (-43 ps to -30 ps), the scan tables loaded from the input buffer (-45 ps) and the copy back step into the line queue (-7 ps). One engine is about a quarter of the unit. Four engines are too large for one layout, so ``jg_dcmp_single`` holds the unit with one engine for layout on its own.
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The paths that remain negative before repair are the scan position's line and position registers (-152 ps and -63 ps, through the first slot's offset and its match extension count), the check stage into the sequence queue (-68 ps), the values that the scan stage registers for the check stage (-43 ps to -30 ps), the scan tables loaded from the input buffer (-45 ps) and the copy back step into the line queue (-7 ps). One engine is about a quarter of the unit. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Limitations
 -----------

@@ -1,4 +1,4 @@
-module jg_dcmp_single
+module jg_dcmp_layout
   import jg_pkg::*;
 (
     input  logic            clk_i,
