@@ -387,6 +387,7 @@ module tb;
       scatter_done_valid <= 1'b0;
       if (gather_pend.size() != 0 && gather_pend[0].due <= cycle) begin
         jg_xfer_req_t r;
+        bit bad;
         r = gather_pend[0].req;
         void'(gather_pend.pop_front());
         for (int b = 0; b < r.beats; b++) begin
@@ -395,10 +396,11 @@ module tb;
           if (dram.exists(int'(r.sector[b/4]))) sec = dram[int'(r.sector[b/4])];
           sba_mem[r.ptr[b/2]][512*(b%2)+:512] = sec[512*(b%4)+:512];
         end
+        bad = inject_gather_err && chance(30);
         gather_done_valid <= 1'b1;
         gather_done.tag   <= r.tag;
-        gather_done.err   <= inject_gather_err && chance(30);
-        if (gather_done.err) gather_errs++;
+        gather_done.err   <= bad;
+        if (bad) gather_errs++;
       end
       if (scatter_pend.size() != 0 && scatter_pend[0].due <= cycle) begin
         jg_xfer_req_t r;
