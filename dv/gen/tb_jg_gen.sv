@@ -34,6 +34,14 @@ module tb;
   bit manual;
   int drop_rate;
 
+  // the offer comes from a flop, so a taken tag may have an event in the cycle it is taken, and is
+  // then judged by its state before that event
+  bit last_event[2];
+  int last_idx[2];
+  bit last_valid[2];
+  bit last_busy[2];
+  bit last_offered[2];
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -85,9 +93,15 @@ module tb;
     v  = '0;
     i0 = $urandom_range(NumTags - 1);
     i1 = $urandom_range(NumTags - 1);
+    last_event = '{1'b0, 1'b0};
     if (random_on && chance(60)) begin
       e0.idx = jg_tag_idx_t'(i0);
       v[0]   = 1'b1;
+      last_event[0] = 1'b1;
+      last_idx[0] = i0;
+      last_valid[0] = valid[i0];
+      last_busy[0] = busy[i0];
+      last_offered[0] = offered[i0];
       if (!valid[i0]) begin
         e0.alloc  = 1'b1;
         valid[i0] = 1'b1;
@@ -120,6 +134,11 @@ module tb;
     if (random_on && chance(30) && i1 != i0 && valid[i1] && busy[i1]) begin
       e1.idx = jg_tag_idx_t'(i1);
       e1.busy_clr = 1'b1;
+      last_event[1] = 1'b1;
+      last_idx[1] = i1;
+      last_valid[1] = valid[i1];
+      last_busy[1] = busy[i1];
+      last_offered[1] = offered[i1];
       busy[i1] = 1'b0;
       v[1] = 1'b1;
     end
@@ -138,10 +157,26 @@ module tb;
     end else begin
       // victims taken by the tag unit: each must be a valid, idle tag not handed out since it last changed
       if (vic_valid && vic_ready) begin
-        if (!valid[vic_idx]) fail($sformatf("victim %0d is not valid", vic_idx));
-        if (busy[vic_idx]) fail($sformatf("victim %0d is busy", vic_idx));
-        if (offered[vic_idx]) fail($sformatf("victim %0d offered twice", vic_idx));
-        offered[vic_idx] = 1'b1;
+        bit was_valid;
+        bit was_busy;
+        bit was_offered;
+        bit changed;
+        was_valid = valid[vic_idx];
+        was_busy = busy[vic_idx];
+        was_offered = offered[vic_idx];
+        changed = 1'b0;
+        for (int c = 0; c < 2; c++) begin
+          if (last_event[c] && last_idx[c] == int'(vic_idx)) begin
+            was_valid = last_valid[c];
+            was_busy = last_busy[c];
+            was_offered = last_offered[c];
+            changed = 1'b1;
+          end
+        end
+        if (!was_valid) fail($sformatf("victim %0d is not valid", vic_idx));
+        if (was_busy) fail($sformatf("victim %0d is busy", vic_idx));
+        if (was_offered) fail($sformatf("victim %0d offered twice", vic_idx));
+        if (!changed) offered[vic_idx] = 1'b1;
         victims++;
       end
       if (!manual) drive_events();
@@ -188,6 +223,7 @@ module tb;
     random_on = 1'b0;
     manual = 1'b0;
     drop_rate = 50;
+    last_event = '{1'b0, 1'b0};
     for (int i = 0; i < NumTags; i++) begin
       valid[i] = 1'b0;
       busy[i] = 1'b0;

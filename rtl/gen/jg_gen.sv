@@ -44,21 +44,29 @@ module jg_gen
   logic [NumTags-1:0] offered_q;
   logic [1:0] level_q[NumTags];
 
-  // victim pool
+  // victim pool, offered from flops
   logic [PoolSize-1:0] slot_valid_q;
-  logic [PoolSize-1:0] slot_live;
+  logic [PoolSize-1:0] slot_valid_d;
+  logic [PoolSize-1:0] slot_leave;
   jg_tag_idx_t slot_idx_q[PoolSize];
-  logic [PoolIdxW-1:0] offer_slot;
+  jg_tag_idx_t slot_idx_d[PoolSize];
   logic [PoolIdxW-1:0] free_slot;
+  logic [PoolIdxW:0] free_count;
   logic pool_full;
+  logic pool_room;
+  logic offer_valid_q;
+  logic [PoolIdxW-1:0] offer_slot_q;
+  jg_tag_idx_t offer_idx_q;
+  logic offer_next_valid;
+  logic [PoolIdxW-1:0] offer_next_slot;
   logic offer_taken;
 
   // sweep and scan control, on the gated clock
   logic gen_clk;
   logic engine_en;
+  logic clk_en_q;
   logic sweep_active_q;
   logic [SweepPtrW-1:0] sweep_ptr_q;
-  logic [ScanPtrW-1:0] scan_ptr_q;
   logic [1:0] scan_level_q;
   logic seen_any_q;
   logic [1:0] seen_min_q;
@@ -74,31 +82,45 @@ module jg_gen
   logic sweep_done;
   logic period_hit;
 
-  // scan window
-  typedef struct packed {
-    logic       valid;
-    logic       busy;
-    logic       refd;
-    logic       pooled;
-    logic       offered;
-    logic       dirty;
-    logic [1:0] level;
-  } scan_state_t;
+  // scan window, loaded one cycle ahead of the pick
+  logic win_valid_q;
+  logic [ScanPtrW-1:0] win_ptr_q;
+  logic [ScanPtrW-1:0] next_ptr;
+  logic [ScanPtrW-1:0] load_ptr;
+  logic win_load;
+  logic [ScanWidth-1:0] win_elig_q;
+  logic [ScanWidth-1:0] win_dirty_q;
+  logic [1:0] win_level_q[ScanWidth];
+  logic [ScanWidth-1:0] load_elig;
+  logic [ScanWidth-1:0] load_dirty;
+  logic [1:0] load_level[ScanWidth];
+  logic [ScanWidth-1:0] load_mask;
+  logic [ScanWidth-1:0] lane_leave;
 
-  scan_state_t window[ScanWidth];
-  logic cand_leaving;
-  logic [ScanWidth-1:0] elig_mask;
+  // pick from the window
   logic [ScanWidth-1:0] cand_mask;
+  logic [ScanWidth-1:0] clean_mask;
+  logic [ScanWidth-1:0] pick_mask;
+  logic [3:0] level_any;
   logic [1:0] window_min;
   logic elig_any;
-  logic [ScanWidth-1:0] clean_mask;
-  logic [ScanLaneW-1:0] cand_lane;
   logic cand_any;
-  logic scan_push;
-  jg_tag_idx_t cand_idx;
+  logic cand_multi;
+  logic [ScanLaneW-1:0] pick_lane;
+  logic pick;
+  logic advance;
   logic scan_wrap;
   logic scan_stuck;
   logic wake_scan;
+
+  // picked candidate, pushed into the pool one cycle later
+  logic cand_valid_q;
+  jg_tag_idx_t cand_idx_q;
+  logic cand_leaving;
+  logic scan_push;
+  logic [1:0] evt_leave;
+  logic [1:0] evt_leave_q;
+  jg_tag_idx_t evt_idx_q[2];
 
   // event decode
   logic [NumTags-1:0] ev_alloc;
@@ -110,6 +132,21 @@ module jg_gen
   logic [NumTags-1:0] ev_dirty_clr;
   logic [NumTags-1:0] ev_leave;
   logic [NumTags-1:0] sweep_sel;
+
+  function automatic logic [ScanPtrW-1:0] window_of(jg_tag_idx_t idx);
+    return ScanPtrW'(idx[IdxW-1:0] >> ScanLaneW);
+  endfunction
+
+  function automatic logic [ScanLaneW-1:0] lane_of(jg_tag_idx_t idx);
+    return ScanLaneW'(idx[IdxW-1:0] & IdxW'(ScanWidth - 1));
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      evt_leave[c] = evt_valid_i[c] &&
+          (evt_i[c].hit || evt_i[c].drop || evt_i[c].busy_set || evt_i[c].alloc);
+    end
+  end
 
   always_comb begin
     ev_alloc     = '0;
@@ -212,97 +249,132 @@ module jg_gen
         end
         if (ev_leave[i]) begin
           pooled_q[i] <= 1'b0;
-        end else if (scan_push && (cand_idx[IdxW-1:0] == IdxW'(i))) begin
+        end else if (scan_push && (cand_idx_q[IdxW-1:0] == IdxW'(i))) begin
           pooled_q[i] <= 1'b1;
-        end else if (offer_taken && (slot_idx_q[offer_slot][IdxW-1:0] == IdxW'(i))) begin
+        end else if (offer_taken && (offer_idx_q[IdxW-1:0] == IdxW'(i))) begin
           pooled_q[i] <= 1'b0;
         end
 
         // a tag handed out once is not offered again until its state changes or a sweep passes
         if (ev_leave[i] || sweep_sel[i]) begin
           offered_q[i] <= 1'b0;
-        end else if (offer_taken && (slot_idx_q[offer_slot][IdxW-1:0] == IdxW'(i))) begin
+        end else if (offer_taken && (offer_idx_q[IdxW-1:0] == IdxW'(i))) begin
           offered_q[i] <= 1'b1;
         end
       end
     end
   end
 
-  // the scan window, read with one mux per lane across the windows
+  // window load: the next window while the current one finishes, else the current one again
+  assign next_ptr = (win_ptr_q == ScanPtrW'(ScanSteps - 1)) ? '0 : win_ptr_q + 1'b1;
+  assign load_ptr = win_valid_q ? next_ptr : win_ptr_q;
+
+  // lanes that leave in this cycle, or are being picked or pushed, load as not eligible
+  always_comb begin
+    load_mask  = '0;
+    lane_leave = '0;
+    for (int c = 0; c < 2; c++) begin
+      if (evt_leave[c]) begin
+        if (window_of(evt_i[c].idx) == load_ptr) begin
+          load_mask[lane_of(evt_i[c].idx)] = 1'b1;
+        end
+        if (window_of(evt_i[c].idx) == win_ptr_q) begin
+          lane_leave[lane_of(evt_i[c].idx)] = 1'b1;
+        end
+      end
+    end
+    if (pick && (win_ptr_q == load_ptr)) begin
+      load_mask[pick_lane] = 1'b1;
+    end
+    if (cand_valid_q && (window_of(cand_idx_q) == load_ptr)) begin
+      load_mask[lane_of(cand_idx_q)] = 1'b1;
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < ScanWidth; lane++) begin
-      window[lane] = '0;
+      load_elig[lane]  = 1'b0;
+      load_dirty[lane] = 1'b0;
+      load_level[lane] = '0;
       for (int w = 0; w < ScanSteps; w++) begin
-        if (scan_ptr_q == ScanPtrW'(w)) begin
-          window[lane].valid   = valid_q[w*ScanWidth+lane];
-          window[lane].busy    = busy_q[w*ScanWidth+lane];
-          window[lane].refd    = refd_q[w*ScanWidth+lane];
-          window[lane].pooled  = pooled_q[w*ScanWidth+lane];
-          window[lane].offered = offered_q[w*ScanWidth+lane];
-          window[lane].dirty   = dirty_q[w*ScanWidth+lane];
-          window[lane].level   = level_q[w*ScanWidth+lane];
+        if (load_ptr == ScanPtrW'(w)) begin
+          load_elig[lane] = valid_q[w*ScanWidth+lane] && !busy_q[w*ScanWidth+lane] &&
+              !refd_q[w*ScanWidth+lane] && !pooled_q[w*ScanWidth+lane] &&
+              !offered_q[w*ScanWidth+lane];
+          load_dirty[lane] = dirty_q[w*ScanWidth+lane];
+          load_level[lane] = level_q[w*ScanWidth+lane];
         end
       end
     end
   end
 
-  // candidates in the window, and the lowest pool among all eligible entries
+  // candidates at the target level, and the levels of every eligible lane
   always_comb begin
-    elig_mask  = '0;
-    cand_mask  = '0;
-    clean_mask = '0;
-    window_min = TopLevel;
+    level_any = '0;
     for (int lane = 0; lane < ScanWidth; lane++) begin
-      elig_mask[lane] = window[lane].valid && !window[lane].busy && !window[lane].refd &&
-          !window[lane].pooled && !window[lane].offered;
-      cand_mask[lane] = elig_mask[lane] && (window[lane].level == scan_level_q);
-      clean_mask[lane] = cand_mask[lane] && !window[lane].dirty;
-      if (elig_mask[lane] && (window[lane].level < window_min)) begin
-        window_min = window[lane].level;
+      cand_mask[lane] = win_valid_q && win_elig_q[lane] && (win_level_q[lane] == scan_level_q);
+      clean_mask[lane] = cand_mask[lane] && !win_dirty_q[lane];
+      if (win_valid_q && win_elig_q[lane]) begin
+        level_any[win_level_q[lane]] = 1'b1;
       end
     end
   end
 
-  // a candidate whose tag changes in this cycle is not pushed
-  always_comb begin
-    cand_leaving = 1'b0;
-    for (int c = 0; c < 2; c++) begin
-      if (evt_valid_i[c] && (evt_i[c].idx == cand_idx) &&
-          (evt_i[c].hit || evt_i[c].drop || evt_i[c].busy_set || evt_i[c].alloc)) begin
-        cand_leaving = 1'b1;
-      end
-    end
-  end
+  assign window_min = level_any[0] ? 2'd0 : level_any[1] ? 2'd1 : level_any[2] ? 2'd2 : TopLevel;
+  assign elig_any = (level_any != '0);
+  assign cand_any = (cand_mask != '0);
 
   // clean candidates first, because a dirty victim costs a DRAM write
+  assign pick_mask = (clean_mask != '0) ? clean_mask : cand_mask;
+
   always_comb begin
-    cand_lane = '0;
+    pick_lane = '0;
     for (int lane = ScanWidth - 1; lane >= 0; lane--) begin
-      if (cand_mask[lane] && (clean_mask == '0 || clean_mask[lane])) begin
-        cand_lane = ScanLaneW'(lane);
+      if (pick_mask[lane]) begin
+        pick_lane = ScanLaneW'(lane);
       end
     end
   end
 
-  assign elig_any = (elig_mask != '0);
-  assign cand_any = (cand_mask != '0);
-  assign cand_idx = TagIdxW'(int'(scan_ptr_q) * ScanWidth + int'(cand_lane));
+  // more than one candidate, by a pairwise tree
+  always_comb begin
+    logic [ScanWidth-1:0] any_lvl;
+    logic [ScanWidth-1:0] multi_lvl;
+    any_lvl   = cand_mask;
+    multi_lvl = '0;
+    for (int span = 1; span < ScanWidth; span = span * 2) begin
+      for (int lane = 0; lane + span < ScanWidth; lane += 2 * span) begin
+        multi_lvl[lane] = multi_lvl[lane] || multi_lvl[lane+span] ||
+            (any_lvl[lane] && any_lvl[lane+span]);
+        any_lvl[lane] = any_lvl[lane] || any_lvl[lane+span];
+      end
+    end
+    cand_multi = multi_lvl[0];
+  end
+
+  assign free_count = (PoolIdxW + 1)'($countones(~slot_valid_q));
+  assign pool_full = (slot_valid_q == '1);
+  assign pool_room = (free_count > (PoolIdxW + 1)'(cand_valid_q));
   assign scanning = !sweep_active_q && !pool_full && !scan_idle_q;
-  assign scan_push = engine_en && scanning && cand_any && !cand_leaving;
-  assign scan_wrap = (scan_ptr_q == ScanPtrW'(ScanSteps - 1));
-  assign pass_empty = scan_wrap && !seen_any_q && !elig_any;
+  assign pick = scanning && pool_room && cand_any;
+
+  // a window is left once it holds at most the candidate taken now
+  assign advance = scanning && win_valid_q && (!cand_any || (pick && !cand_multi));
+  assign win_load = scanning && (!win_valid_q || advance);
+  assign scan_wrap = (win_ptr_q == ScanPtrW'(ScanSteps - 1));
+  assign pass_empty = advance && scan_wrap && !seen_any_q && !elig_any;
 
   // a pass that saw no eligible tag parks the scanner, and a wanted victim then needs a sweep
   assign scan_stuck = vic_need_i && !sweep_active_q && !pool_full &&
-      ((engine_en && scanning && pass_empty) || scan_idle_q);
+      ((engine_en && pass_empty) || scan_idle_q);
 
   assign wake_scan = (evt_valid_i[0] && evt_i[0].busy_clr) || (evt_valid_i[1] && evt_i[1].busy_clr);
 
   assign sweep_start = engine_en && sweep_pending_q && !sweep_active_q;
   assign sweep_done = sweep_active_q && (sweep_ptr_q == SweepPtrW'(SweepSteps - 1));
 
-  assign engine_en = cg_force_i || sweep_pending_q || sweep_active_q || (!pool_full && !scan_idle_q);
-  assign clk_en_o = engine_en;
+  assign engine_en = cg_force_i || sweep_pending_q || sweep_active_q || cand_valid_q ||
+      (!pool_full && !scan_idle_q);
 
   jg_clk_gate u_clk_gate (
       .clk_i(clk_i),
@@ -311,12 +383,12 @@ module jg_gen
       .clk_o(gen_clk)
   );
 
-  // sweep and scan pointers
+  // sweep pointer, window pointer and pass level
   always_ff @(posedge gen_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_active_q <= 1'b0;
       sweep_ptr_q    <= '0;
-      scan_ptr_q     <= '0;
+      win_ptr_q      <= '0;
       scan_level_q   <= '0;
       seen_any_q     <= 1'b0;
       seen_min_q     <= TopLevel;
@@ -331,20 +403,20 @@ module jg_gen
       end
 
       if (sweep_done) begin
-        scan_ptr_q   <= '0;
+        win_ptr_q    <= '0;
         scan_level_q <= '0;
         seen_any_q   <= 1'b0;
         seen_min_q   <= TopLevel;
-      end else if (scanning && (!cand_any || ($countones(cand_mask) == 1))) begin
-        // a window is left once it holds at most the candidate taken now
-        if (scan_wrap) begin
-          scan_ptr_q   <= '0;
-          seen_any_q   <= 1'b0;
-          seen_min_q   <= TopLevel;
-          scan_level_q <= (elig_any && (window_min < seen_min_q)) ? window_min : seen_min_q;
-        end else begin
-          scan_ptr_q <= scan_ptr_q + 1'b1;
-          if (elig_any) begin
+      end else begin
+        if (win_load) begin
+          win_ptr_q <= load_ptr;
+        end
+        if (advance) begin
+          if (scan_wrap) begin
+            seen_any_q   <= 1'b0;
+            seen_min_q   <= TopLevel;
+            scan_level_q <= (elig_any && (window_min < seen_min_q)) ? window_min : seen_min_q;
+          end else if (elig_any) begin
             seen_any_q <= 1'b1;
             if (window_min < seen_min_q) begin
               seen_min_q <= window_min;
@@ -355,69 +427,149 @@ module jg_gen
     end
   end
 
+  // the window is dropped whenever the scanner stops, because the gated clock misses events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+    end else if (!scanning || sweep_done) begin
+      win_valid_q <= 1'b0;
+    end else if (win_load) begin
+      win_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge gen_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_elig_q <= '0;
+    end else if (win_load) begin
+      win_elig_q <= load_elig & ~load_mask;
+    end else begin
+      for (int lane = 0; lane < ScanWidth; lane++) begin
+        if (lane_leave[lane] || (pick && (pick_lane == ScanLaneW'(lane)))) begin
+          win_elig_q[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge gen_clk) begin
+    if (win_load) begin
+      win_dirty_q <= load_dirty;
+      win_level_q <= load_level;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_idle_q <= 1'b0;
     end else if (sweep_done || wake_scan) begin
       scan_idle_q <= 1'b0;
-    end else if (engine_en && scanning && pass_empty) begin
+    end else if (engine_en && pass_empty) begin
       scan_idle_q <= 1'b1;
     end
   end
 
-  // victim pool slots, hiding a slot whose tag changes in this very cycle
+  // the picked tag is checked against the events of the pick cycle and of its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      evt_leave_q  <= '0;
+    end else begin
+      cand_valid_q <= pick;
+      evt_leave_q  <= evt_leave;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      cand_idx_q <= TagIdxW'({win_ptr_q, pick_lane});
+    end
+    evt_idx_q[0] <= evt_i[0].idx;
+    evt_idx_q[1] <= evt_i[1].idx;
+  end
+
+  always_comb begin
+    cand_leaving = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      if (evt_leave[c] && (evt_i[c].idx == cand_idx_q)) begin
+        cand_leaving = 1'b1;
+      end
+      if (evt_leave_q[c] && (evt_idx_q[c] == cand_idx_q)) begin
+        cand_leaving = 1'b1;
+      end
+    end
+  end
+
+  assign scan_push = cand_valid_q && !cand_leaving && !pool_full;
+
+  // pool slots: a slot leaves when its tag changes, and the offer for the next cycle is the first
+  // slot still live then
   always_comb begin
     for (int s = 0; s < PoolSize; s++) begin
-      slot_live[s] = slot_valid_q[s];
+      slot_leave[s] = 1'b0;
       for (int c = 0; c < 2; c++) begin
-        if (evt_valid_i[c] && (evt_i[c].idx == slot_idx_q[s]) &&
-            (evt_i[c].hit || evt_i[c].drop || evt_i[c].busy_set || evt_i[c].alloc)) begin
-          slot_live[s] = 1'b0;
+        if (evt_leave[c] && (evt_i[c].idx == slot_idx_q[s])) begin
+          slot_leave[s] = 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    offer_slot = '0;
-    free_slot  = '0;
+    free_slot = '0;
     for (int s = PoolSize - 1; s >= 0; s--) begin
-      if (slot_live[s]) begin
-        offer_slot = PoolIdxW'(s);
-      end
       if (!slot_valid_q[s]) begin
         free_slot = PoolIdxW'(s);
       end
     end
   end
 
-  assign pool_full   = (slot_valid_q == '1);
-  assign vic_valid_o = (slot_live != '0);
-  assign vic_idx_o   = slot_idx_q[offer_slot];
-  assign offer_taken = vic_valid_o && vic_ready_i;
+  assign offer_taken = offer_valid_q && vic_ready_i;
+
+  always_comb begin
+    for (int s = 0; s < PoolSize; s++) begin
+      slot_valid_d[s] = slot_valid_q[s] && !slot_leave[s] &&
+          !(offer_taken && (offer_slot_q == PoolIdxW'(s)));
+      slot_idx_d[s] = slot_idx_q[s];
+      if (scan_push && (free_slot == PoolIdxW'(s))) begin
+        slot_valid_d[s] = 1'b1;
+        slot_idx_d[s]   = cand_idx_q;
+      end
+    end
+    offer_next_valid = (slot_valid_d != '0);
+    offer_next_slot  = '0;
+    for (int s = PoolSize - 1; s >= 0; s--) begin
+      if (slot_valid_d[s]) begin
+        offer_next_slot = PoolIdxW'(s);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid_q <= '0;
+      slot_valid_q  <= '0;
+      offer_valid_q <= 1'b0;
+      offer_slot_q  <= '0;
+      clk_en_q      <= 1'b0;
     end else begin
-      for (int s = 0; s < PoolSize; s++) begin
-        if (slot_valid_q[s] && !slot_live[s]) begin
-          slot_valid_q[s] <= 1'b0;
-        end else if (offer_taken && (PoolIdxW'(s) == offer_slot)) begin
-          slot_valid_q[s] <= 1'b0;
-        end else if (scan_push && (PoolIdxW'(s) == free_slot)) begin
-          slot_valid_q[s] <= 1'b1;
-        end
-      end
+      slot_valid_q  <= slot_valid_d;
+      offer_valid_q <= offer_next_valid;
+      offer_slot_q  <= offer_next_slot;
+      clk_en_q      <= engine_en;
     end
   end
 
   // pool slot contents are data only
   always_ff @(posedge clk_i) begin
     if (scan_push) begin
-      slot_idx_q[free_slot] <= cand_idx;
+      slot_idx_q[free_slot] <= cand_idx_q;
     end
+    offer_idx_q <= slot_idx_d[offer_next_slot];
   end
+
+  assign vic_valid_o = offer_valid_q;
+  assign vic_idx_o   = offer_idx_q;
+  assign clk_en_o    = clk_en_q;
 
 `ifndef SYNTHESIS
   a_offer_valid_tag :
@@ -437,7 +589,7 @@ module jg_gen
 
   a_push_new :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    scan_push |-> !pooled_q[cand_idx[IdxW-1:0]] && !slot_valid_q[free_slot]);
+    scan_push |-> !pooled_q[cand_idx_q[IdxW-1:0]] && !slot_valid_q[free_slot]);
 
   a_sweep_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -445,7 +597,7 @@ module jg_gen
 
   a_gated_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !clk_en_o |-> !scan_push && !sweep_active_q);
+    !engine_en |-> !pick && !sweep_active_q);
 `endif
 
 endmodule
