@@ -108,12 +108,10 @@ module jg_tag
 );
 
   localparam int unsigned NumTags = Cfg.TagSets * Cfg.TagWays;
-  localparam int unsigned PayW = $bits(jg_tag_pay_t);
   localparam int unsigned NumPay = FillSlots + EvictSlots + 2;
   localparam int unsigned PayIns = FillSlots;
   localparam int unsigned PayEvict = FillSlots + 1;
   localparam int unsigned PayRel = FillSlots + EvictSlots + 1;
-  localparam int unsigned PayIdxW = $clog2(NumPay);
   localparam int unsigned NumStt = FillSlots + EvictSlots + 1;
   localparam int unsigned SttMnt = FillSlots + EvictSlots;
   localparam int unsigned NumSbReq = FillSlots + 1;
@@ -125,146 +123,134 @@ module jg_tag
   localparam int unsigned KickPeriodW = 6;
 
   // lookup pipeline
-  logic        [            NumReq-1:0] op_valid;
-  logic        [            NumReq-1:0] op_ready;
-  tag_op_t                              op               [    NumReq];
-  logic                                 rsp_valid;
-  tag_rsp_t                             rsp;
-  logic        [            NumReq-1:0] rsp_hit;
-  logic                                 ev_start_valid;
-  ev_start_t                            ev_start;
-  logic                                 ref_valid;
-  jg_tag_idx_t                          ref_idx;
-  logic                                 rel_ready;
-  logic                                 drop_valid;
-  jg_tag_idx_t                          drop_idx;
-  logic                                 entry_free_valid;
-  jg_tag_idx_t                          entry_free_idx;
-  logic                                 upd_valid;
-  tag_upd_t                             upd;
-  logic                                 clear_start;
-  logic                                 clear_done;
-  logic        [           NumTags-1:0] tag_busy;
-  logic        [           NumTags-1:0] tag_dirty;
-  logic        [           NumTags-1:0] tag_linked;
-  logic                                 free_avail;
-  logic                                 lookup_idle;
-  logic                                 kick_q;
-  logic        [       KickPeriodW-1:0] kick_timer_q;
+  logic        [     NumReq-1:0] op_valid;
+  logic        [     NumReq-1:0] op_ready;
+  tag_op_t                       op                [    NumReq];
+  logic                          rsp_valid;
+  tag_rsp_t                      rsp;
+  logic        [     NumReq-1:0] rsp_hit;
+  logic                          ev_start_valid;
+  ev_start_t                     ev_start;
+  logic                          ref_valid;
+  jg_tag_idx_t                   ref_idx;
+  logic                          rel_ready;
+  logic                          drop_valid;
+  jg_tag_idx_t                   drop_idx;
+  logic                          entry_free_valid;
+  jg_tag_idx_t                   entry_free_idx;
+  logic                          upd_valid;
+  tag_upd_t                      upd;
+  logic                          clear_start;
+  logic                          clear_done;
+  logic        [    NumTags-1:0] tag_busy;
+  logic        [    NumTags-1:0] tag_dirty;
+  logic        [    NumTags-1:0] tag_linked;
+  logic                          free_avail;
+  logic                          lookup_idle;
+  logic                          kick_q;
+  logic        [KickPeriodW-1:0] kick_timer_q;
 
   // payload array
-  logic        [            NumPay-1:0] pay_req;
-  pay_req_t                             pay_req_data     [    NumPay];
-  logic        [            NumPay-1:0] pay_gnt;
-  logic        [           PayIdxW-1:0] pay_idx;
-  logic                                 pay_valid;
-  logic        [              PayW-1:0] pay_rdata;
-  logic        [                   1:0] pay_rd_d;
-  logic        [           PayIdxW-1:0] pay_src_d        [         2];
-  logic        [            NumPay-1:0] pay_rvalid;
+  logic        [     NumPay-1:0] pay_req;
+  pay_req_t                      pay_req_data      [    NumPay];
+  logic        [     NumPay-1:0] pay_gnt;
+  jg_tag_pay_t                   pay_rdata;
+  logic        [     NumPay-1:0] pay_rvalid;
+  logic                          hit_read;
 
   // table requests
-  logic        [            NumStt-1:0] stt_req;
-  logic        [            NumStt-1:0] stt_gnt;
-  logic        [    $clog2(NumStt)-1:0] stt_idx;
-  stt_req_t                             stt_req_data     [    NumStt];
+  logic        [     NumStt-1:0] stt_req;
+  logic        [     NumStt-1:0] stt_gnt;
+  stt_req_t                      stt_req_data      [    NumStt];
 
   // sub-blocks
-  logic        [          NumSbReq-1:0] sb_req;
-  logic        [          NumSbReq-1:0] sb_gnt;
-  logic        [  $clog2(NumSbReq)-1:0] unused_sb_idx;
-  logic                                 sb_any;
-  logic        [          NumSbRet-1:0] sb_ret_req;
-  logic        [          NumSbRet-1:0] sb_ret_gnt;
-  logic        [  $clog2(NumSbRet)-1:0] sb_ret_idx;
-  jg_sb_ptr_t                           sb_ret_ptr       [  NumSbRet];
+  logic        [   NumSbReq-1:0] sb_req;
+  logic        [   NumSbReq-1:0] sb_gnt;
+  logic        [   NumSbRet-1:0] sb_ret_req;
+  logic        [   NumSbRet-1:0] sb_ret_gnt;
+  jg_sb_ptr_t                    sb_ret_ptr        [  NumSbRet];
 
   // sectors, claims, state updates and errors
-  logic        [        EvictSlots-1:0] sec_req;
-  logic        [        EvictSlots-1:0] sec_gnt;
-  logic        [$clog2(EvictSlots)-1:0] unused_sec_idx;
-  logic                                 sec_any;
-  logic        [        NumSecFree-1:0] sec_free_req;
-  logic        [        NumSecFree-1:0] sec_free_gnt;
-  logic        [$clog2(NumSecFree)-1:0] sec_free_idx;
-  jg_sector_t                           sec_free_data    [NumSecFree];
-  logic        [            NumUpd-1:0] upd_req;
-  logic        [            NumUpd-1:0] upd_gnt;
-  logic        [    $clog2(NumUpd)-1:0] upd_idx;
-  tag_upd_t                             upd_data         [    NumUpd];
-  logic        [          NumClaim-1:0] claim_req;
-  logic        [          NumClaim-1:0] claim_gnt;
-  logic        [  $clog2(NumClaim)-1:0] unused_claim_idx;
-  logic        [            NumErr-1:0] err_req;
-  logic        [            NumErr-1:0] err_gnt;
-  logic        [    $clog2(NumErr)-1:0] err_idx;
-  jg_err_t                              err_data         [    NumErr];
+  logic        [ EvictSlots-1:0] sec_req;
+  logic        [ EvictSlots-1:0] sec_gnt;
+  logic        [ NumSecFree-1:0] sec_free_req;
+  logic        [ NumSecFree-1:0] sec_free_gnt;
+  jg_sector_t                    sec_free_data     [NumSecFree];
+  logic        [     NumUpd-1:0] upd_req;
+  logic        [     NumUpd-1:0] upd_gnt;
+  tag_upd_t                      upd_data          [    NumUpd];
+  logic        [   NumClaim-1:0] claim_req;
+  logic        [   NumClaim-1:0] claim_gnt;
+  logic        [     NumErr-1:0] err_req;
+  logic        [     NumErr-1:0] err_gnt;
+  jg_err_t                       err_data          [    NumErr];
 
-  // registered request ports
-  logic                                 stt_in_valid;
-  logic                                 stt_in_ready;
-  logic                                 gather_in_valid;
-  logic                                 gather_in_ready;
-  logic                                 scatter_in_valid;
-  logic                                 scatter_in_ready;
+  logic                          claim_data        [  NumClaim];
+  logic                          unused_claim_data;
 
   // fill slots
-  logic        [         FillSlots-1:0] fill_idle;
-  logic        [         FillSlots-1:0] fill_start;
-  logic        [         FillSlots-1:0] fill_busy;
-  logic        [         FillSlots-1:0] fill_wait_res;
-  logic        [         FillSlots-1:0] fill_hit;
-  logic        [         FillSlots-1:0] fill_miss;
-  logic        [         FillSlots-1:0] fill_tag_valid;
-  jg_tag_idx_t                          fill_tag         [ FillSlots];
-  logic        [         FillSlots-1:0] gather_req;
-  logic        [         FillSlots-1:0] gather_gnt;
-  logic        [ $clog2(FillSlots)-1:0] gather_idx;
-  xfer_req_t                            gather_data      [ FillSlots];
-  logic        [         FillSlots-1:0] job_req;
-  logic        [         FillSlots-1:0] job_gnt;
-  logic        [ $clog2(FillSlots)-1:0] job_idx;
-  dcmp_job_t                            job_data         [ FillSlots];
-  logic        [         FillSlots-1:0] frsp_req;
-  logic        [         FillSlots-1:0] frsp_gnt;
-  logic        [ $clog2(FillSlots)-1:0] frsp_idx;
-  fill_rsp_t                            frsp_data        [ FillSlots];
+  logic        [  FillSlots-1:0] fill_idle;
+  logic                          fill_ready_q;
+  logic        [  FillSlots-1:0] fill_start;
+  logic        [  FillSlots-1:0] fill_busy;
+  logic        [  FillSlots-1:0] fill_wait_res;
+  logic        [  FillSlots-1:0] fill_hit;
+  logic        [  FillSlots-1:0] fill_miss;
+  logic        [  FillSlots-1:0] fill_tag_valid;
+  jg_tag_idx_t                   fill_tag          [ FillSlots];
+  logic        [  FillSlots-1:0] gather_req;
+  logic        [  FillSlots-1:0] gather_gnt;
+  xfer_req_t                     gather_data       [ FillSlots];
+  logic        [  FillSlots-1:0] job_req;
+  logic        [  FillSlots-1:0] job_gnt;
+  dcmp_job_t                     job_data          [ FillSlots];
+  logic        [  FillSlots-1:0] frsp_req;
+  logic        [  FillSlots-1:0] frsp_gnt;
+  fill_rsp_t                     frsp_data         [ FillSlots];
 
   // insert sequencer
-  logic                                 ins_busy;
-  logic                                 ins_wait_res;
+  logic                          ins_busy;
+  logic                          ins_wait_res;
 
   // eviction slots
-  logic        [        EvictSlots-1:0] ev_free;
-  logic        [        EvictSlots-1:0] ev_start_slot;
-  logic        [        EvictSlots-1:0] ev_done;
-  logic        [        EvictSlots-1:0] ev_failed;
-  logic        [        EvictSlots-1:0] ev_tag_valid;
-  jg_tag_idx_t                          ev_tag           [EvictSlots];
-  jg_granule_t                          ev_granule       [EvictSlots];
-  logic        [        EvictSlots-1:0] ev_drop_valid;
-  logic        [        EvictSlots-1:0] ev_drop_ready;
-  ev_start_t                            ev_drop          [EvictSlots];
-  logic        [        EvictSlots-1:0] scatter_req;
-  logic        [        EvictSlots-1:0] scatter_gnt;
-  logic        [$clog2(EvictSlots)-1:0] scatter_idx;
-  xfer_req_t                            scatter_data     [EvictSlots];
-  logic                                 ev_ctl_busy;
-  logic                                 victim_need;
-  logic                                 flush_start;
-  logic                                 flush_done;
-  logic                                 flush_err;
+  logic        [ EvictSlots-1:0] ev_free;
+  logic        [ EvictSlots-1:0] ev_start_slot;
+  logic        [ EvictSlots-1:0] ev_done;
+  logic        [ EvictSlots-1:0] ev_failed;
+  logic        [ EvictSlots-1:0] ev_tag_valid;
+  jg_tag_idx_t                   ev_tag            [EvictSlots];
+  jg_granule_t                   ev_granule        [EvictSlots];
+  logic        [ EvictSlots-1:0] ev_drop_valid;
+  logic        [ EvictSlots-1:0] ev_drop_ready;
+  ev_start_t                     ev_drop           [EvictSlots];
+  logic        [ EvictSlots-1:0] scatter_req;
+  logic        [ EvictSlots-1:0] scatter_gnt;
+  xfer_req_t                     scatter_data      [EvictSlots];
+  logic                          ev_ctl_busy;
+  logic                          victim_need;
+  logic                          flush_start;
+  logic                          flush_done;
+  logic                          flush_err;
 
   // maintenance and release
-  logic                                 mnt_busy;
-  jg_stt_op_e                           mnt_stt_op;
-  jg_granule_t                          mnt_stt_granule;
-  logic                                 rel_busy;
-  logic                                 quiet;
+  logic                          mnt_busy;
+  jg_stt_op_e                    mnt_stt_op;
+  jg_granule_t                   mnt_stt_granule;
+  logic                          rel_busy;
+  logic                          quiet;
+  logic                          busy_q;
 
   assign quiet = !(fill_busy != '0) && !ins_busy && (ev_free == '1) && !ev_ctl_busy && !rel_busy &&
       lookup_idle;
-  assign busy_o = !quiet || mnt_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= !quiet || mnt_busy;
+    end
+  end
+  assign busy_o = busy_q;
 
   // responses go to the requester named in them
   always_comb begin
@@ -296,6 +282,7 @@ module jg_tag
       .req_op_i(op),
       .rsp_valid_o(rsp_valid),
       .rsp_o(rsp),
+      .pay_read_o(hit_read),
       .ev_slot_free_i(ev_free != '0),
       .ev_start_valid_o(ev_start_valid),
       .ev_start_o(ev_start),
@@ -321,47 +308,21 @@ module jg_tag
   );
 
   // payload array, one access per cycle
-  jg_tag_arb #(
+  jg_tag_pay #(
+      .NumTags(NumTags),
       .N(NumPay)
-  ) u_pay_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (pay_req),
-      .ready_i(1'b1),
-      .valid_o(pay_valid),
-      .gnt_o  (pay_gnt),
-      .idx_o  (pay_idx)
-  );
-
-  jg_ram_1rw #(
-      .Depth(NumTags),
-      .Width(PayW)
-  ) u_pay_ram (
+  ) u_pay (
       .clk_i(clk_i),
-      .req_i(pay_valid),
-      .we_i(pay_req_data[pay_idx].we),
-      .addr_i(pay_req_data[pay_idx].idx[$clog2(NumTags)-1:0]),
-      .wdata_i(pay_req_data[pay_idx].data),
+      .rst_ni(rst_ni),
+      .req_i(pay_req),
+      .req_data_i(pay_req_data),
+      .gnt_o(pay_gnt),
+      .hit_read_i(hit_read),
+      .hit_idx_i(rsp.result.idx),
+      .hit_src_i($clog2(NumPay)'(rsp.req)),
+      .rvalid_o(pay_rvalid),
       .rdata_o(pay_rdata)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pay_rd_d <= '0;
-    end else begin
-      pay_rd_d <= {pay_rd_d[0], pay_valid && !pay_req_data[pay_idx].we};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pay_src_d[0] <= pay_idx;
-    pay_src_d[1] <= pay_src_d[0];
-  end
-
-  always_comb begin
-    pay_rvalid = '0;
-    pay_rvalid[pay_src_d[1]] = pay_rd_d[1];
-  end
 
   // fill requests go to the first idle slot
   always_comb begin
@@ -369,11 +330,20 @@ module jg_tag
     for (int s = FillSlots - 1; s >= 0; s--) begin
       if (fill_idle[s]) begin
         fill_start    = '0;
-        fill_start[s] = fill_req_valid_i;
+        fill_start[s] = fill_req_valid_i && fill_ready_q;
       end
     end
   end
-  assign fill_req_ready_o = (fill_idle != '0);
+
+  // ready from a flop: a slot idle now and not started stays idle in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_ready_q <= 1'b0;
+    end else begin
+      fill_ready_q <= ((fill_idle & ~fill_start) != '0);
+    end
+  end
+  assign fill_req_ready_o = fill_ready_q;
 
   for (genvar s = 0; s < FillSlots; s++) begin : g_fill
     logic        stt_rsp_this;
@@ -415,7 +385,7 @@ module jg_tag
         .pay_ready_i(pay_gnt[s]),
         .pay_o(pay_req_data[s]),
         .pay_rvalid_i(pay_rvalid[s]),
-        .pay_rdata_i(jg_tag_pay_t'(pay_rdata)),
+        .pay_rdata_i(pay_rdata),
         .stt_valid_o(stt_req[s]),
         .stt_ready_i(stt_gnt[s]),
         .stt_granule_o(stt_granule),
@@ -481,7 +451,7 @@ module jg_tag
       .pay_ready_i(pay_gnt[PayIns]),
       .pay_o(pay_req_data[PayIns]),
       .pay_rvalid_i(pay_rvalid[PayIns]),
-      .pay_rdata_i(jg_tag_pay_t'(pay_rdata)),
+      .pay_rdata_i(pay_rdata),
       .sb_req_o(sb_req[FillSlots]),
       .sb_gnt_i(sb_gnt[FillSlots]),
       .sb_ptr_i(sb_free_ptr_i),
@@ -552,7 +522,7 @@ module jg_tag
         .pay_ready_i(pay_gnt[PayEvict+s]),
         .pay_o(pay_req_data[PayEvict+s]),
         .pay_rvalid_i(pay_rvalid[PayEvict+s]),
-        .pay_rdata_i(jg_tag_pay_t'(pay_rdata)),
+        .pay_rdata_i(pay_rdata),
         .stt_valid_o(stt_req[FillSlots+s]),
         .stt_ready_i(stt_gnt[FillSlots+s]),
         .stt_op_o(stt_op),
@@ -688,7 +658,7 @@ module jg_tag
       .pay_ready_i(pay_gnt[PayRel]),
       .pay_o(pay_req_data[PayRel]),
       .pay_rvalid_i(pay_rvalid[PayRel]),
-      .pay_rdata_i(jg_tag_pay_t'(pay_rdata)),
+      .pay_rdata_i(pay_rdata),
       .sb_ret_valid_o(sb_ret_req[FillSlots+1]),
       .sb_ret_ready_i(sb_ret_gnt[FillSlots+1]),
       .sb_ret_ptr_o(sb_ret_ptr[FillSlots+1]),
@@ -697,201 +667,173 @@ module jg_tag
       .busy_o(rel_busy)
   );
 
-  // shared ports
-  jg_tag_arb #(
-      .N(NumStt)
-  ) u_stt_arb (
+  // shared ports, each sent from a register
+  jg_tag_port #(
+      .N(NumStt),
+      .T(stt_req_t)
+  ) u_stt_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (stt_req),
-      .ready_i(stt_in_ready),
-      .valid_o(stt_in_valid),
+      .data_i (stt_req_data),
       .gnt_o  (stt_gnt),
-      .idx_o  (stt_idx)
-  );
-
-  // registered so the arbitration mux stays off the port
-  jg_skid #(
-      .T(stt_req_t)
-  ) u_stt_skid (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(stt_in_valid),
-      .in_ready_o(stt_in_ready),
-      .in_data_i(stt_req_data[stt_idx]),
-      .out_valid_o(stt_req_valid_o),
-      .out_ready_i(stt_req_ready_i),
-      .out_data_o(stt_req_o)
+      .valid_o(stt_req_valid_o),
+      .ready_i(stt_req_ready_i),
+      .data_o (stt_req_o)
   );
   assign stt_rsp_ready_o = 1'b1;
 
-  jg_tag_arb #(
-      .N(NumSbReq)
-  ) u_sb_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (sb_req),
-      .ready_i(sb_free_valid_i),
-      .valid_o(sb_any),
-      .gnt_o  (sb_gnt),
-      .idx_o  (unused_sb_idx)
-  );
-  assign sb_free_ready_o = sb_any && sb_free_valid_i;
-
-  jg_tag_arb #(
-      .N(NumSbRet)
-  ) u_sb_ret_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (sb_ret_req),
-      .ready_i(sb_ret_ready_i),
-      .valid_o(sb_ret_valid_o),
-      .gnt_o  (sb_ret_gnt),
-      .idx_o  (sb_ret_idx)
-  );
-  assign sb_ret_ptr_o = sb_ret_ptr[sb_ret_idx];
-
-  jg_tag_arb #(
-      .N(EvictSlots)
-  ) u_sec_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (sec_req),
-      .ready_i(sec_alloc_valid_i),
-      .valid_o(sec_any),
-      .gnt_o  (sec_gnt),
-      .idx_o  (unused_sec_idx)
-  );
-  assign sec_alloc_ready_o = sec_any && sec_alloc_valid_i;
-
-  jg_tag_arb #(
-      .N(NumSecFree)
-  ) u_sec_free_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (sec_free_req),
-      .ready_i(sec_free_ready_i),
-      .valid_o(sec_free_valid_o),
-      .gnt_o  (sec_free_gnt),
-      .idx_o  (sec_free_idx)
-  );
-  assign sec_free_o = sec_free_data[sec_free_idx];
-
-  jg_tag_arb #(
-      .N(FillSlots)
-  ) u_gather_arb (
+  jg_tag_port #(
+      .N(FillSlots),
+      .T(xfer_req_t)
+  ) u_gather_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (gather_req),
-      .ready_i(gather_in_ready),
-      .valid_o(gather_in_valid),
+      .data_i (gather_data),
       .gnt_o  (gather_gnt),
-      .idx_o  (gather_idx)
+      .valid_o(gather_valid_o),
+      .ready_i(gather_ready_i),
+      .data_o (gather_o)
   );
 
-  // registered so the arbitration mux stays off the port
-  jg_skid #(
+  jg_tag_port #(
+      .N(EvictSlots),
       .T(xfer_req_t)
-  ) u_gather_skid (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(gather_in_valid),
-      .in_ready_o(gather_in_ready),
-      .in_data_i(gather_data[gather_idx]),
-      .out_valid_o(gather_valid_o),
-      .out_ready_i(gather_ready_i),
-      .out_data_o(gather_o)
-  );
-
-  jg_tag_arb #(
-      .N(EvictSlots)
-  ) u_scatter_arb (
+  ) u_scatter_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (scatter_req),
-      .ready_i(scatter_in_ready),
-      .valid_o(scatter_in_valid),
+      .data_i (scatter_data),
       .gnt_o  (scatter_gnt),
-      .idx_o  (scatter_idx)
+      .valid_o(scatter_valid_o),
+      .ready_i(scatter_ready_i),
+      .data_o (scatter_o)
   );
 
-  // registered so the arbitration mux stays off the port
-  jg_skid #(
-      .T(xfer_req_t)
-  ) u_scatter_skid (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(scatter_in_valid),
-      .in_ready_o(scatter_in_ready),
-      .in_data_i(scatter_data[scatter_idx]),
-      .out_valid_o(scatter_valid_o),
-      .out_ready_i(scatter_ready_i),
-      .out_data_o(scatter_o)
-  );
-
-  jg_tag_arb #(
-      .N(FillSlots)
-  ) u_job_arb (
+  jg_tag_port #(
+      .N(FillSlots),
+      .T(dcmp_job_t)
+  ) u_job_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (job_req),
-      .ready_i(dcmp_job_ready_i),
-      .valid_o(dcmp_job_valid_o),
+      .data_i (job_data),
       .gnt_o  (job_gnt),
-      .idx_o  (job_idx)
+      .valid_o(dcmp_job_valid_o),
+      .ready_i(dcmp_job_ready_i),
+      .data_o (dcmp_job_o)
   );
-  assign dcmp_job_o = job_data[job_idx];
 
-  jg_tag_arb #(
-      .N(FillSlots)
-  ) u_frsp_arb (
+  jg_tag_port #(
+      .N(FillSlots),
+      .T(fill_rsp_t)
+  ) u_frsp_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (frsp_req),
-      .ready_i(fill_rsp_ready_i),
-      .valid_o(fill_rsp_valid_o),
+      .data_i (frsp_data),
       .gnt_o  (frsp_gnt),
-      .idx_o  (frsp_idx)
+      .valid_o(fill_rsp_valid_o),
+      .ready_i(fill_rsp_ready_i),
+      .data_o (fill_rsp_o)
   );
-  assign fill_rsp_o = frsp_data[frsp_idx];
 
-  jg_tag_arb #(
-      .N(NumUpd)
-  ) u_upd_arb (
+  jg_tag_port #(
+      .N(NumSbRet),
+      .T(jg_sb_ptr_t)
+  ) u_sb_ret_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (upd_req),
-      .ready_i(1'b1),
-      .valid_o(upd_valid),
-      .gnt_o  (upd_gnt),
-      .idx_o  (upd_idx)
+      .req_i  (sb_ret_req),
+      .data_i (sb_ret_ptr),
+      .gnt_o  (sb_ret_gnt),
+      .valid_o(sb_ret_valid_o),
+      .ready_i(sb_ret_ready_i),
+      .data_o (sb_ret_ptr_o)
   );
-  assign upd = upd_data[upd_idx];
 
-  jg_tag_arb #(
-      .N(NumClaim)
-  ) u_claim_arb (
+  jg_tag_port #(
+      .N(NumSecFree),
+      .T(jg_sector_t)
+  ) u_sec_free_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (claim_req),
-      .ready_i(1'b1),
-      .valid_o(claim_rel_o),
-      .gnt_o  (claim_gnt),
-      .idx_o  (unused_claim_idx)
+      .req_i  (sec_free_req),
+      .data_i (sec_free_data),
+      .gnt_o  (sec_free_gnt),
+      .valid_o(sec_free_valid_o),
+      .ready_i(sec_free_ready_i),
+      .data_o (sec_free_o)
   );
 
-  jg_tag_arb #(
-      .N(NumErr)
-  ) u_err_arb (
+  jg_tag_port #(
+      .N(NumErr),
+      .T(jg_err_t)
+  ) u_err_port (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (err_req),
-      .ready_i(1'b1),
-      .valid_o(err_valid_o),
+      .data_i (err_data),
       .gnt_o  (err_gnt),
-      .idx_o  (err_idx)
+      .valid_o(err_valid_o),
+      .ready_i(1'b1),
+      .data_o (err_o)
   );
-  assign err_o = err_data[err_idx];
+
+  jg_tag_port #(
+      .N(NumClaim),
+      .T(logic)
+  ) u_claim_port (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (claim_req),
+      .data_i (claim_data),
+      .gnt_o  (claim_gnt),
+      .valid_o(claim_rel_o),
+      .ready_i(1'b1),
+      .data_o (unused_claim_data)
+  );
+  assign claim_data = '{default: 1'b0};
+
+  // state updates stay inside the unit
+  jg_tag_port #(
+      .N(NumUpd),
+      .T(tag_upd_t),
+      .Registered(1'b0)
+  ) u_upd_port (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (upd_req),
+      .data_i (upd_data),
+      .gnt_o  (upd_gnt),
+      .valid_o(upd_valid),
+      .ready_i(1'b1),
+      .data_o (upd)
+  );
+
+  // offered sub-blocks and sectors go to a requester picked a cycle ahead, so ready is a flop
+  jg_tag_take #(
+      .N(NumSbReq)
+  ) u_sb_take (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(sb_req),
+      .offer_valid_i(sb_free_valid_i),
+      .ready_o(sb_free_ready_o),
+      .gnt_o(sb_gnt)
+  );
+
+  jg_tag_take #(
+      .N(EvictSlots)
+  ) u_sec_take (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(sec_req),
+      .offer_valid_i(sec_alloc_valid_i),
+      .ready_o(sec_alloc_ready_o),
+      .gnt_o(sec_gnt)
+  );
 
   // fields that are routed on or unused here
   logic unused_inputs;
@@ -927,6 +869,13 @@ module jg_tag
   a_sb_accounting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (SbPtrW + 4)'(sb_free_count_i) + sb_held_q <= (SbPtrW + 4)'(Cfg.SubBlocks));
+
+  // test plan cover point: an insert that finds its tag held by an eviction
+  cp_insert_under_eviction :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid && (rsp.req == ReqW'(ReqIns)) && (rsp.result.code == RspWait) &&
+    ((ev_tag_valid[0] && (ev_tag[0] == rsp.result.idx)) ||
+     (ev_tag_valid[1] && (ev_tag[1] == rsp.result.idx))));
 
   a_fill_rsp_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -73,11 +73,18 @@ module jg_tag_evict_ctl
 
   // finished evictions that want their tag dropped
   logic drop_pending;
+  logic vic_take;
+  logic vic_ready_q;
+  logic vic_need_q;
+  logic op_free_next;
+  logic order_done_q;
   logic [EvictSlots-1:0] drop_pick;
 
   // demand order of dirty tags
   logic [NumTags-1:0] dirty_listed_q;
   logic order_push;
+  logic dirty_set_q;
+  jg_tag_idx_t dirty_idx_q;
   logic order_pop_valid;
   jg_tag_idx_t order_pop_idx;
   logic order_pop;
@@ -119,8 +126,21 @@ module jg_tag_evict_ctl
   assign drop_pending = (drop_valid_i != '0);
 
   // demand order: each dirty tag is listed at most once, and stale entries are skipped on pop
-  assign order_push = upd_valid_i && upd_i.dirty_set &&
-      (!dirty_listed_q[upd_i.idx[IdxW-1:0]] || (order_pop && (order_pop_idx == upd_i.idx)));
+  // a tag that turned dirty is listed a cycle later, from a register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_set_q <= 1'b0;
+    end else begin
+      dirty_set_q <= upd_valid_i && upd_i.dirty_set && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dirty_idx_q <= upd_i.idx;
+  end
+
+  assign order_push = dirty_set_q &&
+      (!dirty_listed_q[dirty_idx_q[IdxW-1:0]] || (order_pop && (order_pop_idx == dirty_idx_q)));
   assign order_stale = order_pop_valid &&
       !(dirty_i[order_pop_idx[IdxW-1:0]] && linked_i[order_pop_idx[IdxW-1:0]]);
 
@@ -131,7 +151,7 @@ module jg_tag_evict_ctl
       .rst_ni(rst_ni),
       .clear_i(clear_i),
       .push_valid_i(order_push),
-      .push_idx_i(upd_i.idx),
+      .push_idx_i(dirty_idx_q),
       .pop_valid_o(order_pop_valid),
       .pop_ready_i(order_pop),
       .pop_idx_o(order_pop_idx),
@@ -157,17 +177,37 @@ module jg_tag_evict_ctl
   assign flush_want = (flush_q == FlScan) && window_any;
 
   // source choice for the next operation
-  // victims wait while a flush scans, which keeps the flush window off this output's path
-  assign vic_ready_o = !op_busy_q && !drop_pending && (flush_q != FlScan) && need_i &&
+  // The victim port's ready is a flop, raised only when the operation slot is sure to be free in
+  // the next cycle, and a victim offered then is taken ahead of every other source. Victims wait
+  // while a flush scans.
+  assign vic_take = vic_ready_q && vic_valid_i;
+  assign op_free_next = op_busy_q ? rsp_valid_i : !vic_take && !drop_pending && !flush_want &&
+      !order_take;
+  assign vic_ready_o = vic_ready_q;
+  assign vic_need_o = vic_need_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vic_ready_q  <= 1'b0;
+      vic_need_q   <= 1'b0;
+      order_done_q <= 1'b0;
+    end else begin
+      vic_ready_q  <= op_free_next && need_i && (flush_q != FlScan) && !flush_start_i &&
+          !drop_pending && (slot_free_i != '0);
+      vic_need_q <= need_i && !vic_valid_i;
+      order_done_q <= order_done;
+    end
+  end
+
+  // the head stays listed until its eviction has started, so a busy head is tried again, and it
+  // leaves the order a cycle after the answer
+  assign order_take = !op_busy_q && !vic_take && !drop_pending && !flush_want &&
+      !(need_i && vic_valid_i) && !order_done_q && order_pop_valid && !order_stale && demand_i &&
       (slot_free_i != '0);
-  assign vic_need_o = need_i && !vic_valid_i;
-  // the head stays listed until its eviction has started, so a busy head is tried again
-  assign order_take = !op_busy_q && !drop_pending && !flush_want && !(need_i && vic_valid_i) &&
-      order_pop_valid && !order_stale && demand_i && (slot_free_i != '0);
   assign order_done = op_busy_q && (src_q == SrcDemand) && rsp_valid_i &&
       (rsp_i.code == RspStarted || rsp_i.code == RspSkip);
-  assign order_pop = (order_pop_valid && order_stale && !(op_busy_q && src_q == SrcDemand)) ||
-      order_done;
+  assign order_pop = (order_pop_valid && order_stale && !(op_busy_q && src_q == SrcDemand) &&
+      !order_done_q) || order_done_q;
 
   assign op_valid_o = op_busy_q && !op_sent_q;
   assign op_o = op_q;
@@ -180,7 +220,11 @@ module jg_tag_evict_ctl
       op_q      <= '0;
     end else if (!op_busy_q) begin
       op_sent_q <= 1'b0;
-      if (drop_pending) begin
+      if (vic_take) begin
+        op_busy_q <= 1'b1;
+        src_q     <= SrcVictim;
+        op_q      <= '{kind: OpDrop, granule: '0, target: vic_idx_i, victim: 1'b1};
+      end else if (drop_pending) begin
         op_busy_q <= 1'b1;
         src_q     <= SrcDrop;
         for (int s = 0; s < EvictSlots; s++) begin
@@ -202,10 +246,6 @@ module jg_tag_evict_ctl
             target: TagIdxW'(flush_ptr_q + (IdxW + 1)'(window_first)),
             victim: 1'b0
         };
-      end else if (vic_ready_o && vic_valid_i) begin
-        op_busy_q <= 1'b1;
-        src_q     <= SrcVictim;
-        op_q      <= '{kind: OpDrop, granule: '0, target: vic_idx_i, victim: 1'b1};
       end else if (order_take) begin
         op_busy_q <= 1'b1;
         src_q     <= SrcDemand;
@@ -221,7 +261,7 @@ module jg_tag_evict_ctl
     end
   end
 
-  assign drop_ready_o = (!op_busy_q) ? drop_pick : '0;
+  assign drop_ready_o = (!op_busy_q && !vic_take) ? drop_pick : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,7 +273,7 @@ module jg_tag_evict_ctl
         dirty_listed_q[order_pop_idx[IdxW-1:0]] <= 1'b0;
       end
       if (order_push) begin
-        dirty_listed_q[upd_i.idx[IdxW-1:0]] <= 1'b1;
+        dirty_listed_q[dirty_idx_q[IdxW-1:0]] <= 1'b1;
       end
     end
   end
@@ -302,7 +342,7 @@ module jg_tag_evict_ctl
     end
   end
 
-  assign flush_issue = !op_busy_q && !drop_pending && flush_want;
+  assign flush_issue = !op_busy_q && !vic_take && !drop_pending && flush_want;
   assign flush_rsp = op_busy_q && rsp_valid_i && (src_q == SrcFlush);
   assign flush_done_o = (flush_q == FlDone);
   assign flush_err_o = flush_fail_q;
@@ -320,7 +360,10 @@ module jg_tag_evict_ctl
   ));
 
   a_vic_taken_when_needed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_ready_o |-> need_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_ready_o |-> $past(need_i));
+
+  a_vic_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vic_ready_o |-> !op_busy_q);
 `endif
 
 endmodule

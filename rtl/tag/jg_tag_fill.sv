@@ -85,7 +85,6 @@ module jg_tag_fill
     StAlloc,
     StAllocRsp,
     StWaitRes,
-    StPayRead,
     StPayRsp,
     StSbAlloc,
     StGather,
@@ -121,6 +120,7 @@ module jg_tag_fill
   jg_stt_entry_t stt_entry;
   logic stt_malformed;
   jg_tag_pay_t pay_new;
+  logic pay_job;
 
   assign stt_entry = stt_entry_i;
 
@@ -164,8 +164,8 @@ module jg_tag_fill
     endcase
   end
 
-  assign pay_valid_o = (state_q == StPayRead) || (state_q == StPayWrite);
-  assign pay_o = '{we: (state_q == StPayWrite), idx: tag_q, data: pay_new};
+  assign pay_valid_o = (state_q == StPayWrite);
+  assign pay_o = '{we: 1'b1, idx: tag_q, data: pay_new};
 
   assign stt_valid_o = (state_q == StSttReq);
   assign stt_granule_o = req_q.granule;
@@ -183,8 +183,18 @@ module jg_tag_fill
           ptr: ptr_q
       };
 
-  assign job_valid_o = (state_q == StJob);
-  assign job_o = '{entry: req_q.entry, tag: tag_q, fmt: fmt_q, length: length_q, ptr: ptr_q};
+  // a hit sends its job in the cycle the payload arrives
+  assign pay_job = (state_q == StPayRsp) && pay_rvalid_i && !pay_rdata_i.poison &&
+      (pay_rdata_i.fmt == FmtLz4 || pay_rdata_i.fmt == FmtRaw);
+  assign job_valid_o = (state_q == StJob) || pay_job;
+  always_comb begin
+    job_o = '{entry: req_q.entry, tag: tag_q, fmt: fmt_q, length: length_q, ptr: ptr_q};
+    if (state_q == StPayRsp) begin
+      job_o.fmt    = pay_rdata_i.fmt;
+      job_o.length = pay_rdata_i.length;
+      job_o.ptr    = pay_rdata_i.body;
+    end
+  end
 
   assign upd_valid_o = (state_q == StRelease);
   assign upd_o = '{idx: tag_q, busy_clr: 1'b1, dirty_set: 1'b0, dirty_clr: 1'b0};
@@ -233,7 +243,7 @@ module jg_tag_fill
           if (rsp_valid_i) begin
             case (rsp_i.code)
               RspHit: begin
-                state_q    <= StPayRead;
+                state_q    <= StPayRsp;
                 tag_held_q <= 1'b1;
               end
               RspAlloc: begin
@@ -289,12 +299,7 @@ module jg_tag_fill
           end
         end
 
-        // hit: read the payload
-        StPayRead: begin
-          if (pay_ready_i) begin
-            state_q <= StPayRsp;
-          end
-        end
+        // hit: the lookup has read the payload, and a decode job goes out with it
         StPayRsp: begin
           if (pay_rvalid_i) begin
             triv_q <= jg_triv_t'(pay_rdata_i.body[$bits(jg_triv_t)-1:0]);
@@ -308,7 +313,7 @@ module jg_tag_fill
               kind_q  <= FillTrivial;
               state_q <= StRelease;
             end else begin
-              state_q <= StJob;
+              state_q <= job_ready_i ? StJobWait : StJob;
             end
           end
         end

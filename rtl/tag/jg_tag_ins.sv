@@ -67,7 +67,6 @@ module jg_tag_ins
     StLookupRsp,
     StWaitTag,
     StWaitRes,
-    StPayRead,
     StPayRsp,
     StSbAlloc,
     StData,
@@ -79,6 +78,7 @@ module jg_tag_ins
   } state_e;
 
   state_e state_q;
+  logic idle_q;
   ins_t ins_q;
   jg_tag_idx_t tag_q;
   logic old_dirty_q;
@@ -96,6 +96,16 @@ module jg_tag_ins
   logic rsp_room;
   logic wr_fire;
   jg_tag_pay_t pay_new;
+  logic rd_valid;
+  logic rd_ready;
+  obuf_req_t rd_req;
+  logic wr_ready;
+  sba_wr_t wr_req;
+  logic release_valid;
+  logic release_q;
+  logic [CmpEngIdW-1:0] release_eng_q;
+  logic done_q;
+  ins_done_t done_data_q;
 
   assign new_sb = subblocks_for(ins_q.fmt, ins_q.length);
 
@@ -116,25 +126,38 @@ module jg_tag_ins
     endcase
   end
 
-  assign ins_ready_o = (state_q == StIdle);
+  assign ins_ready_o = idle_q;
   assign busy_o = (state_q != StIdle);
   assign wait_res_o = (state_q == StWaitRes);
 
   assign op_valid_o = (state_q == StLookup);
   assign op_o = '{kind: OpInsert, granule: ins_q.granule, target: '0, victim: 1'b0};
 
-  assign pay_valid_o = (state_q == StPayRead) || (state_q == StPayWrite);
-  assign pay_o = '{we: (state_q == StPayWrite), idx: tag_q, data: pay_new};
+  assign pay_valid_o = (state_q == StPayWrite);
+  assign pay_o = '{we: 1'b1, idx: tag_q, data: pay_new};
 
   assign sb_req_o = (state_q == StSbAlloc) && (sb_count_q < new_sb);
   assign sb_ret_valid_o = (state_q == StSbReturn) && (sb_count_q > new_sb);
   assign sb_ret_ptr_o = ptr_q[sb_count_q[2:0]-1'b1];
 
   // output-buffer reads run ahead of the sub-block writes by the response buffer depth
-  assign obuf_rd_valid_o = (state_q == StData) && (rd_count_q != words) &&
+  assign rd_valid = (state_q == StData) && (rd_count_q != words) &&
       (inflight_q + rsp_count < 3'(RspDepth));
-  assign obuf_rd_o = '{eng: ins_q.eng, word: ObufWordW'(rd_count_q)};
-  assign rd_fire = obuf_rd_valid_o && obuf_rd_ready_i;
+  assign rd_req = '{eng: ins_q.eng, word: ObufWordW'(rd_count_q)};
+  assign rd_fire = rd_valid && rd_ready;
+
+  jg_skid #(
+      .T(obuf_req_t)
+  ) u_rd_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(rd_valid),
+      .in_ready_o(rd_ready),
+      .in_data_i(rd_req),
+      .out_valid_o(obuf_rd_valid_o),
+      .out_ready_i(obuf_rd_ready_i),
+      .out_data_o(obuf_rd_o)
+  );
 
   jg_fifo #(
       .T(jg_data_t),
@@ -146,29 +169,57 @@ module jg_tag_ins
       .push_ready_o(rsp_room),
       .push_data_i(obuf_rsp_data_i),
       .pop_valid_o(rsp_pop_valid),
-      .pop_ready_i(sba_wr_ready_i),
+      .pop_ready_i(wr_ready),
       .pop_data_o(rsp_pop_data),
       .count_o(rsp_count)
   );
 
-  assign sba_wr_valid_o = rsp_pop_valid;
-  assign sba_wr_o = '{
-          addr: '{ptr: ptr_q[wr_count_q[3:1]], half: wr_count_q[0]},
-          data: rsp_pop_data
-      };
-  assign wr_fire = sba_wr_valid_o && sba_wr_ready_i;
+  assign wr_req  = '{addr: '{ptr: ptr_q[wr_count_q[3:1]], half: wr_count_q[0]}, data: rsp_pop_data};
+  assign wr_fire = rsp_pop_valid && wr_ready;
 
-  assign release_valid_o = (state_q == StClaim) && (ins_q.fmt == FmtLz4 || ins_q.fmt == FmtRaw) &&
+  jg_skid #(
+      .T(sba_wr_t)
+  ) u_wr_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(rsp_pop_valid),
+      .in_ready_o(wr_ready),
+      .in_data_i(wr_req),
+      .out_valid_o(sba_wr_valid_o),
+      .out_ready_i(sba_wr_ready_i),
+      .out_data_o(sba_wr_o)
+  );
+
+  assign release_valid = (state_q == StClaim) && (ins_q.fmt == FmtLz4 || ins_q.fmt == FmtRaw) &&
       (!claim_rel_valid_o || claim_rel_ready_i);
-  assign release_eng_o = ins_q.eng;
+  assign release_valid_o = release_q;
+  assign release_eng_o = release_eng_q;
 
   assign claim_rel_valid_o = (state_q == StClaim) && ins_q.claim && old_dirty_q;
 
   assign upd_valid_o = (state_q == StRelease);
   assign upd_o = '{idx: tag_q, busy_clr: 1'b1, dirty_set: !old_dirty_q, dirty_clr: 1'b0};
 
-  assign ins_done_valid_o = (state_q == StDone);
-  assign ins_done_o = '{entry: ins_q.entry, granule: ins_q.granule};
+  assign ins_done_valid_o = done_q;
+  assign ins_done_o = done_data_q;
+
+  // ready, release and done leave the unit from flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q    <= 1'b1;
+      release_q <= 1'b0;
+      done_q    <= 1'b0;
+    end else begin
+      idle_q    <= (state_q == StIdle) ? !ins_valid_i : (state_q == StDone);
+      release_q <= release_valid;
+      done_q    <= (state_q == StDone);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_eng_q <= ins_q.eng;
+    done_data_q   <= '{entry: ins_q.entry, granule: ins_q.granule};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,7 +247,7 @@ module jg_tag_ins
             case (rsp_i.code)
               RspHit: begin
                 old_dirty_q <= rsp_i.dirty;
-                state_q     <= StPayRead;
+                state_q     <= StPayRsp;
               end
               RspAlloc: begin
                 old_dirty_q <= 1'b0;
@@ -219,12 +270,7 @@ module jg_tag_ins
           end
         end
 
-        // reuse the sub-blocks the tag already holds
-        StPayRead: begin
-          if (pay_ready_i) begin
-            state_q <= StPayRsp;
-          end
-        end
+        // reuse the sub-blocks the tag already holds, read by the lookup on the hit
         StPayRsp: begin
           if (pay_rvalid_i) begin
             sb_count_q <= subblocks_for(pay_rdata_i.fmt, pay_rdata_i.length);
@@ -247,7 +293,8 @@ module jg_tag_ins
           if (wr_fire) begin
             wr_count_q <= wr_count_q + 1'b1;
           end
-          if (wr_count_q == words) begin
+          // the last sub-block write must have left the skid before the tag is given back
+          if ((wr_count_q == words) && !sba_wr_valid_o) begin
             state_q <= StSbReturn;
           end
         end
@@ -295,6 +342,9 @@ module jg_tag_ins
   end
 
 `ifndef SYNTHESIS
+  a_ready_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_q == (state_q == StIdle));
+
   a_obuf_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     obuf_rd_valid_o && !obuf_rd_ready_i |=> obuf_rd_valid_o && $stable(
@@ -315,7 +365,7 @@ module jg_tag_ins
 
   a_tag_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q inside {StPayRead, StPayRsp, StSbAlloc, StData, StSbReturn, StPayWrite, StClaim} |->
+    state_q inside {StPayRsp, StSbAlloc, StData, StSbReturn, StPayWrite, StClaim} |->
     busy_i[tag_q[IdxW-1:0]]);
 `endif
 

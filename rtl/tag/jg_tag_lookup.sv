@@ -14,6 +14,7 @@ module jg_tag_lookup
     input  tag_op_t                   req_op_i          [NumReq],
     output logic                      rsp_valid_o,
     output tag_rsp_t                  rsp_o,
+    output logic                      pay_read_o,
     // evictions started here and references seen
     input  logic                      ev_slot_free_i,
     output logic                      ev_start_valid_o,
@@ -61,13 +62,6 @@ module jg_tag_lookup
 
   localparam int unsigned EntW = $bits(ent_t);
 
-  typedef enum logic [1:0] {
-    PhNone   = 2'd0,
-    PhDirect = 2'd1,
-    PhHome   = 2'd2,
-    PhChain  = 2'd3
-  } phase_e;
-
   typedef struct packed {
     logic [ReqW-1:0]                  req;
     tag_op_t                          op;
@@ -108,7 +102,6 @@ module jg_tag_lookup
   logic [NumTags-1:0] linked_q;
   logic [NumTags-1:0] busy_q;
   logic [NumTags-1:0] dirty_q;
-  logic [NumTags-1:0] listed_q;
   logic [NumTags-1:0] read_q;
   logic [Sets-1:0] head_valid_q;
   logic [LenCountW-1:0] chain_len_q[Sets];
@@ -119,6 +112,9 @@ module jg_tag_lookup
   logic s1_valid_q;
   walk_t s1_q;
   logic s2_valid_q;
+  logic [Ways-1:0] s2_linked_q;
+  logic s2_head_valid_q;
+  logic [SetW-1:0] s1_row;
   walk_t s2_q;
   logic s3_valid_q;
   walk_t s3_q;
@@ -164,26 +160,17 @@ module jg_tag_lookup
   logic d_replay;
   logic replay_room;
   logic [2:0] unused_replay_count;
-  logic unused_cur;
   logic d_evt_valid;
   logic [1:0] evt_valid;
   gen_evt_t evt[2];
   gen_evt_t d_evt;
 
   // free list
-  logic [IdxW:0] bump_q;
-  logic fifo_pop_valid;
-  jg_tag_idx_t fifo_pop_idx;
-  logic fifo_pop;
-  logic fifo_push;
-  logic fifo_full;
-  logic free_cand_valid;
-  jg_tag_idx_t free_cand;
-  logic free_cand_from_fifo;
   logic free_head_valid;
+  jg_tag_idx_t free_cand;
   logic free_take;
-  logic free_discard;
-  logic entry_listed;
+  logic unused_free_full;
+  logic unlink_next_valid;
 
   // clear sequence
   logic clearing_q;
@@ -315,371 +302,90 @@ module jg_tag_lookup
   );
 
   // compare and chain step on the RAM data
-  always_comb begin
-    ent_t entry;
-    logic [Ways-1:0] way_hit;
-    hop       = 1'b0;
-    hop_op    = s2_q;
-    to_decide = 1'b0;
-    decide_op = s2_q;
-    entry     = way_rdata[way_of(s2_q.cur)];
-    way_hit   = '0;
-    for (int w = 0; w < Ways; w++) begin
-      way_hit[w] = linked_q[{s2_q.set[SetW-1:0], WayW'(w)}] &&
-          (way_rdata[w].granule == s2_q.op.granule);
-    end
-    if (s2_valid_q) begin
-      case (s2_q.phase)
-        // the home pass of a target found by index goes round through the replay queue, so
-        // it cannot read the head before a pending write lands
-        PhDirect: begin
-          to_decide = 1'b1;
-          if (linked_q[s2_q.op.target[IdxW-1:0]]) begin
-            decide_op.op.granule = entry.granule;
-            decide_op.set        = set_of(entry.granule, SetW);
-            decide_op.resolved   = 1'b1;
-          end
-        end
-        PhHome: begin
-          decide_op.head = head_rdata;
-          if (way_hit != '0) begin
-            to_decide           = 1'b1;
-            decide_op.found     = 1'b1;
-            decide_op.found_pos = '0;
-            for (int w = Ways - 1; w >= 0; w--) begin
-              if (way_hit[w]) begin
-                decide_op.found_idx = idx_of(s2_q.set[SetW-1:0], WayW'(w));
-                decide_op.found_ent = way_rdata[w];
-              end
-            end
-          end else if (head_valid_q[s2_q.set[SetW-1:0]] && !s2_q.stale) begin
-            hop          = 1'b1;
-            hop_op.head  = head_rdata;
-            hop_op.cur   = head_rdata;
-            hop_op.phase = PhChain;
-          end else begin
-            to_decide = 1'b1;
-          end
-        end
-        PhChain: begin
-          if (linked_q[s2_q.cur[IdxW-1:0]] && (entry.granule == s2_q.op.granule)) begin
-            to_decide           = 1'b1;
-            decide_op.found     = 1'b1;
-            decide_op.found_idx = s2_q.cur;
-            decide_op.found_ent = entry;
-            for (int k = 0; k < ChainMax; k++) begin
-              if (s2_q.chain_valid == ChainMax'((1 << k) - 1)) begin
-                decide_op.found_pos = PosW'(k + 1);
-              end
-            end
-          end else begin
-            hop_op.chain_valid = (s2_q.chain_valid << 1) | ChainMax'(1);
-            decide_op.chain_valid = hop_op.chain_valid;
-            for (int k = 0; k < ChainMax; k++) begin
-              if (s2_q.chain_valid == ChainMax'((1 << k) - 1)) begin
-                hop_op.chain_idx[k]    = s2_q.cur;
-                hop_op.chain_ent[k]    = entry;
-                decide_op.chain_idx[k] = s2_q.cur;
-                decide_op.chain_ent[k] = entry;
-              end
-            end
-            if (entry.next_valid && !hop_op.chain_valid[ChainMax-1] && !s2_q.stale) begin
-              hop        = 1'b1;
-              hop_op.cur = entry.next;
-            end else begin
-              to_decide = 1'b1;
-            end
-          end
-        end
-        default: to_decide = 1'b1;
-      endcase
-    end
-  end
+  jg_tag_compare #(
+      .Cfg(Cfg),
+      .walk_t(walk_t),
+      .ent_t(ent_t)
+  ) u_compare (
+      .valid_i(s2_valid_q),
+      .op_i(s2_q),
+      .way_rdata_i(way_rdata),
+      .head_rdata_i(head_rdata),
+      .linked_i(s2_linked_q),
+      .head_valid_i(s2_head_valid_q),
+      .hop_o(hop),
+      .hop_op_o(hop_op),
+      .to_decide_o(to_decide),
+      .decide_op_o(decide_op)
+  );
 
-  // free list: recycled entries first, then entries never handed out
-  assign free_cand_from_fifo = fifo_pop_valid;
-  assign free_cand_valid = fifo_pop_valid || (bump_q < (IdxW + 1)'(NumTags));
-  assign free_cand = fifo_pop_valid ? fifo_pop_idx : TagIdxW'(bump_q);
-  assign free_head_valid = free_cand_valid && !used_q[free_cand[IdxW-1:0]];
-  assign free_discard = free_cand_valid && used_q[free_cand[IdxW-1:0]] && !clearing_q;
-  assign fifo_pop = free_cand_from_fifo && (free_take || free_discard);
-  assign free_avail_o = free_head_valid;
-  assign entry_listed = listed_q[entry_free_idx_i[IdxW-1:0]] ||
-      ((IdxW + 1)'(entry_free_idx_i[IdxW-1:0]) >= bump_q);
-  assign fifo_push = entry_free_valid_i && !entry_listed;
-
-  jg_tag_idx_fifo #(
-      .Depth(NumTags)
+  // free list
+  jg_tag_free #(
+      .NumTags(NumTags)
   ) u_free (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .clear_i(clear_start_i),
-      .push_valid_i(fifo_push),
-      .push_idx_i(entry_free_idx_i),
-      .pop_valid_o(fifo_pop_valid),
-      .pop_ready_i(fifo_pop),
-      .pop_idx_o(fifo_pop_idx),
-      .full_o(fifo_full)
+      .clear_start_i(clear_start_i),
+      .clear_end_i(clearing_q && clear_last),
+      .clearing_i(clearing_q),
+      .used_i(used_q),
+      .head_valid_o(free_head_valid),
+      .head_o(free_cand),
+      .take_i(free_take),
+      .entry_free_valid_i(entry_free_valid_i),
+      .entry_free_idx_i(entry_free_idx_i),
+      .full_o(unused_free_full)
   );
+  assign free_avail_o = free_head_valid;
 
   // decision
-  always_comb begin
-    jg_tag_idx_t fidx;
-    logic found;
-    logic [SetW-1:0] set;
-    logic home_free;
-    logic [WayW-1:0] home_way;
-    logic cand_clean;
-    logic cand_dirty;
-    logic clean_read;
-    logic dirty_read;
-    logic [PosW-1:0] clean_pos;
-    logic [PosW-1:0] dirty_pos;
-    logic [PosW-1:0] unlink_pos;
-    logic unlink;
-    logic [LenCountW-1:0] len;
+  jg_tag_decide #(
+      .Cfg(Cfg),
+      .walk_t(walk_t),
+      .wr_t(wr_t),
+      .gen_evt_t(gen_evt_t)
+  ) u_decide (
+      .valid_i(s3_valid_q),
+      .op_i(s3_q),
+      .used_i(used_q),
+      .linked_i(linked_q),
+      .busy_i(busy_q),
+      .dirty_i(dirty_q),
+      .read_i(read_q),
+      .head_valid_i(head_valid_q[s3_q.set[SetW-1:0]]),
+      .len_i(chain_len_q[s3_q.set[SetW-1:0]]),
+      .wq_stall_i(wq_valid_q && !wq_fire),
+      .rel_ready_i(rel_ready_i),
+      .ev_slot_free_i(ev_slot_free_i),
+      .free_valid_i(free_head_valid),
+      .free_idx_i(free_cand),
+      .rsp_valid_o(rsp_valid_o),
+      .rsp_o(rsp_o),
+      .pay_read_o(pay_read_o),
+      .ev_start_valid_o(ev_start_valid_o),
+      .ev_start_o(ev_start_o),
+      .ref_valid_o(ref_valid_o),
+      .ref_idx_o(ref_idx_o),
+      .modify_o(d_modify),
+      .set_o(d_set),
+      .write_o(d_write),
+      .wr_o(d_wr),
+      .alloc_o(d_alloc),
+      .alloc_idx_o(d_alloc_idx),
+      .alloc_chain_o(d_alloc_chain),
+      .unlink_o(d_unlink),
+      .unlink_idx_o(d_unlink_idx),
+      .unlink_head_o(d_unlink_head),
+      .unlink_next_valid_o(unlink_next_valid),
+      .busy_set_o(d_busy_set),
+      .read_o(d_read),
+      .busy_idx_o(d_busy_idx),
+      .replay_o(d_replay),
+      .free_take_o(free_take),
+      .evt_valid_o(d_evt_valid),
+      .evt_o(d_evt)
+  );
 
-    fidx = s3_q.found_idx;
-    set = s3_q.set[SetW-1:0];
-    found = s3_q.found && linked_q[fidx[IdxW-1:0]];
-    len = chain_len_q[set];
-
-    rsp_valid_o = 1'b0;
-    rsp_o = '0;
-    rsp_o.req = s3_q.req;
-    rsp_o.result.idx = fidx;
-    rsp_o.result.dirty = dirty_q[fidx[IdxW-1:0]];
-    ev_start_valid_o = 1'b0;
-    ev_start_o = '0;
-    ref_valid_o = 1'b0;
-    ref_idx_o = fidx;
-    d_modify = 1'b0;
-    d_set = set;
-    d_write = 1'b0;
-    d_wr = '0;
-    d_alloc = 1'b0;
-    d_alloc_idx = '0;
-    d_alloc_chain = 1'b0;
-    d_unlink = 1'b0;
-    d_unlink_idx = fidx;
-    d_unlink_head = 1'b0;
-    d_busy_set = 1'b0;
-    d_read = 1'b0;
-    d_busy_idx = fidx[IdxW-1:0];
-    d_replay = 1'b0;
-    d_evt_valid = 1'b0;
-    d_evt = '0;
-    free_take = 1'b0;
-    unlink = 1'b0;
-    unlink_pos = s3_q.found_pos;
-
-    home_free = 1'b0;
-    home_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (!used_q[{set, WayW'(w)}]) begin
-        home_free = 1'b1;
-        home_way  = WayW'(w);
-      end
-    end
-
-    // chain-limit candidate: a member that is not busy, clean first, then one already read since
-    // it was allocated, then the newest. An over-full set is usually read in turn, and a member
-    // read recently is the one least likely to be wanted next.
-    cand_clean = 1'b0;
-    cand_dirty = 1'b0;
-    clean_pos  = '0;
-    dirty_pos  = '0;
-    clean_read = 1'b0;
-    dirty_read = 1'b0;
-    for (int k = ChainMax - 1; k >= 0; k--) begin
-      if (s3_q.chain_valid[k] && !busy_q[s3_q.chain_idx[k][IdxW-1:0]] &&
-          linked_q[s3_q.chain_idx[k][IdxW-1:0]]) begin
-        if (dirty_q[s3_q.chain_idx[k][IdxW-1:0]]) begin
-          if (!dirty_read || read_q[s3_q.chain_idx[k][IdxW-1:0]]) begin
-            cand_dirty = 1'b1;
-            dirty_pos  = PosW'(k + 1);
-            dirty_read = read_q[s3_q.chain_idx[k][IdxW-1:0]];
-          end
-        end else if (!clean_read || read_q[s3_q.chain_idx[k][IdxW-1:0]]) begin
-          cand_clean = 1'b1;
-          clean_pos  = PosW'(k + 1);
-          clean_read = read_q[s3_q.chain_idx[k][IdxW-1:0]];
-        end
-      end
-    end
-
-    if (s3_valid_q) begin
-      if (s3_q.stale || (wq_valid_q && !wq_fire) || (s3_q.phase == PhDirect && s3_q.resolved)) begin
-        d_replay = 1'b1;
-      end else begin
-        rsp_valid_o = 1'b1;
-        case (s3_q.op.kind)
-          OpFill, OpAlloc, OpInsert: begin
-            if (found) begin
-              ref_valid_o = 1'b1;
-              if (busy_q[fidx[IdxW-1:0]]) begin
-                rsp_o.result.code = RspWait;
-              end else begin
-                rsp_o.result.code = RspHit;
-                d_busy_set = 1'b1;
-                d_read = (s3_q.op.kind != OpInsert);
-                d_evt_valid = 1'b1;
-                d_evt.idx = fidx;
-                d_evt.hit = 1'b1;
-                d_evt.busy_set = 1'b1;
-              end
-            end else if (s3_q.op.kind == OpFill) begin
-              rsp_o.result.code = RspMiss;
-            end else if (home_free) begin
-              rsp_o.result.code  = RspAlloc;
-              rsp_o.result.idx   = idx_of(set, home_way);
-              rsp_o.result.dirty = 1'b0;
-              d_alloc            = 1'b1;
-              d_alloc_idx        = idx_of(set, home_way);
-              d_modify           = 1'b1;
-              d_write            = 1'b1;
-              d_wr.way_we        = 1'b1;
-              d_wr.way           = home_way;
-              d_wr.row           = set;
-              d_wr.ent           = '{granule: s3_q.op.granule, next_valid: 1'b0, next: '0};
-            end else if ((len < LenCountW'(ChainMax)) && free_head_valid) begin
-              rsp_o.result.code = RspAlloc;
-              rsp_o.result.idx = free_cand;
-              rsp_o.result.dirty = 1'b0;
-              free_take = 1'b1;
-              d_alloc = 1'b1;
-              d_alloc_idx = free_cand;
-              d_alloc_chain = 1'b1;
-              d_modify = 1'b1;
-              d_write = 1'b1;
-              d_wr.way_we = 1'b1;
-              d_wr.way = way_of(free_cand);
-              d_wr.row = row_of(free_cand);
-              d_wr.ent = '{
-                  granule: s3_q.op.granule,
-                  next_valid: head_valid_q[set],
-                  next: s3_q.head
-              };
-              d_wr.head_we = 1'b1;
-              d_wr.head_set = set;
-              d_wr.head = free_cand;
-            end else if (len >= LenCountW'(ChainMax)) begin
-              rsp_o.result.code = RspWaitRes;
-              if (cand_clean && rel_ready_i) begin
-                unlink           = 1'b1;
-                unlink_pos       = clean_pos;
-                rsp_o.result.idx = s3_q.chain_idx[clean_pos-1];
-              end else if (!cand_clean && cand_dirty && ev_slot_free_i) begin
-                d_busy_set         = 1'b1;
-                d_busy_idx         = s3_q.chain_idx[dirty_pos-1][IdxW-1:0];
-                ev_start_valid_o   = 1'b1;
-                ev_start_o.idx     = s3_q.chain_idx[dirty_pos-1];
-                ev_start_o.granule = s3_q.chain_ent[dirty_pos-1].granule;
-                ev_start_o.victim  = 1'b0;
-                d_evt_valid        = 1'b1;
-                d_evt.idx          = s3_q.chain_idx[dirty_pos-1];
-                d_evt.busy_set     = 1'b1;
-              end
-            end else begin
-              rsp_o.result.code = RspWaitRes;
-            end
-            if (d_alloc) begin
-              d_busy_set     = 1'b1;
-              d_busy_idx     = d_alloc_idx[IdxW-1:0];
-              d_evt_valid    = 1'b1;
-              d_evt.idx      = d_alloc_idx;
-              d_evt.alloc    = 1'b1;
-              d_evt.busy_set = 1'b1;
-            end
-          end
-          OpZero: begin
-            if (found && busy_q[fidx[IdxW-1:0]]) begin
-              rsp_o.result.code = RspWait;
-            end else if (found && rel_ready_i) begin
-              rsp_o.result.code = RspDropped;
-              unlink = 1'b1;
-            end else if (found) begin
-              d_replay    = 1'b1;
-              rsp_valid_o = 1'b0;
-            end else begin
-              rsp_o.result.code = RspMiss;
-            end
-          end
-          default: begin
-            // victims and evictions by index, after a walk that found the target
-            rsp_o.result.idx  = s3_q.op.target;
-            rsp_o.result.code = RspSkip;
-            if (found && (fidx == s3_q.op.target)) begin
-              if (busy_q[fidx[IdxW-1:0]]) begin
-                rsp_o.result.code = (s3_q.op.kind == OpEvict) ? RspWait : RspSkip;
-              end else if (dirty_q[fidx[IdxW-1:0]]) begin
-                if ((s3_q.op.victim || s3_q.op.kind == OpEvict) && ev_slot_free_i) begin
-                  rsp_o.result.code  = RspStarted;
-                  d_busy_set         = 1'b1;
-                  ev_start_valid_o   = 1'b1;
-                  ev_start_o.idx     = fidx;
-                  ev_start_o.granule = s3_q.op.granule;
-                  ev_start_o.victim  = s3_q.op.victim;
-                  d_evt_valid        = 1'b1;
-                  d_evt.idx          = fidx;
-                  d_evt.busy_set     = 1'b1;
-                end else if (s3_q.op.kind == OpEvict) begin
-                  rsp_o.result.code = RspWaitRes;
-                end
-              end else if (s3_q.op.kind == OpDrop && rel_ready_i) begin
-                rsp_o.result.code = RspDropped;
-                unlink            = 1'b1;
-              end
-            end
-          end
-        endcase
-
-        // unlink one member: home members need no RAM write
-        if (unlink) begin
-          d_unlink = 1'b1;
-          d_modify = 1'b1;
-          d_unlink_idx = (s3_q.op.kind != OpAlloc && s3_q.op.kind != OpInsert) ? fidx :
-              s3_q.chain_idx[unlink_pos-1];
-          d_evt_valid = 1'b1;
-          d_evt.idx = d_unlink_idx;
-          d_evt.drop = 1'b1;
-          if (unlink_pos == 1) begin
-            d_unlink_head = 1'b1;
-            d_write = 1'b1;
-            d_wr.head_we = 1'b1;
-            d_wr.head_set = set;
-            d_wr.head     = (s3_q.op.kind != OpAlloc && s3_q.op.kind != OpInsert) ? s3_q.found_ent.next :
-                s3_q.chain_ent[0].next;
-          end else if (unlink_pos > 1) begin
-            d_write     = 1'b1;
-            d_wr.way_we = 1'b1;
-            d_wr.way    = way_of(s3_q.chain_idx[unlink_pos-2]);
-            d_wr.row    = row_of(s3_q.chain_idx[unlink_pos-2]);
-            d_wr.ent    = s3_q.chain_ent[unlink_pos-2];
-            if (s3_q.op.kind != OpAlloc && s3_q.op.kind != OpInsert) begin
-              d_wr.ent.next_valid = s3_q.found_ent.next_valid;
-              d_wr.ent.next       = s3_q.found_ent.next;
-            end else begin
-              d_wr.ent.next_valid = s3_q.chain_ent[unlink_pos-1].next_valid;
-              d_wr.ent.next       = s3_q.chain_ent[unlink_pos-1].next;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // the head keeps its valid flag and length in flops, so a removed head needs the next flag too
-  logic unlink_next_valid;
-  always_comb begin
-    unlink_next_valid = s3_q.found_ent.next_valid;
-    if (s3_q.op.kind == OpAlloc || s3_q.op.kind == OpInsert) begin
-      unlink_next_valid = s3_q.chain_ent[0].next_valid;
-    end
-  end
-
-  // the decision needs no chain position of its own
-  assign unused_cur   = ^s3_q.cur;
 
   assign drop_valid_o = d_unlink;
   assign drop_idx_o   = d_unlink_idx;
@@ -721,6 +427,9 @@ module jg_tag_lookup
     end
   end
 
+  // the row flags of a pass are read a stage ahead of the compare, and follow the decision made meanwhile
+  assign s1_row = (s1_q.phase == PhHome) ? s1_q.set[SetW-1:0] : row_of(s1_q.cur);
+
   // a change to a set makes every pass of that set in flight stale, and so does a new entry in the row it read
   function automatic logic hit_by_change(phase_e phase, logic [SetW-1:0] op_set, jg_tag_idx_t cur,
                                          logic modify, logic [SetW-1:0] set, logic alloc,
@@ -748,6 +457,16 @@ module jg_tag_lookup
       s1_q.stale <= 1'b1;
     end
     s2_q <= s1_q;
+    s2_head_valid_q <= head_valid_q[s1_q.set[SetW-1:0]];
+    for (int w = 0; w < Ways; w++) begin
+      s2_linked_q[w] <= linked_q[{s1_row, WayW'(w)}];
+      if (d_alloc && (d_alloc_idx[IdxW-1:0] == {s1_row, WayW'(w)})) begin
+        s2_linked_q[w] <= 1'b1;
+      end
+      if (d_unlink && (d_unlink_idx[IdxW-1:0] == {s1_row, WayW'(w)})) begin
+        s2_linked_q[w] <= 1'b0;
+      end
+    end
     if (hit_by_change(
             s1_q.phase, s1_q.set[SetW-1:0], s1_q.cur, d_modify, d_set, d_alloc, d_alloc_idx
         )) begin
@@ -779,10 +498,8 @@ module jg_tag_lookup
       linked_q     <= '0;
       busy_q       <= '0;
       dirty_q      <= '0;
-      listed_q     <= '0;
       read_q       <= '0;
       head_valid_q <= '0;
-      bump_q       <= '0;
       clearing_q   <= 1'b0;
       clear_ptr_q  <= '0;
       for (int s = 0; s < Sets; s++) begin
@@ -796,10 +513,8 @@ module jg_tag_lookup
         linked_q     <= '0;
         busy_q       <= '0;
         dirty_q      <= '0;
-        listed_q     <= '0;
         read_q       <= '0;
         head_valid_q <= '0;
-        bump_q       <= '0;
         for (int s = 0; s < Sets; s++) begin
           chain_len_q[s] <= '0;
         end
@@ -850,19 +565,8 @@ module jg_tag_lookup
         end
       end
 
-      // free list
-      if (free_take || free_discard) begin
-        if (free_cand_from_fifo) begin
-          listed_q[free_cand[IdxW-1:0]] <= 1'b0;
-        end else begin
-          bump_q <= bump_q + 1'b1;
-        end
-      end
       if (entry_free_valid_i) begin
         used_q[entry_free_idx_i[IdxW-1:0]] <= 1'b0;
-        if (fifo_push) begin
-          listed_q[entry_free_idx_i[IdxW-1:0]] <= 1'b1;
-        end
       end
     end
   end
@@ -924,6 +628,21 @@ module jg_tag_lookup
     end
   end
 
+  // test plan cover points
+  cp_hit_fourth_chain_entry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && (rsp_o.result.code == RspHit) && (s3_q.found_pos == PosW'(ChainMax)));
+
+  cp_chain_limit_eviction :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && (s3_q.op.kind inside {OpAlloc, OpInsert}) &&
+    (chain_len_q[s3_q.set[SetW-1:0]] == LenCountW'(ChainMax)) && (d_unlink || ev_start_valid_o));
+
+  cp_busy_tag_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && (rsp_o.result.code == RspWait) &&
+    (s3_q.op.kind inside {OpFill, OpAlloc, OpInsert}));
+
   a_busy_never_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     d_unlink |-> !busy_q[d_unlink_idx[IdxW-1:0]] && linked_q[d_unlink_idx[IdxW-1:0]]);
@@ -957,8 +676,6 @@ module jg_tag_lookup
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_valid_i && upd_i.busy_clr |-> busy_q[upd_i.idx[IdxW-1:0]]);
 
-  a_free_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> !fifo_full);
 
 `endif
 

@@ -62,6 +62,9 @@ module jg_tag_maint
   } state_e;
 
   state_e state_q;
+  logic idle_q;
+  logic done_q;
+  logic done_err_q;
   jg_granule_t granule_q;
   logic [IdxW-1:0] wait_idx_q;
   logic err_q;
@@ -72,7 +75,8 @@ module jg_tag_maint
   logic unused_bits;
   assign unused_bits = ^{stt_entry_i.rsvd, stt_entry_i.poison, rsp_i.idx};
 
-  assign mnt_ready_o = (state_q == StIdle);
+  // ready, done and error leave the unit from flops
+  assign mnt_ready_o = idle_q;
   assign busy_o = (state_q != StIdle);
 
   assign flush_start_o = (state_q == StIdle) && mnt_valid_i && (mnt_i.op == UnitFlush);
@@ -90,8 +94,20 @@ module jg_tag_maint
   assign sec_free_valid_o = (state_q == StSecFree) && (sec_ptr_q < sec_n_q);
   assign sec_free_o = sector_q[sec_ptr_q[1:0]];
 
-  assign mnt_done_o = (state_q == StDone);
-  assign mnt_err_o = (state_q == StDone) && err_q;
+  assign mnt_done_o = done_q;
+  assign mnt_err_o = done_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q     <= 1'b1;
+      done_q     <= 1'b0;
+      done_err_q <= 1'b0;
+    end else begin
+      idle_q     <= (state_q == StIdle) ? !mnt_valid_i : (state_q == StDone);
+      done_q     <= (state_q == StDone);
+      done_err_q <= (state_q == StDone) && err_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,6 +214,9 @@ module jg_tag_maint
   end
 
 `ifndef SYNTHESIS
+  a_ready_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_q == (state_q == StIdle));
+
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mnt_done_o |=> !mnt_done_o);
 

@@ -24,6 +24,14 @@ package jg_tag_pkg;
     OpEvict  = 3'd5
   } op_kind_e;
 
+  // where a pass of the lookup pipeline reads
+  typedef enum logic [1:0] {
+    PhNone   = 2'd0,
+    PhDirect = 2'd1,
+    PhHome   = 2'd2,
+    PhChain  = 2'd3
+  } phase_e;
+
   typedef struct packed {
     op_kind_e    kind;
     jg_granule_t granule;
