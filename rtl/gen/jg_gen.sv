@@ -312,7 +312,7 @@ module jg_gen
   always_comb begin
     level_any = '0;
     for (int lane = 0; lane < ScanWidth; lane++) begin
-      cand_mask[lane] = win_valid_q && win_elig_q[lane] && (win_level_q[lane] == scan_level_q);
+      cand_mask[lane]  = win_valid_q && win_elig_q[lane] && (win_level_q[lane] == scan_level_q);
       clean_mask[lane] = cand_mask[lane] && !win_dirty_q[lane];
       if (win_valid_q && win_elig_q[lane]) begin
         level_any[win_level_q[lane]] = 1'b1;
@@ -321,11 +321,11 @@ module jg_gen
   end
 
   assign window_min = level_any[0] ? 2'd0 : level_any[1] ? 2'd1 : level_any[2] ? 2'd2 : TopLevel;
-  assign elig_any = (level_any != '0);
-  assign cand_any = (cand_mask != '0);
+  assign elig_any   = (level_any != '0);
+  assign cand_any   = (cand_mask != '0);
 
   // clean candidates first, because a dirty victim costs a DRAM write
-  assign pick_mask = (clean_mask != '0) ? clean_mask : cand_mask;
+  assign pick_mask  = (clean_mask != '0) ? clean_mask : cand_mask;
 
   always_comb begin
     pick_lane = '0;
@@ -572,6 +572,15 @@ module jg_gen
   assign clk_en_o    = clk_en_q;
 
 `ifndef SYNTHESIS
+  // test plan cover points
+  cp_sweep_on_empty_scan :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) scan_stuck && !sweep_pending_q);
+
+  cp_victim_pool_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (evt_valid_i[0] && evt_i[0].hit && pooled_q[evt_i[0].idx[IdxW-1:0]]) ||
+    (evt_valid_i[1] && evt_i[1].hit && pooled_q[evt_i[1].idx[IdxW-1:0]]));
+
   a_offer_valid_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     vic_valid_o |-> valid_q[vic_idx_o[IdxW-1:0]] && !busy_q[vic_idx_o[IdxW-1:0]]);
@@ -596,8 +605,7 @@ module jg_gen
     sweep_start |=> sweep_active_q [* SweepSteps] ##1 !sweep_active_q);
 
   a_gated_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !engine_en |-> !pick && !sweep_active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !engine_en |-> !pick && !sweep_active_q);
 `endif
 
 endmodule
