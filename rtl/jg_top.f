@@ -22,8 +22,14 @@ gbuf/jg_gbuf_commit.sv
 gbuf/jg_gbuf_wb.sv
 gbuf/jg_gbuf.sv
 tag/jg_tag_arb.sv
+tag/jg_tag_port.sv
+tag/jg_tag_take.sv
 tag/jg_tag_idx_fifo.sv
+tag/jg_tag_free.sv
+tag/jg_tag_compare.sv
+tag/jg_tag_decide.sv
 tag/jg_tag_lookup.sv
+tag/jg_tag_pay.sv
 tag/jg_tag_fill.sv
 tag/jg_tag_ins.sv
 tag/jg_tag_evict.sv
