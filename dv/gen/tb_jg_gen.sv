@@ -90,13 +90,13 @@ module tb;
     int i1;
     e0 = '0;
     e1 = '0;
-    v  = '0;
+    v = '0;
     i0 = $urandom_range(NumTags - 1);
     i1 = $urandom_range(NumTags - 1);
     last_event = '{1'b0, 1'b0};
     if (random_on && chance(60)) begin
       e0.idx = jg_tag_idx_t'(i0);
-      v[0]   = 1'b1;
+      v[0] = 1'b1;
       last_event[0] = 1'b1;
       last_idx[0] = i0;
       last_valid[0] = valid[i0];
