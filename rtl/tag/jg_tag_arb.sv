@@ -16,6 +16,7 @@ module jg_tag_arb #(
   logic lock_q;
   logic [IdxW-1:0] lock_idx_q;
   logic fire;
+  logic [2**IdxW-1:0] req_pad;
 
   jg_rr_arb #(
       .N(N)
@@ -30,8 +31,9 @@ module jg_tag_arb #(
 
   // hold the winner while the port stalls, so the offered payload stays put
   assign idx_o = lock_q ? lock_idx_q : rr_idx;
-  assign valid_o = lock_q ? req_i[lock_idx_q] : (req_i != '0);
+  assign valid_o = lock_q ? req_pad[lock_idx_q] : (req_i != '0);
   assign fire = valid_o && ready_i;
+  assign req_pad = (2 ** IdxW)'(req_i);
 
   always_comb begin
     gnt_o = '0;
@@ -54,7 +56,7 @@ module jg_tag_arb #(
 
 `ifndef SYNTHESIS
   a_locked_requester_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> req_i[lock_idx_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> req_pad[lock_idx_q]);
 
   a_grant_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o));

@@ -84,7 +84,7 @@ module jg_tag_compare
           end
         end
         PhChain: begin
-          if (linked_i[way_of(op_i.cur)] && (entry.granule == op_i.op.granule)) begin
+          if (way_hit[way_of(op_i.cur)]) begin
             to_decide_o           = 1'b1;
             decide_op_o.found     = 1'b1;
             decide_op_o.found_idx = op_i.cur;

@@ -59,6 +59,7 @@ module jg_tag_decide
   localparam int unsigned IdxW = SetW + WayW;
   localparam int unsigned ChainMax = Cfg.ChainMax;
   localparam int unsigned PosW = $clog2(ChainMax + 1);
+  localparam int unsigned ChainW = $clog2(ChainMax);
 
   logic d_modify;
   logic [SetW-1:0] d_set;
@@ -239,16 +240,16 @@ module jg_tag_decide
               if (cand_clean && rel_ready_i) begin
                 unlink           = 1'b1;
                 unlink_pos       = clean_pos;
-                rsp_o.result.idx = op_i.chain_idx[clean_pos-1];
+                rsp_o.result.idx = op_i.chain_idx[ChainW'(clean_pos-1)];
               end else if (!cand_clean && cand_dirty && ev_slot_free_i) begin
                 d_busy_set         = 1'b1;
-                d_busy_idx         = op_i.chain_idx[dirty_pos-1][IdxW-1:0];
+                d_busy_idx         = op_i.chain_idx[ChainW'(dirty_pos-1)][IdxW-1:0];
                 ev_start_valid_o   = 1'b1;
-                ev_start_o.idx     = op_i.chain_idx[dirty_pos-1];
-                ev_start_o.granule = op_i.chain_ent[dirty_pos-1].granule;
+                ev_start_o.idx     = op_i.chain_idx[ChainW'(dirty_pos-1)];
+                ev_start_o.granule = op_i.chain_ent[ChainW'(dirty_pos-1)].granule;
                 ev_start_o.victim  = 1'b0;
                 d_evt_valid        = 1'b1;
-                d_evt.idx          = op_i.chain_idx[dirty_pos-1];
+                d_evt.idx          = op_i.chain_idx[ChainW'(dirty_pos-1)];
                 d_evt.busy_set     = 1'b1;
               end
             end else begin
@@ -310,7 +311,7 @@ module jg_tag_decide
           d_unlink = 1'b1;
           d_modify = 1'b1;
           d_unlink_idx = (op_i.op.kind != OpAlloc && op_i.op.kind != OpInsert) ? fidx :
-              op_i.chain_idx[unlink_pos-1];
+              op_i.chain_idx[ChainW'(unlink_pos - 1)];
           d_evt_valid = 1'b1;
           d_evt.idx = d_unlink_idx;
           d_evt.drop = 1'b1;
@@ -324,15 +325,15 @@ module jg_tag_decide
           end else if (unlink_pos > 1) begin
             d_write     = 1'b1;
             d_wr.way_we = 1'b1;
-            d_wr.way    = way_of(op_i.chain_idx[unlink_pos-2]);
-            d_wr.row    = row_of(op_i.chain_idx[unlink_pos-2]);
-            d_wr.ent    = op_i.chain_ent[unlink_pos-2];
+            d_wr.way    = way_of(op_i.chain_idx[ChainW'(unlink_pos-2)]);
+            d_wr.row    = row_of(op_i.chain_idx[ChainW'(unlink_pos-2)]);
+            d_wr.ent    = op_i.chain_ent[ChainW'(unlink_pos-2)];
             if (op_i.op.kind != OpAlloc && op_i.op.kind != OpInsert) begin
               d_wr.ent.next_valid = op_i.found_ent.next_valid;
               d_wr.ent.next       = op_i.found_ent.next;
             end else begin
-              d_wr.ent.next_valid = op_i.chain_ent[unlink_pos-1].next_valid;
-              d_wr.ent.next       = op_i.chain_ent[unlink_pos-1].next;
+              d_wr.ent.next_valid = op_i.chain_ent[ChainW'(unlink_pos-1)].next_valid;
+              d_wr.ent.next       = op_i.chain_ent[ChainW'(unlink_pos-1)].next;
             end
           end
         end

@@ -173,7 +173,7 @@ module jg_tag_fill
   assign sb_req_o = (state_q == StSbAlloc) && (sb_count_q != sb_need_q);
 
   assign sb_ret_valid_o = (state_q == StSbReturn) && (sb_count_q != '0);
-  assign sb_ret_ptr_o = ptr_q[sb_count_q-1'b1];
+  assign sb_ret_ptr_o = ptr_q[3'(sb_count_q-1'b1)];
 
   assign gather_valid_o = (state_q == StGather);
   assign gather_o = '{

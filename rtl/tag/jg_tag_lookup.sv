@@ -105,10 +105,21 @@ module jg_tag_lookup
   logic [NumTags-1:0] read_q;
   logic [Sets-1:0] head_valid_q;
   logic [LenCountW-1:0] chain_len_q[Sets];
+  logic len_inc_q;
+  logic len_dec_q;
+  logic [SetW-1:0] len_set_q;
 
   // pipeline
   logic issue;
   walk_t issue_op;
+  walk_t fresh_op;
+  logic new_fresh;
+  logic [SetW-1:0] base_row;
+  logic [Ways-1:0] base_way_req;
+  logic [Ways-1:0] base_way_we;
+  logic base_head_req;
+  logic base_head_we;
+  logic [SetW-1:0] base_head_addr;
   logic s1_valid_q;
   walk_t s1_q;
   logic s2_valid_q;
@@ -132,6 +143,7 @@ module jg_tag_lookup
   logic new_issue;
   logic [NumReq-1:0] gnt;
   logic [ReqW-1:0] gnt_idx;
+  tag_op_t req_op_pad[2**ReqW];
 
   // RAM ports
   logic [SetW-1:0] ram_row;
@@ -208,70 +220,79 @@ module jg_tag_lookup
       .gnt_idx_o(gnt_idx)
   );
 
+  // unused codes of the grant index read an empty operation
+  for (genvar r = 0; r < 2 ** ReqW; r++) begin : g_req_pad
+    if (r < NumReq) begin : g_req
+      assign req_op_pad[r] = req_op_i[r];
+    end else begin : g_none
+      assign req_op_pad[r] = '0;
+    end
+  end
+
   assign wq_fire = wq_valid_q && !hop;
   assign replay = replay_valid && !hop && !wq_valid_q;
-  assign new_issue = !hop && !wq_valid_q && !replay_valid && !clearing_q && (req_valid_i != '0);
+  assign new_fresh = !wq_valid_q && !replay_valid && !clearing_q && (req_valid_i != '0);
+  assign new_issue = !hop && new_fresh;
   assign req_ready_o = new_issue ? gnt : '0;
   assign issue = hop || replay || new_issue;
 
+  // a fresh pass starts from the home set, or from the target entry when the granule is unknown
   always_comb begin
-    issue_op = '0;
-    if (hop) begin
-      issue_op = hop_op;
-    end else if (replay) begin
-      issue_op.req = replay_head.req;
-      issue_op.op = replay_head.op;
-      issue_op.resolved = replay_head.resolved;
+    fresh_op = '0;
+    if (replay_valid) begin
+      fresh_op.req = replay_head.req;
+      fresh_op.op = replay_head.op;
+      fresh_op.resolved = replay_head.resolved;
     end else begin
-      issue_op.req = gnt_idx;
-      issue_op.op  = req_op_i[gnt_idx];
+      fresh_op.req = gnt_idx;
+      fresh_op.op  = req_op_pad[gnt_idx];
     end
-    if (!hop) begin
-      // a fresh pass starts from the home set, or from the target entry when the granule is unknown
-      issue_op.stale = 1'b0;
-      issue_op.found = 1'b0;
-      issue_op.chain_valid = '0;
-      issue_op.set = set_of(issue_op.op.granule, SetW);
-      issue_op.cur = issue_op.op.target;
-      if ((issue_op.op.kind == OpDrop || issue_op.op.kind == OpEvict) && !issue_op.resolved) begin
-        issue_op.phase = PhDirect;
+    fresh_op.set = set_of(fresh_op.op.granule, SetW);
+    fresh_op.cur = fresh_op.op.target;
+    if ((fresh_op.op.kind == OpDrop || fresh_op.op.kind == OpEvict) && !fresh_op.resolved) begin
+      fresh_op.phase = PhDirect;
+    end else begin
+      fresh_op.phase = PhHome;
+    end
+  end
+
+  assign issue_op = hop ? hop_op : fresh_op;
+
+  // RAM access: the pending write or the fresh pass first, and a hop picks only between its own
+  // row and that one, because the hop decision comes late
+  always_comb begin
+    base_row       = '0;
+    base_way_req   = '0;
+    base_way_we    = '0;
+    base_head_req  = 1'b0;
+    base_head_we   = 1'b0;
+    base_head_addr = '0;
+    if (wq_valid_q) begin
+      base_row       = wq_q.row;
+      base_way_req   = Ways'(wq_q.way_we) << wq_q.way;
+      base_way_we    = base_way_req;
+      base_head_req  = wq_q.head_we;
+      base_head_we   = wq_q.head_we;
+      base_head_addr = wq_q.head_set;
+    end else if (replay_valid || new_fresh) begin
+      if (fresh_op.phase == PhHome) begin
+        base_row       = fresh_op.set[SetW-1:0];
+        base_way_req   = '1;
+        base_head_req  = 1'b1;
+        base_head_addr = fresh_op.set[SetW-1:0];
       end else begin
-        issue_op.phase = PhHome;
+        base_row     = row_of(fresh_op.cur);
+        base_way_req = '1;
       end
     end
   end
 
-  // RAM access for the issued pass
-  always_comb begin
-    ram_row   = '0;
-    way_req   = '0;
-    way_we    = '0;
-    head_req  = 1'b0;
-    head_we   = 1'b0;
-    head_addr = '0;
-    if (wq_fire) begin
-      ram_row   = wq_q.row;
-      way_req   = Ways'(wq_q.way_we) << wq_q.way;
-      way_we    = way_req;
-      head_req  = wq_q.head_we;
-      head_we   = wq_q.head_we;
-      head_addr = wq_q.head_set;
-    end else if (issue) begin
-      case (issue_op.phase)
-        PhHome: begin
-          ram_row   = issue_op.set[SetW-1:0];
-          way_req   = '1;
-          head_req  = 1'b1;
-          head_addr = issue_op.set[SetW-1:0];
-        end
-        PhDirect, PhChain: begin
-          ram_row = row_of(issue_op.cur);
-          way_req = '1;
-        end
-        default: ;
-      endcase
-    end
-  end
+  assign ram_row   = hop ? row_of(hop_op.cur) : base_row;
+  assign way_req   = hop ? '1 : base_way_req;
+  assign way_we    = hop ? '0 : base_way_we;
+  assign head_req  = !hop && base_head_req;
+  assign head_we   = !hop && base_head_we;
+  assign head_addr = base_head_addr;
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     logic [EntW-1:0] rdata;
@@ -489,6 +510,21 @@ module jg_tag_lookup
     end
   end
 
+  // chain length changes, applied a cycle after the decision
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      len_inc_q <= 1'b0;
+      len_dec_q <= 1'b0;
+    end else begin
+      len_inc_q <= d_alloc && d_alloc_chain;
+      len_dec_q <= d_unlink && (row_of(d_unlink_idx) != d_set);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    len_set_q <= d_set;
+  end
+
   // tag state
   assign clear_last = (clear_ptr_q == IdxW'(NumTags - 2));
 
@@ -533,15 +569,11 @@ module jg_tag_lookup
         read_q[d_alloc_idx[IdxW-1:0]]   <= 1'b0;
         if (d_alloc_chain) begin
           head_valid_q[d_set] <= 1'b1;
-          chain_len_q[d_set]  <= chain_len_q[d_set] + 1'b1;
         end
       end
       if (d_unlink) begin
         linked_q[d_unlink_idx[IdxW-1:0]] <= 1'b0;
         dirty_q[d_unlink_idx[IdxW-1:0]]  <= 1'b0;
-        if (row_of(d_unlink_idx) != d_set) begin
-          chain_len_q[d_set] <= chain_len_q[d_set] - 1'b1;
-        end
         if (d_unlink_head) begin
           head_valid_q[d_set] <= unlink_next_valid;
         end
@@ -551,6 +583,13 @@ module jg_tag_lookup
       end
       if (d_read) begin
         read_q[d_busy_idx] <= 1'b1;
+      end
+
+      // every pass of the set is stale when its length is read again, so the count can lag a cycle
+      if (len_inc_q) begin
+        chain_len_q[len_set_q] <= chain_len_q[len_set_q] + 1'b1;
+      end else if (len_dec_q) begin
+        chain_len_q[len_set_q] <= chain_len_q[len_set_q] - 1'b1;
       end
 
       // owner updates
@@ -602,7 +641,7 @@ module jg_tag_lookup
       lookup_o        <= 1'b0;
     end else begin
       gen_evt_valid_o <= evt_valid;
-      lookup_o        <= new_issue && (req_op_i[gnt_idx].kind inside {OpFill, OpInsert});
+      lookup_o        <= new_issue && (req_op_pad[gnt_idx].kind inside {OpFill, OpInsert});
     end
   end
 
