@@ -48,6 +48,24 @@ takes one candidate per cycle at the pass's target level and stays on a window
 while it holds more. A clean candidate is taken before a dirty one of the same
 window.
 
+The scanner is a pipeline of three stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - stage
+     - action
+   * - load
+     - copies the eligibility, level and dirty flag of the next window's tags into
+       the window register, while the current window finishes
+   * - pick
+     - compares the window's levels with the target level, picks one candidate
+       (clean first) and notes the lowest level seen, from one flag per level
+   * - push
+     - writes the candidate into a free slot, unless an event of the pick cycle
+       or of the push cycle has taken it out
+
 The target level of the next pass is the lowest level at which the current
 pass saw an eligible tag, so the pool is filled from the lowest non-empty
 level. A pass that sees no eligible tag parks the scanner. A busy clear or a
@@ -55,22 +73,51 @@ sweep wakes it. When the scanner is parked, or a pass comes up empty, while
 ``vic_need_i`` is high, a sweep starts at once, which clears every reference
 bit and makes the next pass find candidates.
 
-The pool offers its first live slot on ``vic_valid_o`` and ``vic_idx_o``, and
-``vic_ready_i`` takes it. A slot whose tag is hit, dropped, made busy or
-allocated leaves the pool, in the cycle of the event. ``vic_valid_o`` can
+Lanes of the window that an event takes out, and the lane just picked, are
+cleared in the window register, so a window is never stale by more than the
+current cycle. The window is dropped whenever the scanner stops (pool full,
+sweep, parked), because its register runs on the gated clock and misses events
+while it is off. A candidate is picked only while the pool has a free slot
+beyond the candidate already in the push stage.
+
+The pool offers its first live slot on ``vic_valid_o`` and ``vic_idx_o``, both
+from flops. A slot whose tag is hit, dropped, made busy or allocated leaves the
+pool, and the offer of the next cycle no longer shows it. ``vic_valid_o`` can
 therefore fall without a handshake. This is the one exception to the
 valid/ready rule, because offering such a tag would hand out a tag that is no
-longer a victim. A taken tag is not offered again until its state changes or a
-sweep passes it.
+longer a victim. The offer lags the events by one cycle, so a tag can be taken
+in the very cycle of its own event. jg_tag reads every victim's entry again in
+its lookup pipeline and drops or evicts it only if it is still idle there. A
+taken tag is not offered again until its state changes or a sweep passes it.
 
 Clock gating
 ------------
 
-The sweep and scan pointers run on a clock from ``jg_clk_gate``. The enable,
-reported on ``clk_en_o``, is high while a sweep is pending or running, while the
-pool is not full and the scanner is not parked, and while ``cg_force_i`` is
-high. The per-tag state stays on the free clock, because events arrive at any
-time.
+The sweep and scan pointers and the window run on a clock from
+``jg_clk_gate``. The enable is high while a sweep is pending or running, while
+a candidate is in the push stage, while the pool is not full and the scanner is
+not parked, and while ``cg_force_i`` is high. ``clk_en_o`` reports it one cycle
+late, from a flop. The per-tag state, the pool and the window's valid flag stay
+on the free clock, because events arrive at any time.
+
+Synthesis
+---------
+
+``make synth SYN_TOP=jg_gen`` at the slow corner (full build, 2,048 tags):
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - worst setup slack, 2.5 ns clock
+     - +45.7 ps
+   * - cells
+     - 120,255
+   * - registers
+     - 16,929
+   * - area
+     - 16,391 um2
 
 Verification
 ------------
@@ -85,11 +132,12 @@ Verification
      - 30,000 cycles of random events, lookups and victim takes on 2,048 tags.
        Every victim taken must be valid and not busy in the testbench's own
        copy of the tag state, and not handed out before since its last event or
-       sweep.
+       sweep. A tag taken in the cycle of its own event is judged by its state
+       before that event.
    * - ``gen_stuck``
      - every tag referenced, ``GEN_PERIOD`` 0 and no lookups, then
        ``vic_need_i``: a victim must be offered within 300 cycles (measured:
-       100)
+       102)
    * - ``gen_idle``
      - 20 rounds of random traffic, after each the clock enable must be low
        within 64 cycles of the last event (measured: at most 30)
@@ -97,3 +145,13 @@ Verification
 Assertions in the module check that an offered tag is valid, not busy and in
 the pool, that no tag is in the pool twice, that a sweep lasts exactly 32
 cycles and that nothing moves while the clock is gated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover property
+     - test plan cover point
+   * - ``cp_sweep_on_empty_scan``
+     - sweep on an empty scan (empty victim pool, ``dr07``)
+   * - ``cp_victim_pool_hit``
+     - victim pool hit

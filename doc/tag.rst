@@ -53,10 +53,12 @@ Storage
        chain length.
 
 Entries that were never handed out are served from a bump pointer, so the free
-list needs no initialization after reset or a drop. A free home way is taken
-directly, which leaves its index in the free list. Such stale indices are
-discarded when they reach the head of the list, and an index is never listed
-twice, so the list cannot overflow.
+list needs no initialization after reset or a drop. The next free entry waits
+in a head register, refilled from the list or the bump pointer in the cycle it
+is taken, so an allocation sees a flop and not the list behind it. A free home
+way is taken directly, which leaves its index in the free list. Such stale
+indices are discarded when they reach the head register, and an index is never
+listed twice, so the list cannot overflow.
 
 Lookup pipeline
 ---------------
@@ -75,29 +77,107 @@ at most one tag.
        (round robin over 11 requesters), in that order, and reads the match and
        head RAMs
    * - wait
-     - RAM access
+     - RAM access. The linked flags of the row read and the head flag of the set
+       are copied from the tag flops into the pipeline register here, together
+       with the decision of this cycle
    * - compare
      - compares the four ways with the granule, or one chain entry, and sends a
        chain hop straight back to the issue stage
    * - decide
      - checks the flops, answers the requester, allocates, marks busy, unlinks,
-       and queues at most one RAM write
+       queues at most one RAM write, and starts the payload read of a hit
 
 A home hit reaches the decide stage 3 cycles after issue, and every chain hop
 adds 2 cycles. The decide stage changes at most one set per cycle. Any
 operation of that set still in flight is marked stale and restarts from its
 home row, and so is any operation that read the row in which an entry was just
-allocated. New passes are not issued while the RAM write is pending.
+allocated. New passes are not issued while the RAM write is pending. The chain
+length of the set is updated one cycle after the decision, which no decision
+can see, because every pass of that set still in flight is stale.
 
 Operations on a tag index whose granule is unknown (victims, flush) first read
 that entry, then restart from the granule's home row through the replay queue.
+
+The payload RAM is driven from a request register. A hit loads it straight from
+the decide stage, ahead of every other requester, so its payload arrives 3
+cycles after the decision. Other requesters go through a round-robin arbiter
+into the same register.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - module
+     - contents
+   * - ``jg_tag``
+     - the sequencers, the payload array and the shared ports
+   * - ``jg_tag_lookup``
+     - issue stage, match and head RAMs, pipeline registers, tag flops, clear
+       sequence and replacement events
+   * - ``jg_tag_compare``
+     - compare stage
+   * - ``jg_tag_decide``
+     - decide stage
+   * - ``jg_tag_free``
+     - free list, head register and bump pointer
+   * - ``jg_tag_pay``
+     - payload arbiter, request register and RAM
+   * - ``jg_tag_port``
+     - a shared output port: round-robin arbiter and ``jg_skid``
+   * - ``jg_tag_take``
+     - a registered ready for the sub-block and sector offers
+   * - ``jg_tag_fill``, ``jg_tag_ins``, ``jg_tag_evict``, ``jg_tag_evict_ctl``,
+       ``jg_tag_maint``, ``jg_tag_release``
+     - the sequencers
+   * - ``jg_tag_arb``, ``jg_tag_idx_fifo``
+     - round-robin arbiter that holds its winner, index FIFO in a 1R1W RAM
+
+Unit boundary
+-------------
+
+Every output to another unit comes from a flop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - outputs
+     - source
+   * - table requests, gathers, scatters, decode jobs, fill responses, returned
+       sub-blocks and sectors, output-buffer reads, sub-block writes
+     - ``jg_skid`` behind the arbiter or the sequencer
+   * - ``claim_rel_o``, ``err_valid_o`` and ``err_o``
+     - ``jg_skid`` with ready tied high
+   * - ``fill_req_ready_o``
+     - flop, set while a fill slot is idle and not started in this cycle
+   * - ``ins_ready_o``, ``mnt_ready_o``
+     - flop that mirrors the idle state of the sequencer
+   * - ``sb_free_ready_o``, ``sec_alloc_ready_o``
+     - flop, set a cycle after a requester is picked, and never in the cycle
+       after a take, so the picked requester still asks when the offer is taken.
+       One take every other cycle
+   * - ``vic_ready_o``, ``vic_need_o``
+     - flops. Ready is set only when the operation slot is free in the next
+       cycle, and a victim offered then goes ahead of every other source
+   * - ``release_valid_o``, ``ins_done_valid_o``, ``mnt_done_o``, ``mnt_err_o``,
+       ``busy_o``, ``stat_o``, ``gen_evt_o``, ``lookup_o``
+     - flops, one cycle after the event
+   * - ``dcmp_done_ready_o``, ``stt_rsp_ready_o``
+     - constant high
+
+An insert leaves its data state only once its last sub-block write has left the
+skid, so the write lands before busy is cleared.
 
 Busy tags
 ---------
 
 A tag is busy while a decode reads its sub-blocks, while an insert writes it,
 and while it is written to DRAM. Only the owner clears busy, through a single
-state-update port that also carries the dirty changes. An operation that finds
+state-update port that also carries the dirty changes. An update reaches the tag
+flops one cycle after its grant, from a register. An operation that finds
 its tag busy is answered ``Wait`` and retries when the tag's busy flop clears,
 so it holds no pipeline slot. A busy tag is never dropped. Resource waits
 (``WaitRes``: no free entry, or a chain that is full of busy members) retry
@@ -121,7 +201,8 @@ and then proceeds as below.
    * - hit, ZERO or TRIVIAL
      - ``FillZero`` or ``FillTrivial`` from the payload
    * - hit, LZ4 or RAW
-     - decode job, then ``FillDecoded``, or ``FillError`` with ``ErrMalformed``
+     - decode job, sent in the cycle the payload arrives, then ``FillDecoded``,
+       or ``FillError`` with ``ErrMalformed``
    * - miss
      - table read with the slot number as ``id``, then as below
    * - table entry poisoned, or table read error
@@ -193,7 +274,10 @@ Evictions start for four reasons.
        is offered. No victim is taken while a flush scans the store.
    * - demand
      - while ``demand_i`` is high, dirty tags are evicted in the order they
-       turned dirty. Entries of the order that are no longer dirty are skipped.
+       turned dirty. A tag is listed one cycle after it turns dirty, and leaves
+       the list one cycle after its eviction starts. Entries of the order that
+       are no longer dirty are skipped. The head is checked in the cycle before
+       it is used, and a head that turned dirty since is kept.
    * - flush
      - ``UnitFlush`` scans for dirty tags in two passes, so a tag whose write
        failed in the first pass is tried once more. A failure in the second pass
@@ -239,7 +323,9 @@ once for every new fill or insert lookup.
 Budgets
 -------
 
-Measured in the unit testbench with every neighbour ready:
+Measured in the unit testbench (``tag_chain``) with every neighbour ready, from
+the accepted fill request to the decode job at the unit's port, boundary
+registers included:
 
 .. list-table::
    :header-rows: 1
@@ -253,6 +339,29 @@ Measured in the unit testbench with every neighbour ready:
    * - fill request to decode job, fourth chain entry
      - 16 cycles
      - 16 cycles
+
+The fill response leaves through a boundary register, one cycle later than the
+decode done would allow otherwise. That is the only cycle the unit adds to a
+compressed-cache hit.
+
+Synthesis
+---------
+
+``make synth SYN_TOP=jg_tag`` at the slow corner (full build, 2,048 tags):
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - worst setup slack, 2.5 ns clock
+     - SLACK_TAG
+   * - cells
+     - CELLS_TAG
+   * - registers
+     - REGS_TAG
+   * - area
+     - AREA_TAG
 
 Verification
 ------------
@@ -286,3 +395,22 @@ is checked at every allocation.
    * - ``tag_scatter_err``
      - DRAM write errors under random traffic, a flush in which every write
        fails (must end with ``mnt_err_o``), then a clean flush and read back
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover property
+     - module
+     - test plan cover point
+   * - ``cp_hit_fourth_chain_entry``
+     - ``jg_tag_lookup``
+     - hit on the fourth chain entry (``lat_cache_hit``, ``dr13``, ``tag_chain``)
+   * - ``cp_chain_limit_eviction``
+     - ``jg_tag_lookup``
+     - chain at its limit (``dr03``, ``tag_chain``)
+   * - ``cp_busy_tag_wait``
+     - ``jg_tag_lookup``
+     - busy tag waits
+   * - ``cp_insert_under_eviction``
+     - ``jg_tag``
+     - insert into a tag under eviction

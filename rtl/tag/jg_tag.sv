@@ -140,6 +140,8 @@ module jg_tag
   jg_tag_idx_t                   entry_free_idx;
   logic                          upd_valid;
   tag_upd_t                      upd;
+  logic                          upd_pick_valid;
+  tag_upd_t                      upd_pick;
   logic                          clear_start;
   logic                          clear_done;
   logic        [    NumTags-1:0] tag_busy;
@@ -807,10 +809,24 @@ module jg_tag
       .req_i  (upd_req),
       .data_i (upd_data),
       .gnt_o  (upd_gnt),
-      .valid_o(upd_valid),
+      .valid_o(upd_pick_valid),
       .ready_i(1'b1),
-      .data_o (upd)
+      .data_o (upd_pick)
   );
+
+  // state updates reach the tag flops a cycle after the grant, which keeps the arbiter off the
+  // 2,048-way decode of the flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid <= 1'b0;
+    end else begin
+      upd_valid <= upd_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    upd <= upd_pick;
+  end
 
   // offered sub-blocks and sectors go to a requester picked a cycle ahead, so ready is a flop
   jg_tag_take #(

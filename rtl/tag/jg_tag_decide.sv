@@ -16,6 +16,10 @@ module jg_tag_decide
     input  logic        [  NumTags-1:0] used_i,
     input  logic        [  NumTags-1:0] linked_i,
     input  logic        [  NumTags-1:0] busy_i,
+    input  logic                        pend_alloc_i,
+    input  jg_tag_idx_t                 pend_alloc_idx_i,
+    input  logic                        pend_busy_i,
+    input  logic        [ BusyIdxW-1:0] pend_busy_idx_i,
     input  logic        [  NumTags-1:0] dirty_i,
     input  logic        [  NumTags-1:0] read_i,
     input  logic                        head_valid_i,
@@ -80,6 +84,17 @@ module jg_tag_decide
   logic d_evt_valid;
   gen_evt_t d_evt;
   logic unlink_next_valid;
+
+  // An allocation of the cycle before is not in the used flags yet, and a pass that walked a chain
+  // did not read the home row it may allocate in. A hit of the cycle before is not in the busy
+  // flags yet either, and no stale mark covers it.
+  function automatic logic used_of(jg_tag_idx_t idx);
+    return used_i[idx[IdxW-1:0]] || (pend_alloc_i && (pend_alloc_idx_i == idx));
+  endfunction
+
+  function automatic logic busy_of(jg_tag_idx_t idx);
+    return busy_i[idx[IdxW-1:0]] || (pend_busy_i && (pend_busy_idx_i == idx[IdxW-1:0]));
+  endfunction
 
   function automatic logic [SetW-1:0] row_of(jg_tag_idx_t idx);
     return SetW'(idx >> WayW);
@@ -151,7 +166,7 @@ module jg_tag_decide
     home_free = 1'b0;
     home_way = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
-      if (!used_i[{set, WayW'(w)}]) begin
+      if (!used_of(idx_of(set, WayW'(w)))) begin
         home_free = 1'b1;
         home_way  = WayW'(w);
       end
@@ -167,8 +182,9 @@ module jg_tag_decide
     clean_read = 1'b0;
     dirty_read = 1'b0;
     for (int k = ChainMax - 1; k >= 0; k--) begin
-      if (op_i.chain_valid[k] && !busy_i[op_i.chain_idx[k][IdxW-1:0]] &&
-          linked_i[op_i.chain_idx[k][IdxW-1:0]]) begin
+      if (op_i.chain_valid[k] && !busy_of(
+              op_i.chain_idx[k]
+          ) && linked_i[op_i.chain_idx[k][IdxW-1:0]]) begin
         if (dirty_i[op_i.chain_idx[k][IdxW-1:0]]) begin
           if (!dirty_read || read_i[op_i.chain_idx[k][IdxW-1:0]]) begin
             cand_dirty = 1'b1;
@@ -192,7 +208,7 @@ module jg_tag_decide
           OpFill, OpAlloc, OpInsert: begin
             if (found) begin
               ref_valid_o = 1'b1;
-              if (busy_i[fidx[IdxW-1:0]]) begin
+              if (busy_of(fidx)) begin
                 rsp_o.result.code = RspWait;
               end else begin
                 rsp_o.result.code = RspHit;
@@ -265,7 +281,7 @@ module jg_tag_decide
             end
           end
           OpZero: begin
-            if (found && busy_i[fidx[IdxW-1:0]]) begin
+            if (found && busy_of(fidx)) begin
               rsp_o.result.code = RspWait;
             end else if (found && rel_ready_i) begin
               rsp_o.result.code = RspDropped;
@@ -282,7 +298,7 @@ module jg_tag_decide
             rsp_o.result.idx  = op_i.op.target;
             rsp_o.result.code = RspSkip;
             if (found && (fidx == op_i.op.target)) begin
-              if (busy_i[fidx[IdxW-1:0]]) begin
+              if (busy_of(fidx)) begin
                 rsp_o.result.code = (op_i.op.kind == OpEvict) ? RspWait : RspSkip;
               end else if (dirty_i[fidx[IdxW-1:0]]) begin
                 if ((op_i.op.victim || op_i.op.kind == OpEvict) && ev_slot_free_i) begin

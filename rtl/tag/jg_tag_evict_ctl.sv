@@ -92,6 +92,9 @@ module jg_tag_evict_ctl
   logic order_done;
   logic order_full;
   logic order_stale;
+  logic head_stale_q;
+  jg_tag_idx_t head_idx_q;
+  logic head_checked;
 
   // flush
   flush_e flush_q;
@@ -141,8 +144,23 @@ module jg_tag_evict_ctl
 
   assign order_push = dirty_set_q &&
       (!dirty_listed_q[dirty_idx_q[IdxW-1:0]] || (order_pop && (order_pop_idx == dirty_idx_q)));
-  assign order_stale = order_pop_valid &&
-      !(dirty_i[order_pop_idx[IdxW-1:0]] && linked_i[order_pop_idx[IdxW-1:0]]);
+  // the head is checked in the cycle before it is used; a head that turned dirty since then is
+  // kept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_stale_q <= 1'b0;
+    end else begin
+      head_stale_q <= !(dirty_i[order_pop_idx[IdxW-1:0]] && linked_i[order_pop_idx[IdxW-1:0]]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_idx_q <= order_pop_idx;
+  end
+
+  assign head_checked = (head_idx_q == order_pop_idx) &&
+      !(dirty_set_q && (dirty_idx_q == order_pop_idx));
+  assign order_stale = order_pop_valid && head_checked && head_stale_q;
 
   jg_tag_idx_fifo #(
       .Depth(NumTags)
@@ -202,7 +220,7 @@ module jg_tag_evict_ctl
   // the head stays listed until its eviction has started, so a busy head is tried again, and it
   // leaves the order a cycle after the answer
   assign order_take = !op_busy_q && !vic_take && !drop_pending && !flush_want &&
-      !(need_i && vic_valid_i) && !order_done_q && order_pop_valid && !order_stale && demand_i &&
+      !(need_i && vic_valid_i) && !order_done_q && order_pop_valid && head_checked && !order_stale && demand_i &&
       (slot_free_i != '0);
   assign order_done = op_busy_q && (src_q == SrcDemand) && rsp_valid_i &&
       (rsp_i.code == RspStarted || rsp_i.code == RspSkip);

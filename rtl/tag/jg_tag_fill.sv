@@ -460,9 +460,11 @@ module jg_tag_fill
       job_o
   ));
 
+  // the busy flag is set a cycle after the answer that hands out the tag
   a_tag_busy_while_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tag_held_q && (state_q != StRelease) |-> busy_i[tag_q[IdxW-1:0]]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_held_q && $past(
+      tag_held_q
+  ) && (state_q != StRelease) |-> busy_i[tag_q[IdxW-1:0]]);
 
   a_sb_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_need_q <= 4'(SbPerGranule));

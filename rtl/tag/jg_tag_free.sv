@@ -10,6 +10,8 @@ module jg_tag_free
     input  logic                      clear_end_i,
     input  logic                      clearing_i,
     input  logic        [NumTags-1:0] used_i,
+    input  logic                      pend_used_i,
+    input  jg_tag_idx_t               pend_idx_i,
     // head of the list, taken by an allocation
     output logic                      head_valid_o,
     output jg_tag_idx_t               head_o,
@@ -36,7 +38,8 @@ module jg_tag_free
   logic discard;
   logic load;
 
-  assign head_used = used_i[head_q[IdxW-1:0]];
+  // an allocation of the cycle before is not in the used flags yet
+  assign head_used = used_i[head_q[IdxW-1:0]] || (pend_used_i && (pend_idx_i == head_q));
   assign head_valid_o = head_valid_q && !head_used;
   assign head_o = head_q;
 

@@ -363,10 +363,13 @@ module jg_tag_ins
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) obuf_rsp_valid_i |-> inflight_q != '0);
 
+  // the busy flag is set a cycle after the answer that hands out the tag
   a_tag_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q inside {StPayRsp, StSbAlloc, StData, StSbReturn, StPayWrite, StClaim} |->
-    busy_i[tag_q[IdxW-1:0]]);
+    state_q inside {StPayRsp, StSbAlloc, StData, StSbReturn, StPayWrite, StClaim} &&
+    $past(
+      state_q
+  ) != StLookupRsp |-> busy_i[tag_q[IdxW-1:0]]);
 `endif
 
 endmodule

@@ -105,9 +105,17 @@ module jg_tag_lookup
   logic [NumTags-1:0] read_q;
   logic [Sets-1:0] head_valid_q;
   logic [LenCountW-1:0] chain_len_q[Sets];
-  logic len_inc_q;
-  logic len_dec_q;
-  logic [SetW-1:0] len_set_q;
+  logic ap_alloc_q;
+  logic ap_unlink_q;
+  logic ap_busy_set_q;
+  logic ap_read_q;
+  logic [SetW-1:0] ap_set_q;
+  jg_tag_idx_t ap_alloc_idx_q;
+  logic ap_alloc_chain_q;
+  jg_tag_idx_t ap_unlink_idx_q;
+  logic ap_unlink_head_q;
+  logic ap_unlink_next_valid_q;
+  logic [IdxW-1:0] ap_busy_idx_q;
 
   // pipeline
   logic issue;
@@ -146,7 +154,8 @@ module jg_tag_lookup
   tag_op_t req_op_pad[2**ReqW];
 
   // RAM ports
-  logic [SetW-1:0] ram_row;
+  logic [SetW-1:0] way_row[Ways];
+  logic [SetW-1:0] fresh_row;
   logic [Ways-1:0] way_req;
   logic [Ways-1:0] way_we;
   ent_t way_rdata[Ways];
@@ -256,7 +265,8 @@ module jg_tag_lookup
     end
   end
 
-  assign issue_op = hop ? hop_op : fresh_op;
+  assign issue_op  = hop ? hop_op : fresh_op;
+  assign fresh_row = (fresh_op.phase == PhHome) ? fresh_op.set[SetW-1:0] : row_of(fresh_op.cur);
 
   // RAM access: the pending write or the fresh pass first, and a hop picks only between its own
   // row and that one, because the hop decision comes late
@@ -276,18 +286,30 @@ module jg_tag_lookup
       base_head_addr = wq_q.head_set;
     end else if (replay_valid || new_fresh) begin
       if (fresh_op.phase == PhHome) begin
-        base_row       = fresh_op.set[SetW-1:0];
+        base_row       = fresh_row;
         base_way_req   = '1;
         base_head_req  = 1'b1;
         base_head_addr = fresh_op.set[SetW-1:0];
       end else begin
-        base_row     = row_of(fresh_op.cur);
+        base_row     = fresh_row;
         base_way_req = '1;
       end
     end
   end
 
-  assign ram_row   = hop ? row_of(hop_op.cur) : base_row;
+  // each way RAM gets its own row, so no net drives every macro; a way that is not written
+  // takes the row of the pass, which it does not use
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      if (hop) begin
+        way_row[w] = row_of(hop_op.cur);
+      end else if (wq_valid_q && !(wq_q.way_we && (wq_q.way == WayW'(w)))) begin
+        way_row[w] = fresh_row;
+      end else begin
+        way_row[w] = base_row;
+      end
+    end
+  end
   assign way_req   = hop ? '1 : base_way_req;
   assign way_we    = hop ? '0 : base_way_we;
   assign head_req  = !hop && base_head_req;
@@ -303,7 +325,7 @@ module jg_tag_lookup
         .clk_i(clk_i),
         .req_i(way_req[w]),
         .we_i(way_we[w]),
-        .addr_i(ram_row),
+        .addr_i(way_row[w]),
         .wdata_i(wq_q.ent),
         .rdata_o(rdata)
     );
@@ -350,6 +372,8 @@ module jg_tag_lookup
       .clear_end_i(clearing_q && clear_last),
       .clearing_i(clearing_q),
       .used_i(used_q),
+      .pend_used_i(ap_alloc_q),
+      .pend_idx_i(ap_alloc_idx_q),
       .head_valid_o(free_head_valid),
       .head_o(free_cand),
       .take_i(free_take),
@@ -371,6 +395,10 @@ module jg_tag_lookup
       .used_i(used_q),
       .linked_i(linked_q),
       .busy_i(busy_q),
+      .pend_alloc_i(ap_alloc_q),
+      .pend_alloc_idx_i(ap_alloc_idx_q),
+      .pend_busy_i(ap_busy_set_q),
+      .pend_busy_idx_i(ap_busy_idx_q),
       .dirty_i(dirty_q),
       .read_i(read_q),
       .head_valid_i(head_valid_q[s3_q.set[SetW-1:0]]),
@@ -481,6 +509,12 @@ module jg_tag_lookup
     s2_head_valid_q <= head_valid_q[s1_q.set[SetW-1:0]];
     for (int w = 0; w < Ways; w++) begin
       s2_linked_q[w] <= linked_q[{s1_row, WayW'(w)}];
+      if (ap_alloc_q && (ap_alloc_idx_q[IdxW-1:0] == {s1_row, WayW'(w)})) begin
+        s2_linked_q[w] <= 1'b1;
+      end
+      if (ap_unlink_q && (ap_unlink_idx_q[IdxW-1:0] == {s1_row, WayW'(w)})) begin
+        s2_linked_q[w] <= 1'b0;
+      end
       if (d_alloc && (d_alloc_idx[IdxW-1:0] == {s1_row, WayW'(w)})) begin
         s2_linked_q[w] <= 1'b1;
       end
@@ -510,19 +544,31 @@ module jg_tag_lookup
     end
   end
 
-  // chain length changes, applied a cycle after the decision
+  // A decision reaches the tag flops a cycle later, from a register. Every other pass of the same
+  // set is stale by then, and so is every pass that read the row of a new entry, so only the free
+  // list and the row flags of the wait stage need to see the pending change.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      len_inc_q <= 1'b0;
-      len_dec_q <= 1'b0;
+      ap_alloc_q    <= 1'b0;
+      ap_unlink_q   <= 1'b0;
+      ap_busy_set_q <= 1'b0;
+      ap_read_q     <= 1'b0;
     end else begin
-      len_inc_q <= d_alloc && d_alloc_chain;
-      len_dec_q <= d_unlink && (row_of(d_unlink_idx) != d_set);
+      ap_alloc_q    <= d_alloc;
+      ap_unlink_q   <= d_unlink;
+      ap_busy_set_q <= d_busy_set;
+      ap_read_q     <= d_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    len_set_q <= d_set;
+    ap_set_q               <= d_set;
+    ap_alloc_idx_q         <= d_alloc_idx;
+    ap_alloc_chain_q       <= d_alloc_chain;
+    ap_unlink_idx_q        <= d_unlink_idx;
+    ap_unlink_head_q       <= d_unlink_head;
+    ap_unlink_next_valid_q <= unlink_next_valid;
+    ap_busy_idx_q          <= d_busy_idx;
   end
 
   // tag state
@@ -561,35 +607,32 @@ module jg_tag_lookup
         clear_ptr_q <= '0;
       end
 
-      // decisions
-      if (d_alloc) begin
-        used_q[d_alloc_idx[IdxW-1:0]]   <= 1'b1;
-        linked_q[d_alloc_idx[IdxW-1:0]] <= 1'b1;
-        dirty_q[d_alloc_idx[IdxW-1:0]]  <= 1'b0;
-        read_q[d_alloc_idx[IdxW-1:0]]   <= 1'b0;
-        if (d_alloc_chain) begin
-          head_valid_q[d_set] <= 1'b1;
+      // decisions of the cycle before
+      if (ap_alloc_q) begin
+        used_q[ap_alloc_idx_q[IdxW-1:0]]   <= 1'b1;
+        linked_q[ap_alloc_idx_q[IdxW-1:0]] <= 1'b1;
+        dirty_q[ap_alloc_idx_q[IdxW-1:0]]  <= 1'b0;
+        read_q[ap_alloc_idx_q[IdxW-1:0]]   <= 1'b0;
+        if (ap_alloc_chain_q) begin
+          head_valid_q[ap_set_q] <= 1'b1;
+          chain_len_q[ap_set_q]  <= chain_len_q[ap_set_q] + 1'b1;
         end
       end
-      if (d_unlink) begin
-        linked_q[d_unlink_idx[IdxW-1:0]] <= 1'b0;
-        dirty_q[d_unlink_idx[IdxW-1:0]]  <= 1'b0;
-        if (d_unlink_head) begin
-          head_valid_q[d_set] <= unlink_next_valid;
+      if (ap_unlink_q) begin
+        linked_q[ap_unlink_idx_q[IdxW-1:0]] <= 1'b0;
+        dirty_q[ap_unlink_idx_q[IdxW-1:0]]  <= 1'b0;
+        if (row_of(ap_unlink_idx_q) != ap_set_q) begin
+          chain_len_q[ap_set_q] <= chain_len_q[ap_set_q] - 1'b1;
+        end
+        if (ap_unlink_head_q) begin
+          head_valid_q[ap_set_q] <= ap_unlink_next_valid_q;
         end
       end
-      if (d_busy_set) begin
-        busy_q[d_busy_idx] <= 1'b1;
+      if (ap_busy_set_q) begin
+        busy_q[ap_busy_idx_q] <= 1'b1;
       end
-      if (d_read) begin
-        read_q[d_busy_idx] <= 1'b1;
-      end
-
-      // every pass of the set is stale when its length is read again, so the count can lag a cycle
-      if (len_inc_q) begin
-        chain_len_q[len_set_q] <= chain_len_q[len_set_q] + 1'b1;
-      end else if (len_dec_q) begin
-        chain_len_q[len_set_q] <= chain_len_q[len_set_q] - 1'b1;
+      if (ap_read_q) begin
+        read_q[ap_busy_idx_q] <= 1'b1;
       end
 
       // owner updates
@@ -611,7 +654,8 @@ module jg_tag_lookup
   end
 
   assign clear_done_o = clearing_q && clear_last;
-  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !replay_valid && !wq_valid_q;
+  assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !replay_valid && !wq_valid_q &&
+      !ap_alloc_q && !ap_unlink_q && !ap_busy_set_q;
 
   // replacement events: decisions on one channel, owner updates on the other, sent from flops
   always_comb begin
