@@ -355,13 +355,13 @@ Synthesis
    * - figure
      - value
    * - worst setup slack, 2.5 ns clock
-     - SLACK_TAG
+     - +4.6 ps
    * - cells
-     - CELLS_TAG
+     - 259,380
    * - registers
-     - REGS_TAG
+     - 27,658
    * - area
-     - AREA_TAG
+     - 61,040 um2
 
 Verification
 ------------
