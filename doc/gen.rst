@@ -151,7 +151,12 @@ cycles and that nothing moves while the clock is gated.
 
    * - cover property
      - test plan cover point
+     - hit by
    * - ``cp_sweep_on_empty_scan``
-     - sweep on an empty scan (empty victim pool, ``dr07``)
+     - sweep on an empty scan
+     - ``gen_random``, and ``tag_random`` in the tag testbench
    * - ``cp_victim_pool_hit``
-     - victim pool hit
+     - victim pool hits
+     - ``gen_random``, and ``tag_random`` in the tag testbench
+
+The cover points were counted in Verilator with ``--coverage-user``, seed 1.

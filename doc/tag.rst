@@ -402,15 +402,23 @@ is checked at every allocation.
    * - cover property
      - module
      - test plan cover point
+     - hit by
    * - ``cp_hit_fourth_chain_entry``
      - ``jg_tag_lookup``
-     - hit on the fourth chain entry (``lat_cache_hit``, ``dr13``, ``tag_chain``)
+     - hit on the fourth chain entry
+     - ``tag_chain``, ``tag_random``
    * - ``cp_chain_limit_eviction``
      - ``jg_tag_lookup``
-     - chain at its limit (``dr03``, ``tag_chain``)
+     - chain at its limit
+     - ``tag_chain``, ``tag_random``
    * - ``cp_busy_tag_wait``
      - ``jg_tag_lookup``
      - busy tag waits
+     - ``tag_random``, ``tag_scatter_err``
    * - ``cp_insert_under_eviction``
      - ``jg_tag``
      - insert into a tag under eviction
+     - ``tag_random``, ``tag_scatter_err``
+
+The cover points were counted in Verilator with ``--coverage-user`` on the unit
+testbench, seed 1.
