@@ -91,9 +91,14 @@ A home hit reaches the decide stage 3 cycles after issue, and every chain hop
 adds 2 cycles. The decide stage changes at most one set per cycle. Any
 operation of that set still in flight is marked stale and restarts from its
 home row, and so is any operation that read the row in which an entry was just
-allocated. New passes are not issued while the RAM write is pending. The chain
-length of the set is updated one cycle after the decision, which no decision
-can see, because every pass of that set still in flight is stale.
+allocated. New passes are not issued while the RAM write is pending.
+
+A decision reaches the tag flops one cycle later, from a register. Every other
+pass of the same set is stale by then, and so is every pass that read the row
+of a new entry. Three readers can still meet the pending change, and see it
+through a bypass: the free-list head and the home-way check of an allocation
+(whose chain walk did not read the home row) see a pending allocation, and the
+decide stage sees a pending busy flag, because a hit marks no pass stale.
 
 Operations on a tag index whose granule is unknown (victims, flush) first read
 that entry, then restart from the granule's home row through the replay queue.
