@@ -368,6 +368,44 @@ Synthesis
    * - area
      - 61,040 um2
 
+Layout
+------
+
+The unit is laid out at the layout configuration (``JgCfgLayout``: 64 sets, 256
+tags) through the wrapper ``jg_tag_layout``, with ``make pnr-jg_tag_layout``.
+Cells exclude fill and tap cells, and slacks are taken on the extracted
+parasitics of the final layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells after synthesis
+     - 124,736
+   * - cells after layout
+     - 157,260
+   * - timing repair buffers and inverters
+     - 31,767
+   * - macros
+     - 4
+   * - design area
+     - 22,515 um2
+   * - utilization
+     - 47 %
+   * - setup slack, WC
+     - 278.9 ps
+   * - hold slack, WC
+     - 65.5 ps
+   * - setup slack, BC
+     - 1,032.8 ps
+   * - hold slack, BC
+     - 16.3 ps
+   * - unrouted nets, router DRC violations
+     - 0, 0
+   * - routed netlist against the RTL
+     - proved equal
+
 Verification
 ------------
 
