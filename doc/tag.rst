@@ -118,10 +118,12 @@ Structure
    * - module
      - contents
    * - ``jg_tag``
-     - the sequencers, the payload array and the shared ports
+     - the units below, the insert sequencer and the status outputs
    * - ``jg_tag_lookup``
-     - issue stage, match and head RAMs, pipeline registers, tag flops, clear
-       sequence and replacement events
+     - match and head RAMs, pipeline registers, tag flops, clear sequence and
+       replacement events
+   * - ``jg_tag_issue``
+     - issue stage: requester arbitration and RAM controls
    * - ``jg_tag_compare``
      - compare stage
    * - ``jg_tag_decide``
@@ -130,10 +132,16 @@ Structure
      - free list, head register and bump pointer
    * - ``jg_tag_pay``
      - payload arbiter, request register and RAM
+   * - ``jg_tag_ports``
+     - the shared ports, the owner-update register and the retry kick
    * - ``jg_tag_port``
      - a shared output port: round-robin arbiter and ``jg_skid``
    * - ``jg_tag_take``
      - a registered ready for the sub-block and sector offers
+   * - ``jg_tag_fills``
+     - the eight fill slots and the dispatch of fill requests
+   * - ``jg_tag_evicts``
+     - the eviction slots, their control, maintenance and the release queue
    * - ``jg_tag_fill``, ``jg_tag_ins``, ``jg_tag_evict``, ``jg_tag_evict_ctl``,
        ``jg_tag_maint``, ``jg_tag_release``
      - the sequencers

@@ -120,14 +120,6 @@ module jg_tag_lookup
   // pipeline
   logic issue;
   walk_t issue_op;
-  walk_t fresh_op;
-  logic new_fresh;
-  logic [SetW-1:0] base_row;
-  logic [Ways-1:0] base_way_req;
-  logic [Ways-1:0] base_way_we;
-  logic base_head_req;
-  logic base_head_we;
-  logic [SetW-1:0] base_head_addr;
   logic s1_valid_q;
   walk_t s1_q;
   logic s2_valid_q;
@@ -149,13 +141,10 @@ module jg_tag_lookup
   wr_t wq_q;
   logic wq_fire;
   logic new_issue;
-  logic [NumReq-1:0] gnt;
-  logic [ReqW-1:0] gnt_idx;
-  tag_op_t req_op_pad[2**ReqW];
+  op_kind_e new_kind;
 
   // RAM ports
   logic [SetW-1:0] way_row[Ways];
-  logic [SetW-1:0] fresh_row;
   logic [Ways-1:0] way_req;
   logic [Ways-1:0] way_we;
   ent_t way_rdata[Ways];
@@ -218,103 +207,37 @@ module jg_tag_lookup
   assign linked_o = linked_q;
 
   // issue: chain hops first, then a pending write, a replay, and new operations
-  jg_rr_arb #(
-      .N(NumReq)
-  ) u_arb (
+  jg_tag_issue #(
+      .Cfg(Cfg),
+      .walk_t(walk_t),
+      .wr_t(wr_t),
+      .replay_t(replay_t)
+  ) u_issue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(req_valid_i),
-      .advance_i(new_issue),
-      .gnt_o(gnt),
-      .gnt_idx_o(gnt_idx)
+      .req_valid_i(req_valid_i),
+      .req_ready_o(req_ready_o),
+      .req_op_i(req_op_i),
+      .hop_i(hop),
+      .hop_op_i(hop_op),
+      .wq_valid_i(wq_valid_q),
+      .wq_i(wq_q),
+      .replay_valid_i(replay_valid),
+      .replay_head_i(replay_head),
+      .clearing_i(clearing_q),
+      .issue_o(issue),
+      .new_issue_o(new_issue),
+      .new_kind_o(new_kind),
+      .replay_o(replay),
+      .wq_fire_o(wq_fire),
+      .issue_op_o(issue_op),
+      .way_row_o(way_row),
+      .way_req_o(way_req),
+      .way_we_o(way_we),
+      .head_req_o(head_req),
+      .head_we_o(head_we),
+      .head_addr_o(head_addr)
   );
-
-  // unused codes of the grant index read an empty operation
-  for (genvar r = 0; r < 2 ** ReqW; r++) begin : g_req_pad
-    if (r < NumReq) begin : g_req
-      assign req_op_pad[r] = req_op_i[r];
-    end else begin : g_none
-      assign req_op_pad[r] = '0;
-    end
-  end
-
-  assign wq_fire = wq_valid_q && !hop;
-  assign replay = replay_valid && !hop && !wq_valid_q;
-  assign new_fresh = !wq_valid_q && !replay_valid && !clearing_q && (req_valid_i != '0);
-  assign new_issue = !hop && new_fresh;
-  assign req_ready_o = new_issue ? gnt : '0;
-  assign issue = hop || replay || new_issue;
-
-  // a fresh pass starts from the home set, or from the target entry when the granule is unknown
-  always_comb begin
-    fresh_op = '0;
-    if (replay_valid) begin
-      fresh_op.req = replay_head.req;
-      fresh_op.op = replay_head.op;
-      fresh_op.resolved = replay_head.resolved;
-    end else begin
-      fresh_op.req = gnt_idx;
-      fresh_op.op  = req_op_pad[gnt_idx];
-    end
-    fresh_op.set = set_of(fresh_op.op.granule, SetW);
-    fresh_op.cur = fresh_op.op.target;
-    if ((fresh_op.op.kind == OpDrop || fresh_op.op.kind == OpEvict) && !fresh_op.resolved) begin
-      fresh_op.phase = PhDirect;
-    end else begin
-      fresh_op.phase = PhHome;
-    end
-  end
-
-  assign issue_op  = hop ? hop_op : fresh_op;
-  assign fresh_row = (fresh_op.phase == PhHome) ? fresh_op.set[SetW-1:0] : row_of(fresh_op.cur);
-
-  // RAM access: the pending write or the fresh pass first, and a hop picks only between its own
-  // row and that one, because the hop decision comes late
-  always_comb begin
-    base_row       = '0;
-    base_way_req   = '0;
-    base_way_we    = '0;
-    base_head_req  = 1'b0;
-    base_head_we   = 1'b0;
-    base_head_addr = '0;
-    if (wq_valid_q) begin
-      base_row       = wq_q.row;
-      base_way_req   = Ways'(wq_q.way_we) << wq_q.way;
-      base_way_we    = base_way_req;
-      base_head_req  = wq_q.head_we;
-      base_head_we   = wq_q.head_we;
-      base_head_addr = wq_q.head_set;
-    end else if (replay_valid || new_fresh) begin
-      if (fresh_op.phase == PhHome) begin
-        base_row       = fresh_row;
-        base_way_req   = '1;
-        base_head_req  = 1'b1;
-        base_head_addr = fresh_op.set[SetW-1:0];
-      end else begin
-        base_row     = fresh_row;
-        base_way_req = '1;
-      end
-    end
-  end
-
-  // each way RAM gets its own row, so no net drives every macro; a way that is not written
-  // takes the row of the pass, which it does not use
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      if (hop) begin
-        way_row[w] = row_of(hop_op.cur);
-      end else if (wq_valid_q && !(wq_q.way_we && (wq_q.way == WayW'(w)))) begin
-        way_row[w] = fresh_row;
-      end else begin
-        way_row[w] = base_row;
-      end
-    end
-  end
-  assign way_req   = hop ? '1 : base_way_req;
-  assign way_we    = hop ? '0 : base_way_we;
-  assign head_req  = !hop && base_head_req;
-  assign head_we   = !hop && base_head_we;
-  assign head_addr = base_head_addr;
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     logic [EntW-1:0] rdata;
@@ -685,7 +608,7 @@ module jg_tag_lookup
       lookup_o        <= 1'b0;
     end else begin
       gen_evt_valid_o <= evt_valid;
-      lookup_o        <= new_issue && (req_op_pad[gnt_idx].kind inside {OpFill, OpInsert});
+      lookup_o        <= new_issue && (new_kind inside {OpFill, OpInsert});
     end
   end
 

@@ -11,6 +11,15 @@ package jg_tag_pkg;
   localparam int unsigned NumReq = FillSlots + 3;
   localparam int unsigned ReqW = $clog2(NumReq);
 
+  // requesters on the shared ports
+  localparam int unsigned NumStt = FillSlots + EvictSlots + 1;
+  localparam int unsigned NumSbReq = FillSlots + 1;
+  localparam int unsigned NumSbRet = FillSlots + 2;
+  localparam int unsigned NumSecFree = EvictSlots + 1;
+  localparam int unsigned NumUpd = FillSlots + 1 + EvictSlots;
+  localparam int unsigned NumClaim = EvictSlots + 2;
+  localparam int unsigned NumErr = FillSlots + EvictSlots + 1;
+
   // table read ids
   localparam int unsigned SttIdEvict = FillSlots;
   localparam int unsigned SttIdMnt = 15;
