@@ -26,14 +26,18 @@ tag/jg_tag_port.sv
 tag/jg_tag_take.sv
 tag/jg_tag_idx_fifo.sv
 tag/jg_tag_free.sv
+tag/jg_tag_issue.sv
 tag/jg_tag_compare.sv
 tag/jg_tag_decide.sv
 tag/jg_tag_lookup.sv
 tag/jg_tag_pay.sv
+tag/jg_tag_ports.sv
 tag/jg_tag_fill.sv
+tag/jg_tag_fills.sv
 tag/jg_tag_ins.sv
 tag/jg_tag_evict.sv
 tag/jg_tag_evict_ctl.sv
+tag/jg_tag_evicts.sv
 tag/jg_tag_maint.sv
 tag/jg_tag_release.sv
 tag/jg_tag.sv
