@@ -64,7 +64,9 @@ The scanner is a pipeline of three stages.
        (clean first) and notes the lowest level seen, from one flag per level
    * - push
      - writes the candidate into a free slot, unless an event of the pick cycle
-       or of the push cycle has taken it out
+       has taken it out. An event of the push cycle itself clears the tag's pool
+       flag and leaves the slot empty, so the event inputs stay off the decode
+       of the 2,048 pool flags
 
 The target level of the next pass is the lowest level at which the current
 pass saw an eligible tag, so the pool is filled from the lowest non-empty
@@ -111,13 +113,50 @@ Synthesis
    * - figure
      - value
    * - worst setup slack, 2.5 ns clock
-     - +45.7 ps
+     - +25.8 ps
    * - cells
-     - 120,255
+     - 116,492
    * - registers
-     - 16,929
+     - 16,921
    * - area
-     - 16,391 um2
+     - 16,169 um2
+
+Layout
+------
+
+``make pnr-jg_gen`` lays the unit out at the full build. Cells exclude fill and
+tap cells, and slacks are taken on the extracted parasitics of the final layout.
+The layout below was taken with the push stage still checking the events of the
+push cycle itself, one comparison more on the path into the pool flags than
+described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells after synthesis
+     - 120,708
+   * - cells after layout
+     - 139,843
+   * - timing repair buffers and inverters
+     - 16,912
+   * - design area
+     - 18,093 um2
+   * - utilization
+     - 44 %
+   * - setup slack, WC
+     - 151.5 ps
+   * - hold slack, WC
+     - 64.2 ps
+   * - setup slack, BC
+     - 346.7 ps
+   * - hold slack, BC
+     - 19.6 ps
+   * - unrouted nets, router DRC violations
+     - 0, 0
+   * - routed netlist against the RTL
+     - proved equal
 
 Verification
 ------------

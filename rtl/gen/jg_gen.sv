@@ -117,6 +117,7 @@ module jg_gen
   logic cand_valid_q;
   jg_tag_idx_t cand_idx_q;
   logic cand_leaving;
+  logic cand_leaving_now;
   logic scan_push;
   logic [1:0] evt_leave;
   logic [1:0] evt_leave_q;
@@ -488,11 +489,15 @@ module jg_gen
     evt_idx_q[1] <= evt_i[1].idx;
   end
 
+  // The push decision sees the events of the pick cycle only, which keeps the event inputs off
+  // the wide pool flag decode. A tag whose event arrives in the push cycle itself is pushed, but
+  // its pool flag is cleared by the event and its slot is not set.
   always_comb begin
     cand_leaving = 1'b0;
+    cand_leaving_now = 1'b0;
     for (int c = 0; c < 2; c++) begin
       if (evt_leave[c] && (evt_i[c].idx == cand_idx_q)) begin
-        cand_leaving = 1'b1;
+        cand_leaving_now = 1'b1;
       end
       if (evt_leave_q[c] && (evt_idx_q[c] == cand_idx_q)) begin
         cand_leaving = 1'b1;
@@ -532,7 +537,7 @@ module jg_gen
           !(offer_taken && (offer_slot_q == PoolIdxW'(s)));
       slot_idx_d[s] = slot_idx_q[s];
       if (scan_push && (free_slot == PoolIdxW'(s))) begin
-        slot_valid_d[s] = 1'b1;
+        slot_valid_d[s] = !cand_leaving_now;
         slot_idx_d[s]   = cand_idx_q;
       end
     end
