@@ -48,6 +48,26 @@ takes one candidate per cycle at the pass's target level and stays on a window
 while it holds more. A clean candidate is taken before a dirty one of the same
 window.
 
+The scanner is a pipeline of three stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - stage
+     - action
+   * - load
+     - copies the eligibility, level and dirty flag of the next window's tags into
+       the window register, while the current window finishes
+   * - pick
+     - compares the window's levels with the target level, picks one candidate
+       (clean first) and notes the lowest level seen, from one flag per level
+   * - push
+     - writes the candidate into a free slot, unless an event of the pick cycle
+       has taken it out. An event of the push cycle itself clears the tag's pool
+       flag and leaves the slot empty, so the event inputs stay off the decode
+       of the 2,048 pool flags
+
 The target level of the next pass is the lowest level at which the current
 pass saw an eligible tag, so the pool is filled from the lowest non-empty
 level. A pass that sees no eligible tag parks the scanner. A busy clear or a
@@ -55,22 +75,88 @@ sweep wakes it. When the scanner is parked, or a pass comes up empty, while
 ``vic_need_i`` is high, a sweep starts at once, which clears every reference
 bit and makes the next pass find candidates.
 
-The pool offers its first live slot on ``vic_valid_o`` and ``vic_idx_o``, and
-``vic_ready_i`` takes it. A slot whose tag is hit, dropped, made busy or
-allocated leaves the pool, in the cycle of the event. ``vic_valid_o`` can
+Lanes of the window that an event takes out, and the lane just picked, are
+cleared in the window register, so a window is never stale by more than the
+current cycle. The window is dropped whenever the scanner stops (pool full,
+sweep, parked), because its register runs on the gated clock and misses events
+while it is off. A candidate is picked only while the pool has a free slot
+beyond the candidate already in the push stage.
+
+The pool offers its first live slot on ``vic_valid_o`` and ``vic_idx_o``, both
+from flops. A slot whose tag is hit, dropped, made busy or allocated leaves the
+pool, and the offer of the next cycle no longer shows it. ``vic_valid_o`` can
 therefore fall without a handshake. This is the one exception to the
 valid/ready rule, because offering such a tag would hand out a tag that is no
-longer a victim. A taken tag is not offered again until its state changes or a
-sweep passes it.
+longer a victim. The offer lags the events by one cycle, so a tag can be taken
+in the very cycle of its own event. jg_tag reads every victim's entry again in
+its lookup pipeline and drops or evicts it only if it is still idle there. A
+taken tag is not offered again until its state changes or a sweep passes it.
 
 Clock gating
 ------------
 
-The sweep and scan pointers run on a clock from ``jg_clk_gate``. The enable,
-reported on ``clk_en_o``, is high while a sweep is pending or running, while the
-pool is not full and the scanner is not parked, and while ``cg_force_i`` is
-high. The per-tag state stays on the free clock, because events arrive at any
-time.
+The sweep and scan pointers and the window run on a clock from
+``jg_clk_gate``. The enable is high while a sweep is pending or running, while
+a candidate is in the push stage, while the pool is not full and the scanner is
+not parked, and while ``cg_force_i`` is high. ``clk_en_o`` reports it one cycle
+late, from a flop. The per-tag state, the pool and the window's valid flag stay
+on the free clock, because events arrive at any time.
+
+Synthesis
+---------
+
+``make synth SYN_TOP=jg_gen`` at the slow corner (full build, 2,048 tags):
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - worst setup slack, 2.5 ns clock
+     - +25.8 ps
+   * - cells
+     - 116,492
+   * - registers
+     - 16,921
+   * - area
+     - 16,169 um2
+
+Layout
+------
+
+``make pnr-jg_gen`` lays the unit out at the full build. Cells exclude fill and
+tap cells, and slacks are taken on the extracted parasitics of the final layout.
+The layout below was taken with the push stage still checking the events of the
+push cycle itself, one comparison more on the path into the pool flags than
+described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells after synthesis
+     - 120,708
+   * - cells after layout
+     - 139,843
+   * - timing repair buffers and inverters
+     - 16,912
+   * - design area
+     - 18,093 um2
+   * - utilization
+     - 44 %
+   * - setup slack, WC
+     - 151.5 ps
+   * - hold slack, WC
+     - 64.2 ps
+   * - setup slack, BC
+     - 346.7 ps
+   * - hold slack, BC
+     - 19.6 ps
+   * - unrouted nets, router DRC violations
+     - 0, 0
+   * - routed netlist against the RTL
+     - proved equal
 
 Verification
 ------------
@@ -85,11 +171,12 @@ Verification
      - 30,000 cycles of random events, lookups and victim takes on 2,048 tags.
        Every victim taken must be valid and not busy in the testbench's own
        copy of the tag state, and not handed out before since its last event or
-       sweep.
+       sweep. A tag taken in the cycle of its own event is judged by its state
+       before that event.
    * - ``gen_stuck``
      - every tag referenced, ``GEN_PERIOD`` 0 and no lookups, then
        ``vic_need_i``: a victim must be offered within 300 cycles (measured:
-       100)
+       102)
    * - ``gen_idle``
      - 20 rounds of random traffic, after each the clock enable must be low
        within 64 cycles of the last event (measured: at most 30)
@@ -97,3 +184,18 @@ Verification
 Assertions in the module check that an offered tag is valid, not busy and in
 the pool, that no tag is in the pool twice, that a sweep lasts exactly 32
 cycles and that nothing moves while the clock is gated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover property
+     - test plan cover point
+     - hit by
+   * - ``cp_sweep_on_empty_scan``
+     - sweep on an empty scan
+     - ``gen_random``, and ``tag_random`` in the tag testbench
+   * - ``cp_victim_pool_hit``
+     - victim pool hits
+     - ``gen_random``, and ``tag_random`` in the tag testbench
+
+The cover points were counted in Verilator with ``--coverage-user``, seed 1.

@@ -11,6 +11,15 @@ package jg_tag_pkg;
   localparam int unsigned NumReq = FillSlots + 3;
   localparam int unsigned ReqW = $clog2(NumReq);
 
+  // requesters on the shared ports
+  localparam int unsigned NumStt = FillSlots + EvictSlots + 1;
+  localparam int unsigned NumSbReq = FillSlots + 1;
+  localparam int unsigned NumSbRet = FillSlots + 2;
+  localparam int unsigned NumSecFree = EvictSlots + 1;
+  localparam int unsigned NumUpd = FillSlots + 1 + EvictSlots;
+  localparam int unsigned NumClaim = EvictSlots + 2;
+  localparam int unsigned NumErr = FillSlots + EvictSlots + 1;
+
   // table read ids
   localparam int unsigned SttIdEvict = FillSlots;
   localparam int unsigned SttIdMnt = 15;
@@ -23,6 +32,14 @@ package jg_tag_pkg;
     OpDrop   = 3'd4,
     OpEvict  = 3'd5
   } op_kind_e;
+
+  // where a pass of the lookup pipeline reads
+  typedef enum logic [1:0] {
+    PhNone   = 2'd0,
+    PhDirect = 2'd1,
+    PhHome   = 2'd2,
+    PhChain  = 2'd3
+  } phase_e;
 
   typedef struct packed {
     op_kind_e    kind;
