@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from the test list, with exclusions and cover points."""
+"""Line and branch coverage of the RTL from the test list, with exclusions and cover properties."""
 import argparse
 import collections
 import concurrent.futures
@@ -57,7 +57,7 @@ def build(suite, folder, jobs, extra_files):
     return binary, time.time() - start
 
 
-def run(suite, test, binary, folder, timeout):
+def run(suite, test, binary, folder, timeout, random_start):
     name = f"{test['suite']}.{test['test']}.{test['seed']}"
     work = folder / name
     work.mkdir(parents=True, exist_ok=True)
@@ -65,10 +65,10 @@ def run(suite, test, binary, folder, timeout):
     if data.exists():
         data.unlink()
     seed = test["seed"]
-    # registers start at zero: the top-level testbench raises reset only after the first clock
-    # edge, and from a random state the assertions fire at that edge
+    # variables left uninitialised start from the test's seed, as in the simulator
+    start_state = ["+verilator+rand+reset+2"] if random_start else []
     cmd = [str(binary), f"+test={test['test']}", f"+seed={seed}", *suite["plus"],
-           f"+verilator+seed+{seed}", f"+verilator+coverage+file+{data}"]
+           f"+verilator+seed+{seed}", *start_state, f"+verilator+coverage+file+{data}"]
     start = time.time()
     try:
         proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
@@ -84,7 +84,8 @@ def run(suite, test, binary, folder, timeout):
 
 
 def read_points(path):
-    points = {}
+    """Line and branch points by source, and cover properties by module and label."""
+    points, covers = {}, {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for raw in open(path, encoding="utf-8", errors="replace"):
         if not raw.startswith("C "):
@@ -98,24 +99,40 @@ def read_points(path):
             source = source.relative_to(ROOT)
         except ValueError:
             continue
-        kind = keys["page"].split("/")[0]
+        kind, _, module = keys["page"].partition("/")
+        if kind == "v_user" and keys.get("t") == "user":
+            cover = covers.setdefault((module, keys.get("o", "")), {
+                "count": 0, "where": f"{source}:{keys['l']}", "instances": set()})
+            cover["count"] += int(match.group(2))
+            cover["instances"].add(keys.get("h", ""))
+            continue
         key = (str(source), int(keys["l"]), keys.get("n", ""), kind, keys.get("o", ""))
         entry = points.setdefault(key, [0, keys.get("S", keys["l"])])
         entry[0] += int(match.group(2))
-    return points
+    return points, covers
 
 
 def read_exclusions(path):
-    rules = []
+    """Line and branch rules, and waivers of cover properties (first field 'cover')."""
+    rules, waivers = [], []
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         if not raw.strip() or raw.lstrip().startswith("#"):
             continue
         fields = [f.strip() for f in raw.split("|")]
         if len(fields) != 3 or not all(fields):
             raise StepError(f"{path}:{number}: needs a file pattern, a source pattern and a reason")
-        rules.append({"files": fields[0], "text": fields[1], "reason": fields[2],
-                      "where": f"{path}:{number}", "used": 0})
-    return rules
+        rule = {"files": fields[0], "text": fields[1], "reason": fields[2],
+                "where": f"{path}:{number}", "used": 0}
+        (waivers if fields[0] == "cover" else rules).append(rule)
+    return rules, waivers
+
+
+def waiver_of(module, label, waivers):
+    for waiver in waivers:
+        if fnmatch.fnmatch(label, waiver["text"]) or fnmatch.fnmatch(f"{module}.{label}", waiver["text"]):
+            waiver["used"] += 1
+            return waiver
+    return None
 
 
 def synthesis_off_lines(text):
@@ -207,7 +224,9 @@ def build_and_run(args, suites, tests, build_root, points_file):
                 print(f"BUILD  {name:50} failed", flush=True)
                 continue
             print(f"BUILD  {name:50} {seconds:6.1f}s", flush=True)
-            runs += [runners.submit(run, suites[name], t, binary, build_root / name, args.timeout)
+            random_start = name in args.random_start_suites.split()
+            runs += [runners.submit(run, suites[name], t, binary, build_root / name, args.timeout,
+                                    random_start)
                      for t in tests if t["suite"] == name]
         for future in concurrent.futures.as_completed(runs):
             name, passed, detail, data, seconds = future.result()
@@ -229,6 +248,8 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--points", required=True, help="bind module of the cover points")
     parser.add_argument("--points-suites", default="top_full top_small")
+    parser.add_argument("--random-start-suites", default="top_full top_small",
+                        help="suites whose runs start every variable from a random value")
     parser.add_argument("--suite", action="append", default=[], help="NAME|TOP|PARAMS|PLUS|DPI|FILES")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--build-jobs", type=int, default=4)
@@ -245,7 +266,7 @@ def main():
     tests = [t for t in parse_list(args.list) if t["suite"] in suites]
     if not suites or not tests:
         raise StepError("no suite or no test to run")
-    rules = read_exclusions(args.exclude)
+    rules, waivers = read_exclusions(args.exclude)
     points_file = pathlib.Path(args.points).resolve()
     names = cover_names(points_file)
     if not names:
@@ -265,7 +286,7 @@ def main():
                    stdout=subprocess.DEVNULL)
     subprocess.run(["verilator_coverage", "--annotate", str(build_root / "annotated"),
                     "--annotate-min", "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
-    points = read_points(merged)
+    points, covers = read_points(merged)
 
     # line and branch figures of the rtl
     # a source line counts as covered only when every block that holds it ran
@@ -305,18 +326,21 @@ def main():
     for rule in rules:
         print(f"excluded {rule['used']:4} points: {rule['files']} {rule['text']} ({rule['reason']})")
 
-    # cover points
-    hits = {}
-    for key, (count, _) in points.items():
-        if key[3] == "v_user" and key[4] in names:
-            hits[key[4]] = hits.get(key[4], 0) + count
-    print()
-    for cover in names:
-        state = "hit" if hits.get(cover, 0) else "not hit"
-        print(f"cover {cover:36} {state:8} {hits.get(cover, 0)}")
-    if not hits:
-        broken.append("no cover point data")
-
+    # every cover property of the design and the testbenches, wherever it was bound
+    print(f"\n{'cover property':52} {'hits':>10}  source")
+    for (module, label), cover in sorted(covers.items(), key=lambda c: (c[1]["where"], c[0][1])):
+        waiver = None if cover["count"] else waiver_of(module, label, waivers)
+        state = "" if cover["count"] else (f"waived: {waiver['reason']}" if waiver else "NOT HIT")
+        print(f"{module + '.' + label:52} {cover['count']:10}  {cover['where']} {state}")
+        if not cover["count"] and not waiver:
+            broken.append(f"cover property {module}.{label} ({cover['where']}) never hit")
+    labels = {label for _, label in covers}
+    for name in names:
+        if name not in labels:
+            broken.append(f"cover property {name} of {points_file.name} has no coverage data")
+    stale_waivers = [w["where"] for w in waivers if w["used"] == 0]
+    if stale_waivers:
+        broken.append("cover waivers matching no unhit cover property: " + ", ".join(stale_waivers))
     print(f"\nuncovered points in {build_root / 'uncovered.txt'}, annotated sources in "
           f"{build_root / 'annotated'}, {time.time() - start:.0f}s")
     total = table["total"]

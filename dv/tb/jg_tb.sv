@@ -88,8 +88,8 @@ module jg_tb;
   logic pslverr;
   logic irq;
 
-`ifdef JG_TB_SELFTEST
-  jg_tb_standin u_dut (
+`ifdef JG_GATE
+  jg_top u_dut (
 `else
   jg_top #(
     .Cfg(Cfg)
@@ -246,19 +246,44 @@ module jg_tb;
 
 `include "jg_tb_host.svh"
 `include "jg_tb_apb.svh"
+`include "jg_tb_power.svh"
 `include "jg_tb_image.svh"
 `include "jg_tb_tests.svh"
+
+  // reset falls at time zero so that the asynchronous reset acts before the first clock edge. The
+  // fall waits for #0 because the simulator loads its random start state after the first
+  // assignments of time zero and would hide an earlier edge.
+  initial #0 rst_n = 1'b0;
 
   // reset must keep every ready and valid output low
   always @(posedge clk) begin
     if (!rst_n && reset_checks) begin
       if (s_awready || s_wready || s_bvalid || s_arready || s_rvalid)
-        fail("host port ready or valid high in reset");
+        fail($sformatf("host port ready or valid high in reset: awready %b wready %b bvalid %b arready %b rvalid %b",
+                       s_awready, s_wready, s_bvalid, s_arready, s_rvalid));
       if (m_awvalid || m_wvalid || m_bready || m_arvalid || m_rready)
-        fail("DRAM port ready or valid high in reset");
+        fail($sformatf("DRAM port ready or valid high in reset: awvalid %b wvalid %b bready %b arvalid %b rready %b",
+                       m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready));
       if (pready) fail("pready high in reset");
     end
   end
+
+`ifdef JG_GATE
+  // the netlist starts from unknown values, so every control output must be known after reset
+  bit reset_released = 1'b0;
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) reset_released = 1'b1;
+    if (reset_released && rst_n === 1'b1) begin
+      if ($isunknown({s_awready, s_wready, s_bvalid, s_arready, s_rvalid}))
+        fail($sformatf("host port ready or valid unknown: awready %b wready %b bvalid %b arready %b rvalid %b",
+                       s_awready, s_wready, s_bvalid, s_arready, s_rvalid));
+      if ($isunknown({m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready}))
+        fail($sformatf("DRAM port ready or valid unknown: awvalid %b wvalid %b bready %b arvalid %b rready %b",
+                       m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready));
+      if ($isunknown({pready, irq})) fail($sformatf("pready %b or irq %b unknown", pready, irq));
+    end
+  end
+`endif
 
   always @(posedge clk) begin
     if (cycle > watchdog) fail($sformatf("watchdog at cycle %0d", watchdog));

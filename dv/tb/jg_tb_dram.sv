@@ -66,6 +66,7 @@ module jg_tb_dram (
   int unsigned wr_beats = 0;
   int unsigned rd_beats_data = 0;
   int unsigned rd_beats_table = 0;
+  int unsigned wr_beats_data = 0;
   int unsigned rd_errs_sent = 0;
   int unsigned wr_errs_sent = 0;
   int unsigned wr_to_sector[bit [27:0]];
@@ -181,6 +182,7 @@ module jg_tb_dram (
     if (wr_to_sector.exists(addr[35:8])) wr_to_sector[addr[35:8]]++;
     else wr_to_sector[addr[35:8]] = 1;
     wr_beats++;
+    if (in_data(addr)) wr_beats_data++;
     aw_q[k].beats_done++;
     if (last != (aw_q[k].beats_done == aw_q[k].beats))
       proto_err($sformatf("wlast %0d on beat %0d of %0d", last, aw_q[k].beats_done, aw_q[k].beats));

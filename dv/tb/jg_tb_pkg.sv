@@ -43,6 +43,13 @@ package jg_tb_pkg;
   localparam bit [11:0] RegStatEvictions = 12'h0A4;
   localparam bit [11:0] RegStatClear = 12'h0FC;
 
+  // chip enables of the RAM macro models, checked by the bound monitors
+  bit power_quiet = 1'b0;
+  int unsigned macro_models = 0;
+  longint unsigned macro_enable_cycles = 0;
+  int unsigned power_faults = 0;
+  string power_fault_msg = "";
+
   localparam bit [2:0] OpFlush = 3'd1;
   localparam bit [2:0] OpInvalidate = 3'd2;
   localparam bit [2:0] OpZero = 3'd3;

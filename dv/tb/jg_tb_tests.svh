@@ -1,5 +1,5 @@
   // common steps
-  bit passed;
+  bit passed = 1'b0;
 
   // a simulator may run on past $finish to the end of the time step, so the verdict is kept
   function automatic void pass(string figures = "");
@@ -805,62 +805,83 @@
                    poll_avail[crit_at], written));
   endtask
 
-  bit clk_poll_run = 0;
-  bit [31:0] clk_seen = 0;
-  int clk_polls = 0;
-
-  task automatic poll_clk_status();
+  task automatic check_idle(string where);
     bit [31:0] value;
-    while (clk_poll_run) begin
-      clk_status(value);
-      clk_seen |= value;
-      clk_polls++;
-    end
+    $display("idle check %s from cycle %0d", where, cycle);
+    settle(where);
+    clk_status(value);
+    if (value[6:0] != 0) fail($sformatf("%s: CLK_STATUS %02h with the block idle", where, value[6:0]));
+    reg_rd(RegStatus, value);
+    if (!value[1]) fail($sformatf("%s: STATUS.IDLE low with the block idle", where));
   endtask
 
+  // idle stretches for the power monitor after each kind of work
   task automatic test_uc5_idle_power();
     bit [31:0] value;
-    int unsigned beats0;
     int unsigned table0;
+    longint unsigned enables0;
+    if (macro_models == 0) fail("no RAM macro model carries a power monitor");
+    power_checks = 1'b1;
     setup(256);
+    check_idle("after FORMAT");
+
+    // the monitor and CLK_STATUS see the same engine clocks when they are forced on
+    reg_wr(RegCtrl, 32'h3);
+    wait_cycles(4);
+    clk_status(value);
+    if (value[6:0] != engine_present)
+      fail($sformatf("CLK_STATUS %02h with CG_FORCE, expected %02h", value[6:0], engine_present));
+`ifndef JG_GATE
+    if (engine_en != engine_present)
+      fail($sformatf("engine clock enables %02h with CG_FORCE, expected %02h", engine_en, engine_present));
+`endif
+    reg_wr(RegCtrl, 32'h1);
+    check_idle("after CG_FORCE");
+
+    // mixed traffic, then each command
+    enables0 = macro_enable_cycles;
+    dram_backpressure(80, 30, 20);
+    random_traffic(1200, 100, 64, 16);
+    drain(400000);
+    if (macro_enable_cycles == enables0) fail("no RAM macro enabled during traffic");
+    check_idle("after mixed traffic");
     wr_granule(5, gen_granule(KindTrivial));
     wr_granule(6, '0);
     wr_granule(7, gen_granule(KindText));
     drain();
+    check_idle("after writes");
     run_cmd(OpFlush);
+    check_idle("after FLUSH");
     run_cmd(OpInvalidate);
-
-    // idle after a decode
+    check_idle("after INVALIDATE");
     rd_granule(7);
     drain();
-    wait_cycles(64 - int'(cycle - last_rsp_cycle) > 0 ? 64 - int'(cycle - last_rsp_cycle) : 0);
-    clk_status(value);
-    if (value[6:0] != 0) fail($sformatf("CLK_STATUS %02h 64 cycles after the last response", value[6:0]));
-    reg_rd(RegStatus, value);
-    if (!value[1]) fail("STATUS.IDLE low with nothing outstanding");
+    check_idle("after a decode");
 
     // zero and trivial reads move no data and start no decoder
-    beats0 = u_dram.rd_beats_data;
     table0 = u_dram.rd_beats_table;
-    clk_seen = 0;
-    clk_poll_run = 1;
-    fork
-      poll_clk_status();
-    join_none
+    light_reads_begin();
     rd_granule(5);
     rd_granule(6);
     rd_granule(9);
     rd_granule(5);
     drain();
-    clk_poll_run = 0;
-    wait_cycles(8);
-    if (u_dram.rd_beats_data != beats0)
-      fail($sformatf("%0d DRAM data beats for zero and trivial reads", u_dram.rd_beats_data - beats0));
-    if (clk_seen[3:0] != 0) fail($sformatf("decoder clock enables %h during zero and trivial reads", clk_seen[3:0]));
-    wait_cycles(64);
-    clk_status(value);
-    if (value[6:0] != 0) fail($sformatf("CLK_STATUS %02h after trivial reads", value[6:0]));
-    pass($sformatf("table beats %0d, data beats 0, %0d polls", u_dram.rd_beats_table - table0, clk_polls));
+    light_reads_end();
+    check_idle("after zero and trivial reads");
+
+    zero_range(100, 64);
+    for (int g = 100; g < 164; g++) model_zero(27'(g));
+    check_idle("after ZERO");
+    reg_wr(RegRangeBase, 0);
+    reg_wr(RegRangeCount, 256);
+    run_cmd(OpFormat);
+    model_clear();
+    check_idle("after FORMAT of the range");
+    rd_granule(7);
+    drain();
+    check_idle("after a read");
+    pass($sformatf("%0d idle cycles checked on %0d RAM macros, table beats %0d during zero and trivial reads",
+                   quiet_cycles_checked, macro_models, u_dram.rd_beats_table - table0));
   endtask
 
   task automatic test_zero_range();
@@ -1649,92 +1670,6 @@
     pass($sformatf("%0d of 12 pairs back to back", adjacent));
   endtask
 
-`ifdef JG_TB_SELFTEST
-  // host and DRAM models against the behavioural stand-in
-  task automatic test_selftest_traffic();
-    int unsigned lines;
-    setup(1024);
-    dram_backpressure(70, 30, 40);
-    host_backpressure(80);
-    rready_pct = 0;
-    bready_pct = 0;
-    for (int i = 0; i < 64; i++) rd_line(27'(i), i % 16, 8'(i));
-    for (int i = 0; i < 32; i++) wr_line(27'(100 + i), i % 16, gen_line(3), '1, 8'(i % 7));
-    while (rd_out.size() < 64 || b_out.size() < 32) @(posedge clk);
-    host_backpressure(80);
-    random_traffic(4000, 0, 64, 64);
-    random_traffic(1000, 0, 16, 1);
-    drain(400000);
-    while (u_dut.m_wr_q.size() + u_dut.m_rd_q.size() + u_dut.m_wr_out + u_dut.m_rd_out != 0) @(posedge clk);
-    lines = 0;
-    foreach (ref_line[key]) begin
-      if (u_dram.read_beat({key[29:0], 6'b0}) != ref_line[key])
-        fail($sformatf("DRAM line %h differs from the reference", key));
-      lines++;
-    end
-    if (u_dut.m_errs != 0) fail("error responses without injection");
-
-    // injected errors come back on the right channel
-    for (int i = 0; i < 8; i++) begin
-      u_dram.rd_err[28'(i * 4)] = RespSlverr;
-      u_dram.wr_err[28'(i * 4 + 1)] = RespDecerr;
-    end
-    random_traffic(2000, 0, 64, 16);
-    drain(400000);
-    while (u_dut.m_wr_q.size() + u_dut.m_rd_q.size() + u_dut.m_wr_out + u_dut.m_rd_out != 0) @(posedge clk);
-    if (u_dut.m_errs != u_dram.rd_errs_sent + u_dram.wr_errs_sent || u_dut.m_errs == 0)
-      fail($sformatf("%0d error responses seen, %0d sent", u_dut.m_errs,
-                     u_dram.rd_errs_sent + u_dram.wr_errs_sent));
-    pass($sformatf("reads %0d writes %0d max outstanding %0d/%0d, DRAM lines %0d, errors %0d", rd_done,
-                   wr_done, rd_out_max, wr_out_max, lines, u_dut.m_errs));
-  endtask
-
-  // the image checker on a hand-built image
-  task automatic test_selftest_image();
-    granule_t text;
-    granule_t block;
-    granule_t random;
-    granule_t triv;
-    bit [127:0] entry;
-    jg_triv_t triv_bytes;
-    bit [27:0] first;
-    int length;
-    setup(64);
-    first = cfg_data_first;
-    text = gen_granule(KindText);
-    length = jg_lz4_compress(text, block);
-    if (length > 768) fail("text does not compress");
-    place_block(first, block, length);
-    write_entry(1, make_entry(2'd2, length, first));
-    model_set_granule(1, text);
-    random = gen_granule(KindRandom);
-    place_block(first + 4, random, 1024);
-    write_entry(2, make_entry(2'd3, 1024, first + 4));
-    model_set_granule(2, random);
-    triv = gen_granule(KindTrivial);
-    triv_bytes.fill = triv[7:0];
-    triv_bytes.tail = triv[8*1019+:40];
-    entry = '0;
-    entry[111:0] = triv_to_block(triv_bytes);
-    entry[122:112] = 14;
-    entry[124:123] = 2'd1;
-    write_entry(3, entry);
-    model_set_granule(3, triv);
-    write_entry(4, '0);
-    model_set_granule(4, '0);
-
-    // two list sectors, listed sectors in both
-    write_list_word(first + 8, 0, {1'b1, 3'b0, first + 28'd9});
-    for (int w = 1; w <= 3; w++) write_list_word(first + 8, w, {1'b1, 3'b0, first + 28'(9 + w)});
-    write_list_word(first + 9, 1, {1'b1, 3'b0, first + 28'd13});
-    for (int s = (length + 255) / 256; s < 4; s++) write_list_word(first + 9, s + 2, {1'b1, 3'b0, first + 28'(s)});
-    u_dut.free_head_value = {1'b1, 3'b0, first + 28'd8};
-    u_dut.bump_value = 32'(first + 14);
-    u_dut.free_count_value = 32'(6 + 4 - (length + 255) / 256 + cfg_data_last + 1 - (first + 14));
-    check_image("synthetic image");
-    pass($sformatf("granules %0d stored %0d bytes", img_granules, img_stored_bytes));
-  endtask
-`endif
 
   task automatic run_test(string name);
     string bare;
@@ -1782,10 +1717,6 @@
       "cex_same_granule_writes": test_cex_same_granule_writes();
       "cex_writeback_beside_write": test_cex_writeback_beside_write();
       "cex_partial_same_line": test_cex_partial_same_line();
-`ifdef JG_TB_SELFTEST
-      "selftest_traffic": test_selftest_traffic();
-      "selftest_image": test_selftest_image();
-`endif
       default: fail({"unknown test ", name});
     endcase
     if (!passed) fail("test returned without a verdict");
