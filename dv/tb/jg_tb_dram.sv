@@ -69,6 +69,7 @@ module jg_tb_dram (
   int unsigned wr_beats_data = 0;
   int unsigned rd_errs_sent = 0;
   int unsigned wr_errs_sent = 0;
+  int unsigned wr_errs_answered = 0;
   int unsigned wr_to_sector[bit [27:0]];
   int protocol_errors = 0;
   string protocol_msg = "";
@@ -305,6 +306,7 @@ module jg_tb_dram (
 
       // write responses
       if (bvalid && bready) begin
+        if (bresp != 0) wr_errs_answered++;
         void'(b_q.pop_front());
       end
       if (!(bvalid && !bready)) begin

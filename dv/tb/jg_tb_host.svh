@@ -44,6 +44,7 @@
   bit resp_any_g[bit [26:0]];
   bit unknown_g[bit [26:0]];
   bit wr_fail_g[bit [26:0]];
+  bit poison_any[bit [26:0]];
   bit model_enable = 0;
 
   function automatic line_t ref_get(bit [32:0] key);
@@ -66,6 +67,7 @@
     for (int l = 0; l < 16; l++) if (ref_line.exists({g, 4'(l)})) ref_line.delete({g, 4'(l)});
     if (poisoned.exists(g)) poisoned.delete(g);
     if (unknown_g.exists(g)) unknown_g.delete(g);
+    if (poison_any.exists(g)) poison_any.delete(g);
     touched[g] = 1;
   endfunction
 
@@ -77,6 +79,7 @@
     resp_any_g.delete();
     unknown_g.delete();
     wr_fail_g.delete();
+    poison_any.delete();
   endfunction
 
   function automatic void bfm_abort(bit keep_todo);

@@ -138,8 +138,9 @@
       bit check_data;
       entry = read_entry(g);
       want = ref_granule(g);
-      check_data = !poisoned.exists(g) && !unknown_g.exists(g);
-      if (entry[125] != poisoned.exists(g))
+      // a granule in poison_any may carry the poison bit, and then its data is not checked
+      check_data = !poisoned.exists(g) && !unknown_g.exists(g) && !(poison_any.exists(g) && entry[125]);
+      if (entry[125] != poisoned.exists(g) && !poison_any.exists(g))
         fail($sformatf("%s: granule %h poison bit %0d, expected %0d", where, g, entry[125],
                        poisoned.exists(g)));
       why = decode_entry(g, entry, want, check_data, got);

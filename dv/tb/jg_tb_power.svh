@@ -2,8 +2,7 @@
   // command not finished, so 64 cycles after both every engine clock and every chip enable is low
   localparam int QuietCycles = 64;
 
-  // armed by the power test, or in any test by +power_checks=1
-  bit power_checks = 1'b0;
+  bit power_checks = 1'b1;
   bit command_open = 1'b0;
   bit cg_force = 1'b0;
   longint busy_until = 0;
@@ -20,8 +19,6 @@
   assign engine_en = '0;
 `endif
   assign engine_present = {1'b1, 2'((1 << Cfg.NumCmp) - 1), 4'((1 << Cfg.NumDcmp) - 1)};
-
-  initial void'($value$plusargs("power_checks=%d", power_checks));
 
   // commands and CG_FORCE as seen on the register port
   always @(posedge clk) begin

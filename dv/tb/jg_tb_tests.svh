@@ -1671,6 +1671,231 @@
   endtask
 
 
+  // table lines: entry g sits in the DRAM sector of granules g & ~15
+  localparam int TableConflicts = 10;
+
+  function automatic bit [27:0] table_sector(bit [26:0] g);
+    bit [35:0] addr;
+    addr = entry_addr(g);
+    return addr[35:8];
+  endfunction
+
+  function automatic bit [29:0] table_line(bit [26:0] g);
+    bit [35:0] addr;
+    addr = entry_addr(g);
+    return addr[35:6];
+  endfunction
+
+  // granule k of those whose table lines share a table-cache set with the line of g
+  function automatic bit [26:0] table_conflict(bit [26:0] g, int k);
+    return g + 27'(k * 4 * Cfg.SttSets);
+  endfunction
+
+  task automatic format_range(bit [26:0] base, int count);
+    reg_wr(RegRangeBase, 32'(base));
+    reg_wr(RegRangeCount, count);
+    run_cmd(OpFormat);
+  endtask
+
+  // formats the granules of the test and the lines that compete with g's line in the table cache
+  task automatic table_setup(bit [26:0] g);
+    setup(64);
+    for (int k = 1; k <= TableConflicts; k++) format_range(table_conflict(g, k) & ~27'h3, 4);
+  endtask
+
+  task automatic push_table_line(bit [26:0] g, bit [7:0] id);
+    for (int k = 1; k <= TableConflicts; k++) rd_line(table_conflict(g, k), k % 16, id);
+  endtask
+
+  task automatic check_table_err(bit [3:0] code, bit [26:0] g, string where);
+    bit [31:0] status;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [35:0] addr;
+    reg_rd(RegErrStatus, status);
+    reg_rd(RegErrAddrLo, lo);
+    reg_rd(RegErrAddrHi, hi);
+    addr = {hi[3:0], lo};
+    if (status[3:0] != code)
+      fail($sformatf("%s: ERR_STATUS.CODE %0d, expected %0d", where, status[3:0], code));
+    if (addr[35:8] != table_sector(g))
+      fail($sformatf("%s: ERR_ADDR %h, expected the table line at %h", where, addr, {table_line(g), 6'b0}));
+    reg_wr(RegErrStatus, 32'h8000_000f);
+  endtask
+
+  // the granule's table update must stay on chip: reads give the latest data or SLVERR, never
+  // the old entry with OKAY, and the final image accounts for every sector
+  task automatic table_update_at_risk(bit [26:0] g);
+    resp_any_g[g] = 1;
+    poison_any[g] = 1;
+  endtask
+
+  task automatic table_final_check(bit [26:0] granules[$], string where);
+    u_dram.wr_err.delete();
+    u_dram.rd_err.delete();
+    dram_backpressure(100, 24, 8);
+    run_cmd(OpFlush, 400000, 1);
+    run_cmd(OpInvalidate, 400000, 1);
+    foreach (granules[i]) rd_granule(granules[i], 8'(i));
+    drain(100000, where);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    flush_and_check(where);
+  endtask
+
+  // port activity around a table line, for the timing of the error cases
+  bit table_watch = 0;
+  longint table_data_aw[$];
+  longint table_read_errs[$];
+  longint table_data_b[$];
+
+  always @(posedge clk) begin
+    if (table_watch) begin
+      if (m_bvalid && m_bready) table_data_b.push_back(cycle);
+      if (m_awvalid && m_awready && u_dram.in_data(m_awaddr)) table_data_aw.push_back(cycle);
+      if (m_rvalid && m_rready && m_rresp != 0) table_read_errs.push_back(cycle);
+    end
+  end
+
+  // a dirty table line is evicted and its DRAM write fails
+  task automatic test_stt_wr_err_victim();
+    bit [26:0] g;
+    bit [26:0] grans[$];
+    int unsigned errors;
+    g = 27'd20;
+    grans.push_back(g);
+    table_setup(g);
+    store_in_dram(grans, KindText);
+
+    // ZERO leaves the zero entry dirty in the table cache
+    zero_range(g, 1);
+    model_zero(g);
+    table_update_at_risk(g);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    errors = u_dram.wr_errs_answered;
+    u_dram.wr_err[table_sector(g)] = RespSlverr;
+
+    // reads of competing lines push the dirty line out, then the granule is read from the table
+    for (int round = 0; round < 3; round++) begin
+      push_table_line(g, 8'(round));
+      drain(100000, "reads of competing table lines");
+      evict_buffer();
+      rd_granule(g, 8'h40);
+      drain(100000, "reads after the failed victim write");
+    end
+    if (u_dram.wr_errs_answered == errors) fail("no write of the table line failed");
+    check_table_err(4'd4, g, "victim write error");
+    table_final_check(grans, "after the victim write error");
+    pass($sformatf("%0d table line writes failed", u_dram.wr_errs_answered - errors));
+  endtask
+
+  // a table line written by FLUSH is evicted clean before its failing B response
+  task automatic test_stt_wr_err_clean_evict();
+    bit [26:0] g;
+    bit [26:0] grans[$];
+    int unsigned errors;
+    longint aw_at;
+    g = 27'd36;
+    grans.push_back(g);
+    table_setup(g);
+    store_in_dram(grans, KindText);
+    zero_range(g, 1);
+    model_zero(g);
+    table_update_at_risk(g);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    errors = u_dram.wr_errs_answered;
+    u_dram.wr_err[table_sector(g)] = RespSlverr;
+    u_dram.wr_latency = 3000;
+    u_dram.jitter = 0;
+    aw_at = -1;
+    fork
+      run_cmd(OpFlush, 400000, 1);
+      begin
+        @(posedge clk iff (m_awvalid && m_awready && m_awaddr[35:6] == table_line(g)));
+        aw_at = cycle;
+        push_table_line(g, 8'h50);
+        drain(20000, "reads of competing table lines");
+        if (u_dram.wr_errs_answered != errors)
+          fail("the table line write failed before the competing reads were answered");
+      end
+    join
+    if (u_dram.wr_errs_answered == errors) fail("no write of the table line failed");
+    u_dram.wr_latency = 12;
+    u_dram.jitter = 8;
+    check_table_err(4'd4, g, "write error after a clean eviction");
+
+    // the line is gone from the table cache, so these reads go to the table in DRAM
+    for (int round = 0; round < 2; round++) begin
+      evict_buffer();
+      rd_granule(g, 8'h51);
+      drain(100000, "reads after the clean eviction");
+      push_table_line(g, 8'h52);
+      drain(100000, "reads of competing table lines");
+    end
+    table_final_check(grans, "after the write error on an evicted line");
+    pass($sformatf("line written at cycle %0d, %0d table line writes failed", aw_at,
+                   u_dram.wr_errs_answered - errors));
+  endtask
+
+  // a table entry write waits on a line whose fill fails twice
+  task automatic test_stt_fill_err_parked();
+    bit [26:0] g;
+    bit [26:0] other;
+    bit [26:0] grans[$];
+    longint scatter_at;
+    longint fill_at;
+    longint written_at;
+    g = 27'd40;
+    other = g + 1;
+    grans.push_back(g);
+    grans.push_back(other);
+    table_setup(g);
+    store_in_dram(grans, KindText);
+    wr_granule(g, gen_granule(KindText));
+    drain();
+    table_update_at_risk(g);
+    table_update_at_risk(other);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+
+    // FLUSH writes the granule back with slow B responses. While they are out, the table line
+    // leaves the table cache and a read of the other granule starts a slow fill of it that fails
+    // twice, so that the new entry, sent after the last B, waits on that fill.
+    u_dram.wr_latency = 2500;
+    u_dram.jitter = 0;
+    table_data_aw.delete();
+    table_read_errs.delete();
+    table_data_b.delete();
+    table_watch = 1;
+    fill_at = -1;
+    fork
+      run_cmd(OpFlush, 400000, 1);
+      begin
+        @(posedge clk iff (m_awvalid && m_awready && u_dram.in_data(m_awaddr)));
+        scatter_at = cycle;
+        push_table_line(g, 8'h60);
+        drain(2000, "reads of competing table lines");
+        u_dram.rd_err[table_sector(g)] = RespSlverr;
+        u_dram.rd_latency = 1500;
+        rd_line(other, 0, 8'h61);
+        @(posedge clk iff (m_arvalid && m_arready && m_araddr[35:8] == table_sector(g)));
+        fill_at = cycle;
+        drain(20000, "read of the failing table line");
+      end
+    join
+    table_watch = 0;
+    dram_backpressure(100, 24, 8);
+    if (table_read_errs.size() < 2)
+      fail($sformatf("%0d failed reads of the table line, expected two", table_read_errs.size()));
+    written_at = -1;
+    foreach (table_data_b[i]) if (table_data_b[i] < table_read_errs[1]) written_at = table_data_b[i];
+    if (written_at < fill_at || written_at + 50 > table_read_errs[1])
+      fail($sformatf("last B of the write-back at cycle %0d, outside the fill from %0d to %0d", written_at,
+                     fill_at, table_read_errs[1]));
+    check_table_err(4'd5, g, "table line read error");
+    table_final_check(grans, "after the parked write");
+    pass($sformatf("write-back from %0d, B at %0d, fill from %0d failed at %0d and %0d", scatter_at,
+                   written_at, fill_at, table_read_errs[0], table_read_errs[1]));
+  endtask
+
   task automatic run_test(string name);
     string bare;
     bare = name.substr(0, 4) == "test_" ? name.substr(5, name.len() - 1) : name;
@@ -1717,6 +1942,9 @@
       "cex_same_granule_writes": test_cex_same_granule_writes();
       "cex_writeback_beside_write": test_cex_writeback_beside_write();
       "cex_partial_same_line": test_cex_partial_same_line();
+      "stt_wr_err_victim": test_stt_wr_err_victim();
+      "stt_wr_err_clean_evict": test_stt_wr_err_clean_evict();
+      "stt_fill_err_parked": test_stt_fill_err_parked();
       default: fail({"unknown test ", name});
     endcase
     if (!passed) fail("test returned without a verdict");
