@@ -13,11 +13,15 @@ Structure
    * - file
      - contents
    * - ``dv/tb/jg_tb.sv``
-     - harness: clock, reset, ``jg_top`` (``JgCfgFull``, or ``JgCfgSmall`` under ``JG_CFG_SMALL``), DRAM model, watchdog, reset checks, test selection
+     - harness: clock, reset, ``jg_top`` (``JgCfgFull``, or ``JgCfgSmall`` under ``JG_CFG_SMALL``, or the synthesized netlist under ``JG_GATE``), DRAM model, watchdog, reset checks, test selection
    * - ``dv/tb/jg_tb_host.svh``
      - host AXI4 master, reference model and scoreboard
    * - ``dv/tb/jg_tb_apb.svh``
      - APB3 master and register tasks (setup, commands, FORMAT)
+   * - ``dv/tb/jg_tb_power.svh``
+     - power monitor of the engine clock enables and the RAM chip enables
+   * - ``dv/tb/jg_tb_macro_mon.sv``
+     - chip-enable monitor, bound into every RAM macro model
    * - ``dv/tb/jg_tb_image.svh``
      - DRAM image checker
    * - ``dv/tb/jg_tb_tests.svh``
@@ -25,11 +29,9 @@ Structure
    * - ``dv/tb/jg_tb_dram.sv``
      - DRAM AXI4 slave model
    * - ``dv/tb/jg_tb_pkg.sv``
-     - register offsets, transaction records, DPI imports of the lz4 library
-   * - ``dv/tb/jg_tb_standin.sv``
-     - behavioural stand-in for ``jg_top``, used only to check the testbench itself
-   * - ``dv/tb/tb.f``, ``dv/tb/selftest.f``
-     - file lists of the testbench and of the testbench self-check
+     - register offsets, transaction records, DPI imports of the lz4 library, state shared with the macro monitors
+   * - ``dv/tb/tb.f``
+     - file list of the testbench
 
 Host master
 ~~~~~~~~~~~
@@ -48,24 +50,36 @@ The model also records every granule that was written, and the sector accounting
 DRAM model
 ~~~~~~~~~~
 
-The DRAM model stores 64-byte beats in an associative array. Its read and write latencies, a random jitter and the readiness of AR, AW and W are programmable. Responses are returned in order per ID and out of order across IDs. A chosen sector can answer reads or writes with SLVERR or DECERR, and a write with an error response is not stored. The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR, beat-aligned, inside one sector, ``wlast``) and the limits of 32 reads and 16 writes outstanding. It counts read beats in the data region and in the table region separately. Tests read and write it by backdoor.
+The DRAM model stores 64-byte beats in an associative array. Its read and write latencies, a random jitter and the readiness of AR, AW and W are programmable. Responses are returned in order per ID and out of order across IDs. A chosen sector can answer reads or writes with SLVERR or DECERR, and a write with an error response is not stored. Write errors are counted when the last W beat is taken and again when the B is taken, which tells a test whether the block has seen the error yet. The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR, beat-aligned, inside one sector, ``wlast``) and the limits of 32 reads and 16 writes outstanding. It counts read beats in the data region and in the table region, and write beats in the data region. Tests read and write it by backdoor.
 
 DRAM image checker
 ~~~~~~~~~~~~~~~~~~
 
-After a FLUSH with no host traffic, the checker requires ``CLAIMED`` and ``DIRTY_ENTRIES`` to be 0. For every granule that the test wrote it reads the table entry, checks the reserved bits, the poison bit and the length for the format, decodes TRIVIAL and LZ4 blocks with the lz4 library and compares the result with the model byte for byte. An all-zero granule must be stored as ZERO and a trivial granule as TRIVIAL. It then walks the free-list stack from ``FREE_HEAD``, and it requires every sector from ``DATA_FIRST`` to ``BUMP - 1`` to belong to exactly one granule, list sector or list entry, and ``FREE_COUNT`` to equal the list sectors, the listed sectors and the sectors from ``BUMP`` to ``DATA_LAST``.
+After a FLUSH with no host traffic, the checker requires ``CLAIMED`` and ``DIRTY_ENTRIES`` to be 0. For every granule that the test wrote it reads the table entry, checks the reserved bits, the poison bit and the length for the format, decodes TRIVIAL and LZ4 blocks with the lz4 library and compares the result with the model byte for byte. An all-zero granule must be stored as ZERO and a trivial granule as TRIVIAL. A test can allow either poison bit for a granule whose outcome after an error is open, and the data of such a granule is then checked only while the bit is clear. It then walks the free-list stack from ``FREE_HEAD``, and it requires every sector from ``DATA_FIRST`` to ``BUMP - 1`` to belong to exactly one granule, list sector or list entry, and ``FREE_COUNT`` to equal the list sectors, the listed sectors and the sectors from ``BUMP`` to ``DATA_LAST``.
+
+Power monitor
+~~~~~~~~~~~~~
+
+The block may work in the background only for an accepted request not yet answered or a command not finished. The monitor counts a cycle as busy while reset is asserted, while a read or write accepted by the block is unanswered, and while a command runs, from the ``CMD`` write until a read of ``STATUS`` shows ``MNT_BUSY`` low. From the 64th cycle after the last busy cycle or host response it fails the test in any cycle in which an engine clock enable is high without ``CTRL.CG_FORCE``, or a RAM macro has its chip enable high. The engine clock enables are the ``clk_en_o`` outputs of ``u_dcmp``, ``u_cmp`` and ``u_gen``, in the bit order of ``CLK_STATUS``. The chip enables are watched by ``jg_tb_macro_mon``, which is bound into every ``fakeram7`` and ``fakeregfile`` model (``ce_in``, or ``ren_in`` or ``wen_in``) and samples on the testbench clock, because an engine's macros sit on its gated clock. While a test marks reads of ZERO and TRIVIAL granules, any decoder clock enable and any DRAM beat in the data region also fail it.
+
+The monitor is armed by ``uc5_idle_power`` and, with ``+power_checks=1``, in any other test. It is not armed by default, because every test with more dirty granules than ``DIRTY_MAX`` would then fail on the one fault given under Known issues.
 
 Running
 -------
 
-The harness is the top module ``jg_tb``. The test is chosen by ``+test=NAME`` (with or without the ``test_`` prefix) and the seed by ``+seed=N``. ``+corpus=PATH`` names the corpus file, which is otherwise looked for as ``dv/tests/cases/corpus_granules.hex`` in the working folder and up to five folders above it. The lz4 library is reached through ``dv/common/jg_lz4_dpi.c``, which must be linked with ``-llz4``. Every test prints ``PASS NAME`` or ``FAIL NAME REASON`` and ends with ``$finish`` or ``$fatal``. A watchdog fails any test that runs past its cycle budget. Every test also fails on a DRAM protocol error and on any ready or valid output of the block that is high during reset.
+The harness is the top module ``jg_tb``. Reset is asserted from time zero and held over the first nine clock edges, and no clock edge reaches the design before it. The fall of ``rst_n`` is scheduled with ``#0``, because the simulator loads its random start state after the first assignments of time zero and would otherwise hide the edge, and the asynchronous reset then acts before the first clock edge. The test is chosen by ``+test=NAME`` (with or without the ``test_`` prefix) and the seed by ``+seed=N``. ``+corpus=PATH`` names the corpus file, which is otherwise looked for as ``dv/tests/cases/corpus_granules.hex`` in the working folder and up to five folders above it. The lz4 library is reached through ``dv/common/jg_lz4_dpi.c``, which must be linked with ``-llz4``. Every test prints ``PASS NAME`` or ``FAIL NAME REASON`` and ends with ``$finish`` or ``$fatal``. A watchdog fails any test that runs past its cycle budget. Every test also fails on a DRAM protocol error and on any ready or valid output of the block that is high during reset, the first clock edge included.
 
-The self-check (``dv/tb/selftest.f``, define ``JG_TB_SELFTEST``) replaces ``jg_top`` with the stand-in. The stand-in applies writes when their W arrives and answers reads when all older writes are applied, so it checks the model's ordering with a second, independent implementation. It also copies every write to the DRAM model and reads along, which exercises the DRAM model's channels and error injection. Its tests are ``smoke``, ``illegal_req``, ``reset_first_cycle``, ``selftest_traffic`` and ``selftest_image``.
+Gate-level run
+~~~~~~~~~~~~~~
+
+With the define ``JG_GATE`` the harness instantiates ``jg_top`` without parameters, as the synthesized netlist has none, and leaves out the engine clock enables, which the netlist need not keep. The RAM chip-enable monitors stay, because the netlist instantiates the same macros. From the first release of reset on, every valid, ready and interrupt output (``s_awready``, ``s_wready``, ``s_bvalid``, ``s_arready``, ``s_rvalid``, ``m_awvalid``, ``m_wvalid``, ``m_bready``, ``m_arvalid``, ``m_rready``, ``pready``, ``irq``) must be 0 or 1 in every cycle in which reset is released. The run reads ``rtl/common/jg_pkg.sv`` for the testbench, the netlist, the standard-cell models, ``dv/models/models.f`` and ``dv/tb/tb.f``, starts from unknown values and runs ``smoke``.
 
 Tests
 -----
 
 Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data region from sector 0x100_0000), runs FORMAT over the granules it uses and sets ``CTRL.ENABLE``, unless it says otherwise. Figures are printed on the PASS or FAIL line.
+
+The three table-cache error tests check one rule: a table-entry update that meets a DRAM error stays on chip, so no read of the granule returns the old entry's data with OKAY. A read returns the latest data or SLVERR, the error is recorded in ``ERR_STATUS`` and ``ERR_ADDR``, and after FLUSH with the error removed the image checker accounts for every sector. The granule's poison bit may be either value. The lines that compete with a line in the table cache are those of granules ``g + 4 * k * SttSets``, which are formatted with the test's range.
 
 .. list-table::
    :header-rows: 1
@@ -132,8 +146,8 @@ Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data
      - LOW, CRIT, held write, ZERO with held writes
      - UC4, DR-06
    * - ``uc5_idle_power``
-     - ``CLK_STATUS`` is 0 and ``STATUS.IDLE`` is 1 within 64 cycles of the last response. Reads of ZERO and TRIVIAL granules move no DRAM beat in the data region, and no decoder enable is seen while they run
-     - idle after decode, trivial read from DRAM
+     - with the power monitor armed, idle stretches after FORMAT, random traffic, writes, FLUSH, INVALIDATE, a decode, reads of ZERO and TRIVIAL granules, ZERO and FORMAT of a range, with ``CLK_STATUS`` 0 and ``STATUS.IDLE`` 1 after each. With ``CTRL.CG_FORCE`` the monitored enables and ``CLK_STATUS`` both show every engine. The reads of ZERO and TRIVIAL granules move no DRAM beat in the data region and enable no decoder
+     - idle after each command, after decode and after traffic, trivial read from DRAM
      - UC5
    * - ``zero_range``
      - ZERO of 44 granules held in DRAM, in the cache and dirty in the buffer, beside traffic. Reads of the range during the command return the old line or zero, and zero afterwards. Image check
@@ -239,11 +253,23 @@ Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data
      - two or three partial writes with overlapping strobes to one line, on resident lines, on lines that need a fill and on zero granules. At least one pair must be accepted in consecutive cycles, and the lines are checked byte by byte before and after the write-back
      - merge of back-to-back partial writes
      - rule P-24
+   * - ``stt_wr_err_victim``
+     - a stored granule is zeroed, so its zero entry is dirty in the table cache, and every write to its table sector fails. Reads of ten granules whose lines share its table-cache set push the line out, and the granule is then read three times from outside the buffer. At least one table-line write must fail, ``ERR_STATUS`` must hold code 4 with an address in the table sector. Once the error is removed, FLUSH, INVALIDATE, reads and the image check
+     - write error on a dirty victim
+     - table-cache error paths
+   * - ``stt_wr_err_clean_evict``
+     - as ``stt_wr_err_victim``, but the line is written by FLUSH with B responses 3,000 cycles late, and the competing reads push it out, clean, before its failing B. The B must not arrive before those reads are answered. Code 4, reads of the granule, then the final checks as above
+     - clean eviction between a failed write and its B
+     - table-cache error paths
+   * - ``stt_fill_err_parked``
+     - a dirty granule is written back by FLUSH with B responses 2,500 cycles late. Meanwhile its table line is pushed out and a read of the other granule of the line starts a fill with 1,500 cycles of latency that fails twice. The last B of the write-back must fall inside that fill, so the new entry waits on it. Code 5 with the table address, then the final checks as above
+     - entry write parked on a fill that fails twice
+     - table-cache error paths
 
 Results
 -------
 
-The self-check tests pass in both simulators, and deliberate faults in the stand-in (a stale read, a B on the wrong ID, a flipped data bit) are each caught by the scoreboard. Against the RTL every test runs in both configurations. The latency, bandwidth and compression targets are those of the full configuration.
+The test list runs every top-level test in the full configuration, and the random, INVALIDATE, counterexample and table-cache error tests in the small one too. The latency, bandwidth and compression targets are those of the full configuration.
 
 .. list-table::
    :header-rows: 1
@@ -267,14 +293,14 @@ The failing tests are listed as known issues in the README, each with its reason
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted. Registers start at zero in these runs, because the top-level testbench raises reset only after the first clock edge. Random initial state is covered by the simulator in ``make test``.
+``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted for lines and branches. The top-level suites start every variable that has no initial value, in the design and in the testbench, from a random value seeded by the test's seed (built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2``), as the simulator does in ``make test``. The unit suites start from zero, because the tag unit's testbench counts each injected gather error from the error flag of the previous response, whose first value is then random (``tag_gather_err`` reports one error more injected than seen).
 
-A line counts as covered when every Verilator block that contains it has run. A branch is one arm of an ``if`` or of a ``?:`` operator. The arms of a ``case`` are Verilator line blocks and so count as lines. The target is 90% of the lines and 90% of the branches in total, and the target fails with ``FAIL coverage <figure> below 90%``, where the figure is the lower of the two. A build error, a crash, a missing coverage file, an exclusion that matches nothing, or a failing test that is not listed as a known issue also fails the target. The merged data, the uncovered points (``uncovered.txt``) and annotated sources are left in ``build/coverage``.
+A line counts as covered when every Verilator block that contains it has run. A branch is one arm of an ``if`` or of a ``?:`` operator. The arms of a ``case`` are Verilator line blocks and so count as lines. The target is 90% of the lines and 90% of the branches in total, and the target fails with ``FAIL coverage <figure> below 90%``, where the figure is the lower of the two. A build error, a crash, a missing coverage file, an exclusion that matches nothing, a cover property that is never hit and not waived, or a failing test that is not listed as a known issue also fails the target. The merged data, the uncovered points (``uncovered.txt``) and annotated sources are left in ``build/coverage``.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/coverage_exclude.txt`` holds one exclusion a line, as a file pattern, a source pattern and a reason, separated by ``|``. The source pattern is a regular expression matched against the line of the coverage point, or one of two region forms: ```ifndef SYNTHESIS`` (the region up to its ```endif``) and ``function NAME`` (the function body).
+``dv/coverage_exclude.txt`` holds one exclusion a line, as a file pattern, a source pattern and a reason, separated by ``|``. The source pattern is a regular expression matched against the line of the coverage point, or one of two region forms: ```ifndef SYNTHESIS`` (the region up to its ```endif``) and ``function NAME`` (the function body). A line whose first field is ``cover`` waives a cover property instead: its second field is a pattern matched against the label (``cp_name``) and against ``module.cp_name``. A waiver that matches no unhit cover property fails the target like a stale exclusion.
 
 .. list-table::
    :header-rows: 1
@@ -360,7 +386,7 @@ The uncovered points that are worth a test are:
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of the test plan that can be seen at the ports of ``jg_top`` are SVA ``cover property`` statements in ``dv/coverage_points.sv``, which is bound into ``jg_top`` for the top-level suites of ``make coverage`` only. The others are checked by their tests alone and are not counted.
+Each cover point of the test plan is an SVA ``cover property`` labelled ``cp_<name>``. Those visible at the ports of ``jg_top`` are in ``dv/coverage_points.sv``, which is bound into ``jg_top`` for the top-level suites of ``make coverage`` only. The others are placed in the units. The coverage target reads every cover property of the design and of the testbenches from Verilator's data, wherever it sits in the hierarchy, and sums its hits over instances and runs. It prints each with its module, label, hit count and source line, and fails when one has no hit and no waiver, or when a label of ``dv/coverage_points.sv`` has no data at all. Waivers are ``cover`` lines of ``dv/coverage_exclude.txt``, each with its reason. No cover property is waived.
 
 .. list-table::
    :header-rows: 1
@@ -368,58 +394,122 @@ The cover points of the test plan that can be seen at the ports of ``jg_top`` ar
 
    * - cover property
      - test plan cover point
-     - result
+     - placed in
    * - ``cp_read_okay``, ``cp_write_okay``
      - first read and write
-     - hit
+     - ports
    * - ``cp_same_line_ar_aw``
      - same-cycle AR and AW
-     - hit
+     - ports
    * - ``cp_reads_open_64``
      - 64 reads in flight
-     - hit
+     - ports
    * - ``cp_open_96``
      - 96 outstanding
-     - hit
+     - ports
    * - ``cp_w_after_aw``
      - W after AW
-     - hit
+     - ports
    * - ``cp_partial_strobe``
      - partial strobes
-     - hit
+     - ports
    * - ``cp_illegal_long_burst``
      - long illegal burst
-     - hit
+     - ports
    * - ``cp_read_slverr``, ``cp_write_slverr``
      - disabled read and write
-     - hit
+     - ports
    * - ``cp_dram_read_slverr``, ``cp_dram_read_decerr``
      - SLVERR and DECERR
-     - hit
+     - ports
    * - ``cp_dram_write_error``, ``cp_command_error``
      - write error during growth
-     - hit
+     - ports
    * - ``cp_reset_in_traffic``, ``cp_reset_in_command``
      - reset with reads, writes and a command in flight
-     - hit
+     - ports
    * - ``cp_request_after_reset``
      - request in the first cycle after reset
-     - hit
+     - ports
    * - ``cp_flush_traffic``
      - FLUSH under traffic
-     - hit
+     - ports
    * - ``cp_invalidate_traffic``
      - INVALIDATE with reads and writes in flight
-     - hit
+     - ports
    * - ``cp_zero_traffic``
      - ZERO of each residency (beside traffic only)
-     - hit
+     - ports
    * - ``cp_zero_held_write``
      - ZERO with held writes
-     - hit
+     - ports
    * - ``cp_watermark_low``, ``cp_watermark_crit``
      - LOW, CRIT
-     - hit
+     - ports
+
+The cover points of the plan that need a unit's state are listed below with the unit whose cover property stands for them. A row gets its label when the cover property is in the unit, and until then the point is checked by its test alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - test plan cover point
+     - unit
+     - cover property
+   * - growth 1 to 4 sectors, shrink, TRIVIAL to LZ4, ZERO
+     - tag
+     - not yet placed
+   * - every corpus class, LZ4 above 768 bytes on the read path
+     - dcmp
+     - not yet placed
+   * - hit on host-written and on filled lines
+     - gbuf
+     - not yet placed
+   * - hit on the fourth chain entry, chain at its limit
+     - tag
+     - not yet placed
+   * - 32 entries busy, R stalled
+     - host_trk
+     - not yet placed
+   * - fill after partial granule write, write during write-back, hit during own write-back
+     - gbuf
+     - not yet placed
+   * - eviction under read and write hits, ZERO during eviction
+     - tag
+     - not yet placed
+   * - 32 dirty candidates
+     - gbuf
+     - not yet placed
+   * - empty victim pool
+     - gen
+     - not yet placed
+   * - poison from each source, poison in each residency, poison under a write-allocated entry
+     - gbuf, tag
+     - not yet placed
+   * - each malformed shape
+     - dcmp
+     - not yet placed
+   * - idle after decode, trivial read from DRAM
+     - dcmp, tag
+     - not yet placed
+   * - ZERO of each residency
+     - gbuf, tag
+     - not yet placed
+   * - command with a held write, read queued behind a held write
+     - ctl, host_trk
+     - not yet placed
+   * - partial spill and refill
+     - sec
+     - not yet placed
+   * - fill error with every line written, write-back pressure beside waiting merges, write-back start beside a write, merge of back-to-back partial writes, back-to-back write misses of one granule
+     - gbuf
+     - not yet placed
+   * - back-to-back misses and inserts in one set
+     - tag
+     - not yet placed
+   * - write error on a dirty victim, clean eviction between a failed write and its B, entry write parked on a fill that fails twice
+     - stt
+     - not yet placed
 
 Known issues and specification questions
 ----------------------------------------
@@ -438,6 +528,14 @@ Failing tests:
      - In the second simulator (full configuration, seed 1) the stability assertion of the line FIFO in decoder engine 0 fails at cycle 32,170, during random traffic about 8,000 cycles after the third reset: its output changed while valid and not ready. The first simulator, which starts from a random state, passes the same test.
    * - ``bw_stream`` (small configuration)
      - 0.22 beats per cycle on many IDs and 0.23 on one. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25, so the target applies to the full configuration only and the test list runs it there.
+   * - ``uc5_idle_power``
+     - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, for about 250 cycles in all. ``CLK_STATUS`` reads 0x30 or 0x70 and ``STATUS.IDLE`` 0 with nothing outstanding and no command. The same happens after the next 48 writes. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
+   * - ``stt_wr_err_victim``
+     - The write of the evicted table line fails and the zero entry is lost. The next read of the granule from outside the buffer returns the old text with OKAY, although ZERO had returned its sectors.
+   * - ``stt_wr_err_clean_evict``
+     - The line is evicted clean before its failing B, so it is not written again. The granule's entry in DRAM is still the old LZ4 entry, whose sectors were freed by ZERO and reused as a list sector, and the image check fails on it.
+   * - ``stt_fill_err_parked``
+     - The new entry of the written-back granule waits on the failing fill and is lost. DRAM keeps the old entry, whose sectors were freed and reused, and the image check fails on it.
 
 Specification questions:
 
