@@ -529,7 +529,7 @@ Failing tests:
    * - ``bw_stream`` (small configuration)
      - 0.22 beats per cycle on many IDs and 0.23 on one. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25, so the target applies to the full configuration only and the test list runs it there.
    * - ``uc5_idle_power``
-     - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, for about 250 cycles in all. ``CLK_STATUS`` reads 0x30 or 0x70 and ``STATUS.IDLE`` 0 with nothing outstanding and no command. The same happens after the next 48 writes. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
+     - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, until about 290 cycles after the last B. ``CLK_STATUS`` reads 0x30 or 0x70 and ``STATUS.IDLE`` 0 with nothing outstanding and no command. The same happens after the next 48 writes. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
    * - ``stt_wr_err_victim``
      - The write of the evicted table line fails and the zero entry is lost. The next read of the granule from outside the buffer returns the old text with OKAY, although ZERO had returned its sectors.
    * - ``stt_wr_err_clean_evict``
