@@ -1794,7 +1794,9 @@
     bit [26:0] grans[$];
     int unsigned errors;
     longint aw_at;
+    bit [29:0] line;
     g = 27'd36;
+    line = table_line(g);
     grans.push_back(g);
     table_setup(g);
     store_in_dram(grans, KindText);
@@ -1810,7 +1812,7 @@
     fork
       run_cmd(OpFlush, 400000, 1);
       begin
-        @(posedge clk iff (m_awvalid && m_awready && m_awaddr[35:6] == table_line(g)));
+        @(posedge clk iff (m_awvalid && m_awready && m_awaddr[35:6] == line));
         aw_at = cycle;
         push_table_line(g, 8'h50);
         drain(20000, "reads of competing table lines");
@@ -1844,8 +1846,10 @@
     longint scatter_at;
     longint fill_at;
     longint written_at;
+    bit [27:0] sector;
     g = 27'd40;
     other = g + 1;
+    sector = table_sector(g);
     grans.push_back(g);
     grans.push_back(other);
     table_setup(g);
@@ -1869,14 +1873,15 @@
     fork
       run_cmd(OpFlush, 400000, 1);
       begin
-        @(posedge clk iff (m_awvalid && m_awready && u_dram.in_data(m_awaddr)));
+        @(posedge clk iff (m_awvalid && m_awready && m_awaddr[35:8] >= cfg_data_first &&
+                           m_awaddr[35:8] <= cfg_data_last));
         scatter_at = cycle;
         push_table_line(g, 8'h60);
         drain(2000, "reads of competing table lines");
-        u_dram.rd_err[table_sector(g)] = RespSlverr;
+        u_dram.rd_err[sector] = RespSlverr;
         u_dram.rd_latency = 1500;
         rd_line(other, 0, 8'h61);
-        @(posedge clk iff (m_arvalid && m_arready && m_araddr[35:8] == table_sector(g)));
+        @(posedge clk iff (m_arvalid && m_arready && m_araddr[35:8] == sector));
         fill_at = cycle;
         drain(20000, "read of the failing table line");
       end
