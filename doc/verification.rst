@@ -280,11 +280,11 @@ The test list runs every top-level test in the full configuration, and the rando
    * - buffer-hit latency
      - 9 cycles (limit 12)
    * - compressed-cache hit latency, fourth chain entry included
-     - 99 cycles (limit 110)
+     - 100 cycles (limit 110)
    * - cache hit after 32 writes to distinct granules
      - 91 cycles (limit 110)
    * - read streaming, many IDs and one ID
-     - 0.773 and 0.758 beats per cycle (target 0.75)
+     - 0.788 and 0.767 beats per cycle (target 0.75)
    * - corpus stored bytes against the library
      - 136,643 against 133,630, ratio 1.023 (limit 1.10)
 
