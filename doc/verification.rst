@@ -324,7 +324,7 @@ Other ``default`` arms are not excluded. The default of ``mnt_i.op`` in ``jg_stt
 Figures
 ~~~~~~~
 
-Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The whole target took 12 minutes on 8 cores. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
+Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The whole target took 76 minutes with two jobs on a shared machine under heavy load, most of it in compiling the two top-level builds. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +346,7 @@ Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the
      - 298 of 298 (100.0%)
      - 136 of 136 (100.0%)
    * - gbuf
-     - 248 of 251 (98.8%)
+     - 250 of 251 (99.6%)
      - 206 of 206 (100.0%)
    * - gen
      - 85 of 85 (100.0%)
@@ -362,18 +362,18 @@ Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the
      - 28 of 28 (100.0%)
    * - sec
      - 199 of 203 (98.0%)
-     - 90 of 98 (91.8%)
+     - 91 of 98 (92.9%)
    * - stt
      - 245 of 246 (99.6%)
      - 135 of 140 (96.4%)
    * - tag
-     - 573 of 591 (97.0%)
-     - 396 of 406 (97.5%)
+     - 574 of 591 (97.1%)
+     - 397 of 406 (97.8%)
    * - total
-     - 2,355 of 2,381 (98.9%)
-     - 1,565 of 1,590 (98.4%)
+     - 2,358 of 2,381 (99.0%)
+     - 1,567 of 1,590 (98.6%)
 
-``jg_top`` contains only instances and continuous assignments, which carry no line or branch points. The known failures of ``dcmp_rate``, ``dcmp_review_worst`` and ``dcmp_short_sequences`` end before their coverage data is written, so they add nothing to the figures.
+``jg_top`` contains only instances and continuous assignments, which carry no line or branch points. The known failures (the three decoder rate tests, ``uc5_idle_power``, ``cex_read_behind_held_write`` and the three table-cache error tests) end before their coverage data is written, so they add nothing to the figures. Every top-level test passed from a random start except these.
 
 The uncovered points that are worth a test are:
 

@@ -328,7 +328,11 @@ def main():
 
     # every cover property of the design and the testbenches, wherever it was bound
     print(f"\n{'cover property':52} {'hits':>10}  source")
-    for (module, label), cover in sorted(covers.items(), key=lambda c: (c[1]["where"], c[0][1])):
+    def order(item):
+        path, _, line = item[1]["where"].rpartition(":")
+        return path, int(line), item[0][1]
+
+    for (module, label), cover in sorted(covers.items(), key=order):
         waiver = None if cover["count"] else waiver_of(module, label, waivers)
         state = "" if cover["count"] else (f"waived: {waiver['reason']}" if waiver else "NOT HIT")
         print(f"{module + '.' + label:52} {cover['count']:10}  {cover['where']} {state}")
