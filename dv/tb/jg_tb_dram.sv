@@ -66,8 +66,10 @@ module jg_tb_dram (
   int unsigned wr_beats = 0;
   int unsigned rd_beats_data = 0;
   int unsigned rd_beats_table = 0;
+  int unsigned wr_beats_data = 0;
   int unsigned rd_errs_sent = 0;
   int unsigned wr_errs_sent = 0;
+  int unsigned wr_errs_answered = 0;
   int unsigned wr_to_sector[bit [27:0]];
   int protocol_errors = 0;
   string protocol_msg = "";
@@ -181,6 +183,7 @@ module jg_tb_dram (
     if (wr_to_sector.exists(addr[35:8])) wr_to_sector[addr[35:8]]++;
     else wr_to_sector[addr[35:8]] = 1;
     wr_beats++;
+    if (in_data(addr)) wr_beats_data++;
     aw_q[k].beats_done++;
     if (last != (aw_q[k].beats_done == aw_q[k].beats))
       proto_err($sformatf("wlast %0d on beat %0d of %0d", last, aw_q[k].beats_done, aw_q[k].beats));
@@ -303,6 +306,7 @@ module jg_tb_dram (
 
       // write responses
       if (bvalid && bready) begin
+        if (bresp != 0) wr_errs_answered++;
         void'(b_q.pop_front());
       end
       if (!(bvalid && !bready)) begin
