@@ -288,7 +288,7 @@ The test list runs every top-level test in the full configuration, and the rando
    * - corpus stored bytes against the library
      - 136,643 against 133,630, ratio 1.023 (limit 1.10)
 
-The failing tests are listed as known issues in the README, each with its reason. ``cex_read_behind_held_write`` fails because INVALIDATE and FORMAT wait for every outstanding read, while the interface specification (Maintenance beside host traffic) exempts reads of a line that a write held on sectors precedes.
+The failing tests are listed as known issues in the README, each with its reason.
 
 Coverage
 --------
@@ -373,7 +373,7 @@ Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the
      - 2,358 of 2,381 (99.0%)
      - 1,567 of 1,590 (98.6%)
 
-``jg_top`` contains only instances and continuous assignments, which carry no line or branch points. The known failures (the three decoder rate tests, ``uc5_idle_power``, ``cex_read_behind_held_write`` and the three table-cache error tests) end before their coverage data is written, so they add nothing to the figures. Every top-level test passed from a random start except these.
+``jg_top`` contains only instances and continuous assignments, which carry no line or branch points.
 
 The uncovered points that are worth a test are:
 
@@ -386,14 +386,18 @@ The uncovered points that are worth a test are:
 Cover points
 ~~~~~~~~~~~~
 
-Each cover point of the test plan is an SVA ``cover property`` labelled ``cp_<name>``. Those visible at the ports of ``jg_top`` are in ``dv/coverage_points.sv``, which is bound into ``jg_top`` for the top-level suites of ``make coverage`` only. The others are placed in the units. The coverage target reads every cover property of the design and of the testbenches from Verilator's data, wherever it sits in the hierarchy, and sums its hits over instances and runs. It prints each with its module, label, hit count and source line, and fails when one has no hit and no waiver, or when a label of ``dv/coverage_points.sv`` has no data at all. Waivers are ``cover`` lines of ``dv/coverage_exclude.txt``, each with its reason. No cover property is waived.
+Cover points are SVA ``cover property`` statements labelled ``cp_<name>``. Those visible at the ports of ``jg_top`` are in ``dv/coverage_points.sv``, which is bound into ``jg_top`` for the top-level suites of ``make coverage`` only. The others are placed in the unit module that holds their signals, inside its ```ifndef SYNTHESIS`` region.
+
+``make coverage`` counts every cover property of the design and of the testbenches from Verilator's data, and it fails when one is never hit unless it is listed with a reason in ``dv/coverage_exclude.txt``. Hits are summed over instances and runs, wherever the property sits in the hierarchy. The target prints each cover property with its module, label, hit count and source line, and it also fails when a label of ``dv/coverage_points.sv`` has no data at all. The labels ``cp_watermark_low`` and ``cp_watermark_crit`` exist both in ``jg_cov_points`` at the ports and in ``jg_sec``, and the report tells them apart by module. No cover property is waived.
+
+The table lists the port cover properties first, then the unit cover properties of the test plan in the order of the Tests table. A plan point that no cover property stands for is checked by its test alone, and its row says so. The rows from ``cp_raw_decision`` on hold the cover points of the unit chapters that the top-level test plan does not list.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 50 20
 
    * - cover property
-     - test plan cover point
+     - cover point
      - placed in
    * - ``cp_read_okay``, ``cp_write_okay``
      - first read and write
@@ -446,70 +450,267 @@ Each cover point of the test plan is an SVA ``cover property`` labelled ``cp_<na
    * - ``cp_watermark_low``, ``cp_watermark_crit``
      - LOW, CRIT
      - ports
-
-The cover points of the plan that need a unit's state are listed below with the unit whose cover property stands for them. A row gets its label when the cover property is in the unit, and until then the point is checked by its test alone.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 20 35
-
-   * - test plan cover point
-     - unit
-     - cover property
-   * - growth 1 to 4 sectors, shrink, TRIVIAL to LZ4, ZERO
-     - tag
-     - not yet placed
-   * - every corpus class, LZ4 above 768 bytes on the read path
-     - dcmp
-     - not yet placed
-   * - hit on host-written and on filled lines
-     - gbuf
-     - not yet placed
-   * - hit on the fourth chain entry, chain at its limit
-     - tag
-     - not yet placed
-   * - 32 entries busy, R stalled
-     - host_trk
-     - not yet placed
-   * - fill after partial granule write, write during write-back, hit during own write-back
-     - gbuf
-     - not yet placed
-   * - eviction under read and write hits, ZERO during eviction
-     - tag
-     - not yet placed
-   * - 32 dirty candidates
-     - gbuf
-     - not yet placed
-   * - empty victim pool
-     - gen
-     - not yet placed
-   * - poison from each source, poison in each residency, poison under a write-allocated entry
-     - gbuf, tag
-     - not yet placed
-   * - each malformed shape
-     - dcmp
-     - not yet placed
-   * - idle after decode, trivial read from DRAM
-     - dcmp, tag
-     - not yet placed
-   * - ZERO of each residency
-     - gbuf, tag
-     - not yet placed
-   * - command with a held write, read queued behind a held write
-     - ctl, host_trk
-     - not yet placed
-   * - partial spill and refill
-     - sec
-     - not yet placed
-   * - fill error with every line written, write-back pressure beside waiting merges, write-back start beside a write, merge of back-to-back partial writes, back-to-back write misses of one granule
-     - gbuf
-     - not yet placed
-   * - back-to-back misses and inserts in one set
-     - tag
-     - not yet placed
-   * - write error on a dirty victim, clean eviction between a failed write and its B, entry write parked on a fill that fails twice
-     - stt
-     - not yet placed
+   * - none
+     - growth 1 to 4 sectors, shrink
+     - checked by test ``uc1_directed`` only
+   * - ``cp_result_trivial``, ``cp_result_zero``
+     - TRIVIAL to LZ4, ZERO
+     - ``jg_cmp_pack``
+   * - ``cp_pass_trivial``, ``cp_pass_zero``
+     - TRIVIAL to LZ4, ZERO
+     - ``jg_cmp``
+   * - ``cp_same_cycle_line``
+     - same-cycle AR and AW
+     - ``jg_host_trk_rd``
+   * - ``cp_partial_strobe_merge``
+     - partial strobes
+     - ``jg_gbuf_commit``
+   * - ``cp_result_lz4``, ``cp_result_raw``
+     - every corpus class
+     - ``jg_cmp_pack``
+   * - none
+     - LZ4 above 768 bytes on the read path
+     - checked by test ``uc2_corpus`` only
+   * - none
+     - hit on host-written and on filled lines
+     - checked by test ``lat_gbuf_hit`` only
+   * - ``cp_hit_fourth_chain_entry``
+     - hit on the fourth chain entry (also in ``dr13``)
+     - ``jg_tag_lookup``
+   * - none
+     - illegal and legal requests on one ID
+     - checked by test ``illegal_req`` only
+   * - ``cp_gather_error``, ``cp_gather_beat_dropped``
+     - SLVERR and DECERR
+     - ``jg_mem_gather``
+   * - ``cp_fill_error_poisons``, ``cp_fill_error_drops``
+     - full and partial write, poison from each source
+     - ``jg_gbuf``
+   * - ``cp_block_error``
+     - each malformed shape
+     - ``jg_dcmp_parse``
+   * - ``cp_error_drain``, ``cp_job_refused``
+     - each malformed shape
+     - ``jg_dcmp_engine``
+   * - ``cp_watermark_low``, ``cp_watermark_crit``
+     - LOW, CRIT
+     - ``jg_sec``
+   * - ``cp_irq_low``, ``cp_irq_crit``
+     - LOW, CRIT
+     - ``jg_ctl``
+   * - ``cp_claim_refused``
+     - held write
+     - ``jg_sec``
+   * - none
+     - idle after each command, after decode and after traffic, trivial read from DRAM
+     - checked by test ``uc5_idle_power`` only
+   * - none
+     - ZERO of each residency
+     - checked by test ``zero_range`` only
+   * - ``cp_drain_wait``
+     - INVALIDATE with reads and writes in flight
+     - ``jg_ctl_mnt``
+   * - ``cp_half_busy_r_stalled``
+     - 32 entries busy, R stalled
+     - ``jg_host_trk_rd``
+   * - ``cp_fill_after_partial_write``
+     - fill after partial granule write
+     - ``jg_gbuf_fill``
+   * - ``cp_chain_limit_eviction``
+     - chain at its limit
+     - ``jg_tag_lookup``
+   * - ``cp_victim_pool_hit``
+     - eviction under read and write hits
+     - ``jg_gen``
+   * - ``cp_dirty_max_reached``
+     - 32 dirty candidates, write-back pressure beside waiting merges
+     - ``jg_gbuf_state``
+   * - ``cp_sweep_on_empty_scan``
+     - empty victim pool
+     - ``jg_gen``
+   * - ``cp_write_during_write_back``
+     - write during write-back, write-back start beside a write
+     - ``jg_gbuf``
+   * - none
+     - ZERO during eviction
+     - checked by test ``dr15`` only
+   * - ``cp_hit_during_own_write_back``
+     - hit during own write-back
+     - ``jg_gbuf``
+   * - ``cp_drain_held_write``
+     - command with a held write
+     - ``jg_ctl_mnt``
+   * - ``cp_spill_partial``, ``cp_refill``
+     - partial spill and refill
+     - ``jg_sec``
+   * - ``cp_mnt_err``
+     - write error during growth
+     - ``jg_ctl_mnt``
+   * - none
+     - poison in each residency
+     - checked by test ``rev2_6`` only
+   * - ``cp_read_parked``
+     - read queued behind a held write
+     - ``jg_host_trk_rd``
+   * - none
+     - fill error with every line written
+     - checked by test ``cex_fill_error_after_rewrite`` only
+   * - none
+     - poison under a write-allocated entry
+     - checked by test ``cex_poison_then_full_write`` only
+   * - none
+     - back-to-back misses and inserts in one set
+     - checked by test ``cex_tag_same_set_misses`` only
+   * - none
+     - back-to-back write misses of one granule
+     - checked by test ``cex_same_granule_writes`` only
+   * - ``cp_partial_merges_back_to_back``
+     - merge of back-to-back partial writes
+     - ``jg_gbuf_commit``
+   * - ``cp_victim_written_in_place``, ``cp_write_error_line_kept``
+     - write error on a dirty victim
+     - ``jg_stt_lookup``
+   * - ``cp_install_waits_for_write``
+     - clean eviction between a failed write and its B
+     - ``jg_stt_lookup``
+   * - ``cp_fill_give_up_write_kept``
+     - entry write parked on a fill that fails twice
+     - ``jg_stt_lookup``
+   * - ``cp_raw_decision``
+     - RAW above 768 bytes
+     - ``jg_cmp_sel``
+   * - ``cp_raw_after_sequences``
+     - RAW above 768 bytes
+     - ``jg_cmp_pack``
+   * - ``cp_skip_to_last``
+     - RAW above 768 bytes
+     - ``jg_cmp_eng``
+   * - ``cp_lz4_near_limit``
+     - LZ4 close to 768 bytes
+     - ``jg_cmp_pack``
+   * - ``cp_long_match_to_end``
+     - end-of-block rules
+     - ``jg_cmp_sel``
+   * - ``cp_raw_write_stall``, ``cp_finish_stall``, ``cp_no_free_buffer``
+     - stalls of the packer
+     - ``jg_cmp_pack``
+   * - ``cp_record_merge``, ``cp_record_full``
+     - packer under load
+     - ``jg_cmp_sel``
+   * - ``cp_four_sequences``
+     - packer under load
+     - ``jg_cmp_pack``
+   * - ``cp_hash_credit_stall``
+     - packer under load
+     - ``jg_cmp_eng``
+   * - ``cp_engine_busy``, ``cp_insert_stall``, ``cp_insert_order_wait``
+     - insert and job port stalls
+     - ``jg_cmp``
+   * - ``cp_insert_held``
+     - insert and job port stalls
+     - ``jg_cmp_eng``
+   * - ``cp_cmd_flush``, ``cp_cmd_invalidate``, ``cp_cmd_zero``, ``cp_cmd_format``
+     - each maintenance command
+     - ``jg_ctl_mnt``
+   * - ``cp_cmd_empty_range``
+     - ZERO or FORMAT of an empty range
+     - ``jg_ctl_mnt``
+   * - ``cp_done_in_handshake``
+     - unit done in the handshake cycle
+     - ``jg_ctl_mnt``
+   * - ``cp_cmd_refused``
+     - ``CMD`` write while a command runs
+     - ``jg_ctl``
+   * - ``cp_irq_err_more``, ``cp_irq_mnt_done``
+     - errors with ``MORE``, and ``MNT_DONE``
+     - ``jg_ctl``
+   * - ``cp_irq_set_and_clear``, ``cp_irq_raised``
+     - an event in the cycle of a W1C write, and the interrupt raised
+     - ``jg_ctl``
+   * - ``cp_overlap_match``
+     - back-reference that overlaps its own output
+     - ``jg_dcmp_parse``
+   * - ``cp_match_start_limit``, ``cp_match_end_limit``
+     - match near the end of a block
+     - ``jg_dcmp_parse``
+   * - ``cp_lit_extension``, ``cp_lit_extension_255``, ``cp_match_extension``, ``cp_split_literals``, ``cp_window_jump``
+     - extended literal and match lengths, long literal runs
+     - ``jg_dcmp_parse``
+   * - ``cp_overlap_in_word``, ``cp_five_sequences``
+     - overlap inside one output word, five sequences in one word
+     - ``jg_dcmp_copy``
+   * - ``cp_raw_copy``, ``cp_job_overlap``
+     - RAW copy of a whole granule, copy stage handed from one job to the next
+     - ``jg_dcmp_engine``
+   * - ``cp_same_id_chain``, ``cp_same_id_tail_done``
+     - same-ID chain, and a link to a tail that finishes in the allocation cycle
+     - ``jg_host_trk_rd``
+   * - ``cp_read_behind_write``, ``cp_chain_behind_write``
+     - reads chained behind writes on one ID
+     - ``jg_host_trk_rd``
+   * - ``cp_write_blocked``
+     - write behind a read of its line
+     - ``jg_host_trk_rd``
+   * - ``cp_issue_backlog``, ``cp_late_before_queue``
+     - reads waiting to issue
+     - ``jg_host_trk_rd``
+   * - ``cp_bypass``
+     - response next in ID order sent past its slot
+     - ``jg_host_trk_rd``
+   * - ``cp_same_line_writes``
+     - write behind a write of its line
+     - ``jg_host_trk_wr``
+   * - ``cp_response_before_older``
+     - write response before that of an older write to the line
+     - ``jg_host_trk_wr``
+   * - ``cp_w_before_aw``, ``cp_queue_full``
+     - W before AW, 32 writes outstanding
+     - ``jg_host_trk_wr``
+   * - ``cp_read_waits_on_write``, ``cp_write_waits_on_read``
+     - sector hazard in each direction
+     - ``jg_mem``
+   * - ``cp_write_loses_same_sector``
+     - AR and AW picking one sector in a cycle
+     - ``jg_mem_wr``
+   * - ``cp_sub_block_pool_empty``, ``cp_sub_block_from_list``
+     - every sub-block allocated, a returned sub-block allocated again
+     - ``jg_sba_pool``
+   * - ``cp_spill``, ``cp_patch``, ``cp_bump_alloc``
+     - spill of a full return buffer, listed offer struck out of its list sector, allocation from the untouched range
+     - ``jg_sec``
+   * - ``cp_list_read_error``, ``cp_list_write_error``, ``cp_list_loss``
+     - list read and write errors, and the listed sectors lost by them
+     - ``jg_sec``
+   * - ``cp_write_error_drop``
+     - recovery after a list write error
+     - ``jg_sec_list``
+   * - ``cp_spill_source_stall``, ``cp_spill_write_stall``, ``cp_refill_read_stall``, ``cp_refill_pool_stall``
+     - stalls of the spill and of the refill
+     - ``jg_sec_list``
+   * - ``cp_misses_outstanding``
+     - ``Cfg.SttMissMax`` line misses outstanding
+     - ``jg_stt_mshr``
+   * - ``cp_forward_last``, ``cp_forward_second``
+     - tag row forwarded from the last and from the second last tag write
+     - ``jg_stt_lookup``
+   * - ``cp_install_present``
+     - install of a line already present
+     - ``jg_stt_lookup``
+   * - ``cp_write_give_up``
+     - line given up after repeated write errors
+     - ``jg_stt_lookup``
+   * - ``cp_scan_waits_pipeline``
+     - maintenance scan waiting for a busy pipeline
+     - ``jg_stt_maint``
+   * - ``cp_unit_spill``
+     - ``UnitSpill`` reaching the table cache
+     - ``jg_stt_maint``
+   * - ``cp_busy_tag_wait``
+     - fill, allocation or insert waiting on a busy tag
+     - ``jg_tag_lookup``
+   * - ``cp_insert_under_eviction``
+     - insert into a tag under eviction
+     - ``jg_tag``
 
 Known issues and specification questions
 ----------------------------------------
