@@ -38,7 +38,7 @@ Ports
 Jobs and clocks
 ---------------
 
-A job goes to the lowest-numbered empty engine, and to the lowest-numbered engine that can take a second job when none is empty. An engine can take a second job when the one it holds has issued all its reads and has found no error so far, and, for LZ4, when its copy has passed word 52 of 64. The new job then goes to the other bank of the input buffer. A second job taken earlier would wait long for the copy, while an engine about to empty would serve it sooner, which matters when the host streams one ID. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
+A job goes to the lowest-numbered empty engine, and to the lowest-numbered engine that can take a second job when none is empty. An engine can take a second job when the one it holds has issued all its reads and has found no error so far, and, for LZ4, when its copy has passed word 56 of 64. The new job then goes to the other bank of the input buffer. A second job taken earlier would wait long for the copy, while an engine about to empty would serve it sooner, which matters when the host streams one ID. Once a job has waited 6 cycles, the engines are taken to be saturated, and until no job is waiting a job may also go to an engine whose copy has passed word 16. This keeps four engines at 64 cycles per granule when jobs queue up, as they do when the host streams many IDs. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
 
 Every output that leaves the unit comes from a flop. The engines' acceptance is registered, so ``job_ready_o`` and the choice of engine are one cycle behind it, which costs nothing when jobs queue because acceptance only changes through a start. Lines and completions leave through register slices, and ``clk_en_o`` is registered.
 
@@ -308,4 +308,4 @@ Limitations
 * Before repair, full-size synthesis misses the 2.5 ns clock by 152 ps on the unit (see Synthesis), although the layout estimate meets it. The unit has not been laid out.
 * The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
-* A second job waits in an engine until the copy of the first has passed word 52, so a host that streams one ID is served by empty engines first.
+* A second job waits in an engine until the copy of the first has passed word 56, or word 16 once jobs have queued for 6 cycles, so a host that streams one ID is served by empty engines first. Both thresholds were set by the streaming test (bw_stream) on one ID and on many.

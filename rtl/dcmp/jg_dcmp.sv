@@ -47,6 +47,8 @@ module jg_dcmp #(
   logic      [NumEng-1:0] busy;
   logic      [NumEng-1:0] ready_next;
   logic      [NumEng-1:0] empty_next;
+  logic      [NumEng-1:0] early_next;
+  logic      [NumEng-1:0] early_q;
   logic      [NumEng-1:0] empty_q;
   logic      [NumEng-1:0] line_last;
   logic      [NumEng-1:0] free_q;
@@ -80,9 +82,28 @@ module jg_dcmp #(
   // first, because a second job waits for the copy of the first.
   logic job_ready_q;
 
+  // Jobs kept waiting while every engine is deep in its copy mean the engines are saturated, so
+  // from then on, until the job queue runs dry, a job may also go to an engine early in its
+  // copy. A lone job waits for an engine near its end instead, which serves it sooner.
+  localparam int unsigned PatienceCycles = 6;
+  localparam int unsigned WaitW = $clog2(PatienceCycles + 1);
+
+  logic [WaitW-1:0] wait_q;
+  logic [WaitW-1:0] wait_next;
+  logic             impatient_q;
+
+  always_comb begin
+    wait_next = wait_q;
+    if (!job_valid_i) begin
+      wait_next = '0;
+    end else if (wait_q != WaitW'(PatienceCycles)) begin
+      wait_next = wait_q + WaitW'(1);
+    end
+  end
+
   always_comb begin
     logic [NumEng-1:0] pick;
-    pick  = (empty_q != '0) ? empty_q : free_q;
+    pick  = (empty_q != '0) ? empty_q : (free_q != '0) ? free_q : impatient_q ? early_q : '0;
     start = '0;
     for (int e = NumEng - 1; e >= 0; e--) begin
       if (pick[e]) begin
@@ -96,11 +117,17 @@ module jg_dcmp #(
     if (!rst_ni) begin
       free_q      <= '0;
       empty_q     <= '0;
+      early_q     <= '0;
+      wait_q      <= '0;
+      impatient_q <= 1'b0;
       job_ready_q <= 1'b0;
     end else begin
       free_q      <= ready_next;
       empty_q     <= empty_next;
-      job_ready_q <= |ready_next;
+      early_q     <= early_next;
+      wait_q      <= wait_next;
+      impatient_q <= wait_next == WaitW'(PatienceCycles);
+      job_ready_q <= (|ready_next) || ((|early_next) && (wait_next == WaitW'(PatienceCycles)));
     end
   end
 
@@ -133,6 +160,7 @@ module jg_dcmp #(
         .busy_o(busy[e]),
         .ready_next_o(ready_next[e]),
         .empty_next_o(empty_next[e]),
+        .early_next_o(early_next[e]),
         .line_held_i(line_held[e]),
         .line_last_i(line_last[e]),
         .req_valid_o(req_valid[e]),
@@ -233,7 +261,7 @@ module jg_dcmp #(
   line_slot_t              line_in;
   line_slot_t              line_out;
   logic                    line_accept;
-  logic       [ HeldW-1:0] held_q      [NumEng];
+  logic       [ HeldW-1:0] held_q          [NumEng];
 
   jg_rr_arb #(
       .N(NumEng)
@@ -347,16 +375,19 @@ module jg_dcmp #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[e] <= HeldW'(2));
   end
   a_ready_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ready_o |-> free_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_ready_o |-> (free_q != '0) || (impatient_q && (early_q != '0)));
   a_rsp_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> track_valid);
   a_rsp_to_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sba_rd_rsp_valid_i |-> busy[eng_of(track_idx)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> busy[eng_of(
+      track_idx
+  )]);
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
   a_start_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (start & ~free_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (start & ~(free_q | (impatient_q ? early_q : '0))) == '0);
   a_track_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_count <= TrackCountW'(TrackDepth));
 `endif

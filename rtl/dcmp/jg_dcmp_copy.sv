@@ -9,6 +9,7 @@ module jg_dcmp_copy
     output logic                               job_take_o,
     output logic                               bank_o,
     output logic                               late_o,
+    output logic                               early_o,
     input  logic                               abort_i,
     input  logic [          CopySeqs-1:0]      head_valid_i,
     input  seq_t [          CopySeqs-1:0]      head_i,
@@ -29,7 +30,8 @@ module jg_dcmp_copy
   localparam int unsigned PopW = $clog2(CopySeqs + 1);
   localparam int unsigned PortW = $clog2(CopySeqs);
   localparam int unsigned LinkRounds = $clog2(WordBytes);
-  localparam int unsigned LateWord = 52;
+  localparam int unsigned LateWord = 56;
+  localparam int unsigned EarlyWord = 16;
 
   typedef enum logic [1:0] {
     SrcLit  = 2'd0,
@@ -45,33 +47,33 @@ module jg_dcmp_copy
   typedef logic [WordBytes-1:0][7:0] word_t;
 
   // copy front
-  logic                        active_q;
-  logic                        bank_q;
-  logic        [          6:0] word_q;
+  logic                  active_q;
+  logic                  bank_q;
+  logic  [          6:0] word_q;
 
-  logic        [         10:0] word_base;
-  logic        [ CopySeqs-1:0] end_here;
-  logic        [ CopySeqs-1:0] match_here;
-  logic        [ CopySeqs-1:0] match_after;
-  logic        [ CopySeqs-1:0] lit_first;
-  logic        [ CopySeqs-1:0] match_later;
-  logic        [         10:0] lit_base    [ CopySeqs];
-  logic        [          9:0] match_src   [ CopySeqs];
-  logic        [ CopySeqs-1:0] in_word;
-  logic        [ CopySeqs-1:0] reach;
-  logic        [ CopySeqs-1:0] done_seq;
-  logic        [ CopySeqs-1:0] lit_wait;
-  logic                        covered;
-  logic        [     PopW-1:0] pop_count;
-  logic        [     PopW-1:0] byte_seq    [WordBytes];
-  logic        [          9:0] byte_addr   [WordBytes];
-  logic        [WordBytes-1:0] byte_lit;
-  logic        [WordBytes-1:0] byte_fwd;
-  logic        [          3:0] link_first  [WordBytes];
-  desc_t                       desc        [WordBytes];
-  logic        [          3:0] lit_line;
-  logic                        lit_ok;
-  logic                        go;
+  logic  [         10:0] word_base;
+  logic  [ CopySeqs-1:0] end_here;
+  logic  [ CopySeqs-1:0] match_here;
+  logic  [ CopySeqs-1:0] match_after;
+  logic  [ CopySeqs-1:0] lit_first;
+  logic  [ CopySeqs-1:0] match_later;
+  logic  [         10:0] lit_base    [ CopySeqs];
+  logic  [          9:0] match_src   [ CopySeqs];
+  logic  [ CopySeqs-1:0] in_word;
+  logic  [ CopySeqs-1:0] reach;
+  logic  [ CopySeqs-1:0] done_seq;
+  logic  [ CopySeqs-1:0] lit_wait;
+  logic                  covered;
+  logic  [     PopW-1:0] pop_count;
+  logic  [     PopW-1:0] byte_seq    [WordBytes];
+  logic  [          9:0] byte_addr   [WordBytes];
+  logic  [WordBytes-1:0] byte_lit;
+  logic  [WordBytes-1:0] byte_fwd;
+  logic  [          3:0] link_first  [WordBytes];
+  desc_t                 desc        [WordBytes];
+  logic  [          3:0] lit_line;
+  logic                  lit_ok;
+  logic                  go;
 
   assign word_base = {word_q, 4'b0};
 
@@ -202,26 +204,27 @@ module jg_dcmp_copy
     end
   end
 
-  assign bank_o = bank_q;
-  assign late_o = active_q && (word_q >= 7'(LateWord));
+  assign bank_o  = bank_q;
+  assign late_o  = active_q && (word_q >= 7'(LateWord));
+  assign early_o = active_q && (word_q >= 7'(EarlyWord));
 
   // copy back
   logic                        c2_valid_q;
   logic  [       WordIdxW-1:0] c2_word_q;
-  desc_t                       c2_desc_q  [WordBytes];
-  logic  [                3:0] c2_link_q  [WordBytes];
-  logic  [                3:0] link       [WordBytes];
-  logic  [                5:0] c2_row_q   [ CopySeqs];
-  logic  [                5:0] c2_row1_q  [ CopySeqs];
-  logic  [WordBytes-1:0]       c2_roll_q  [ CopySeqs];
+  desc_t                       c2_desc_q   [WordBytes];
+  logic  [                3:0] c2_link_q   [WordBytes];
+  logic  [                3:0] link        [WordBytes];
+  logic  [                5:0] c2_row_q    [ CopySeqs];
+  logic  [                5:0] c2_row1_q   [ CopySeqs];
+  logic  [      WordBytes-1:0] c2_roll_q   [ CopySeqs];
   logic  [                3:0] c2_line_q;
   logic                        c2_bank_q;
   logic                        done_q;
   logic                        done_bank_q;
   // history in flops, because every match slot reads its own row in each bank
   word_t [WordsPerGranule-1:0] hist_q;
-  word_t                       line_q     [        3];
-  word_t                       port_data  [ CopySeqs];
+  word_t                       line_q      [        3];
+  word_t                       port_data   [ CopySeqs];
   word_t                       out_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,11 +243,11 @@ module jg_dcmp_copy
   // loaded in every cycle, because the back step only uses them under c2_valid_q and the stall
   // condition is late
   always_ff @(posedge clk_i) begin
-    c2_word_q <= word_q[5:0];
-    c2_desc_q <= desc;
-    c2_link_q <= link_first;
-    c2_line_q <= lit_line;
-    c2_bank_q <= bank_q;
+    c2_word_q   <= word_q[5:0];
+    c2_desc_q   <= desc;
+    c2_link_q   <= link_first;
+    c2_line_q   <= lit_line;
+    c2_bank_q   <= bank_q;
     done_bank_q <= c2_bank_q;
     for (int i = 0; i < CopySeqs; i++) begin
       c2_row_q[i]  <= match_src[i][9:4];

@@ -11,6 +11,7 @@ module jg_dcmp_engine #(
     output logic             busy_o,
     output logic             ready_next_o,
     output logic             empty_next_o,
+    output logic             early_next_o,
     input  logic             line_held_i,
     input  logic             line_last_i,
     output logic             req_valid_o,
@@ -53,42 +54,42 @@ module jg_dcmp_engine #(
     logic [4:0] lines_total;
   } slot_t;
 
-  slot_t                                  slot_q        [Banks];
-  logic       [Banks-1:0]                 slot_busy_q;
-  logic       [Banks-1:0]                 slot_err_q;
-  logic       [Banks-1:0]                 handed_q;
-  logic       [Banks-1:0]                 copied_q;
-  logic       [    4:0]                   req_count_q   [Banks];
-  logic       [    4:0]                   rsp_count_q   [Banks];
-  logic                                   front_q;
-  logic                                   back_q;
-  logic       [    4:0]                   raw_count_q;
-  logic       [    1:0]                   lasts_q;
-  logic                                   done_valid_q;
-  done_t                                  done_q;
+  slot_t                                       slot_q          [Banks];
+  logic       [Banks-1:0]                      slot_busy_q;
+  logic       [Banks-1:0]                      slot_err_q;
+  logic       [Banks-1:0]                      handed_q;
+  logic       [Banks-1:0]                      copied_q;
+  logic       [      4:0]                      req_count_q     [Banks];
+  logic       [      4:0]                      rsp_count_q     [Banks];
+  logic                                        front_q;
+  logic                                        back_q;
+  logic       [      4:0]                      raw_count_q;
+  logic       [      1:0]                      lasts_q;
+  logic                                        done_valid_q;
+  done_t                                       done_q;
 
   // the whole block is kept in flops, so the parser and the copy stage read any two lines at once
   line_data_t [Banks-1:0][LinesPerGranule-1:0] inbuf_q;
 
-  logic                                   job_lz4;
-  logic                                   job_bad;
-  logic                                   start_bank;
-  logic                                   parse_start;
-  logic                                   parse_done;
-  logic                                   parse_err;
-  logic                                   front_done;
-  logic                                   front_err;
-  logic                                   parse_bank_q;
-  logic       [Banks-1:0]                 parse_started_q;
-  logic                                   parse_bank;
-  logic                                   parse_err_here;
-  logic                                   accept;
-  logic                                   rsp_bank;
-  logic                                   back_fail;
-  logic                                   back_ok;
-  logic                                   back_drained;
-  logic                                   finish;
-  logic                                   seq_clear;
+  logic                                        job_lz4;
+  logic                                        job_bad;
+  logic                                        start_bank;
+  logic                                        parse_start;
+  logic                                        parse_done;
+  logic                                        parse_err;
+  logic                                        front_done;
+  logic                                        front_err;
+  logic                                        parse_bank_q;
+  logic       [Banks-1:0]                      parse_started_q;
+  logic                                        parse_bank;
+  logic                                        parse_err_here;
+  logic                                        accept;
+  logic                                        rsp_bank;
+  logic                                        back_fail;
+  logic                                        back_ok;
+  logic                                        back_drained;
+  logic                                        finish;
+  logic                                        seq_clear;
 
   // job checks
   always_comb begin
@@ -104,7 +105,7 @@ module jg_dcmp_engine #(
   end
 
   // a new job takes the free bank, the back bank when the engine is empty
-  assign start_bank  = (slot_busy_q == '0) ? back_q : !front_q;
+  assign start_bank = (slot_busy_q == '0) ? back_q : !front_q;
   // The parser takes the LZ4 jobs in order. A job started on an empty engine is parsed from its
   // first cycle, and a job loaded behind another one waits until that parse has ended.
   logic parse_active;
@@ -159,22 +160,30 @@ module jg_dcmp_engine #(
 
   assign parse_err_here = parse_err && parse_started_q[parse_bank_q] && slot_busy_q[parse_bank_q];
 
-  // The front is done once every read is issued and, for LZ4, its copy has passed word 40, so
+  // The front is done once every read is issued and, for LZ4, its copy has passed word 56, so
   // the next job can load into the other bank. A job taken earlier would wait long for the copy,
   // where an engine about to empty would serve it sooner.
   logic copy_late;
+  logic copy_early;
+  logic front_done_early;
   logic copy_front_bank;
 
-  assign front_err  = slot_err_q[front_q] || (parse_err_here && (parse_bank_q == front_q));
+  assign front_err = slot_err_q[front_q] || (parse_err_here && (parse_bank_q == front_q));
   assign front_done = (req_count_q[front_q] == slot_q[front_q].lines_total) && !front_err &&
                       (!slot_q[front_q].lz4 || slot_q[front_q].bad ||
                        (copy_late && (copy_front_bank == front_q)));
 
   // Acceptance only turns true through state, and false through a start or a parse error of the
   // front job, so a ready registered from this cycle's value still finds a free bank in the next.
-  assign accept       = (slot_busy_q == '0) || ((slot_busy_q != '1) && front_done);
+  assign accept = (slot_busy_q == '0) || ((slot_busy_q != '1) && front_done);
   assign ready_next_o = accept && !start_i;
   assign empty_next_o = (slot_busy_q == '0) && !start_i;
+
+  // a job that has waited may also take the second bank of an engine early in its copy
+  assign front_done_early = (req_count_q[front_q] == slot_q[front_q].lines_total) && !front_err &&
+                            (!slot_q[front_q].lz4 || slot_q[front_q].bad ||
+                             (copy_early && (copy_front_bank == front_q)));
+  assign early_next_o = ((slot_busy_q == '0) || ((slot_busy_q != '1) && front_done_early)) && !start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,7 +350,7 @@ module jg_dcmp_engine #(
   logic [LineCountW-1:0]      line_count;
 
   // nothing is handed over while a failed back job waits to end, because its end clears the copy
-  logic [Banks-1:0] copyable;
+  logic [     Banks-1:0]      copyable;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
@@ -380,8 +389,8 @@ module jg_dcmp_engine #(
   // the error of a job stops its copy in the cycle its bad sequence is queued
   assign copy_abort = slot_err_q[copy_front_bank] ||
                       (parse_err_here && (copy_front_bank == parse_bank_q));
-  assign lit_win    = {inbuf_q[lit_bank][lit_line+4'd1], inbuf_q[lit_bank][lit_line]};
-  assign line_room  = (line_count + LineCountW'(copy_line_valid)) < LineCountW'(LineDepth);
+  assign lit_win = {inbuf_q[lit_bank][lit_line+4'd1], inbuf_q[lit_bank][lit_line]};
+  assign line_room = (line_count + LineCountW'(copy_line_valid)) < LineCountW'(LineDepth);
 
   jg_dcmp_copy u_copy (
       .clk_i(clk_i),
@@ -392,6 +401,7 @@ module jg_dcmp_engine #(
       .job_take_o(copy_take),
       .bank_o(copy_front_bank),
       .late_o(copy_late),
+      .early_o(copy_early),
       .abort_i(copy_abort),
       .head_valid_i(head_valid),
       .head_i(head),
