@@ -18,20 +18,26 @@ Synthesis and layout read the same constraints, ``syn/jg_top.sdc``. ASAP7 librar
    * - clock period
      - 2500 ps
      - ``clk_i``
-   * - clock uncertainty
+   * - clock uncertainty, setup
      - 50 ps
-     - setup and hold
+     - ``clk_i``
+   * - clock uncertainty, hold
+     - 20 ps
+     - ``clk_i``
    * - input and output delay, maximum
      - 750 ps
      - every data port
    * - input and output delay, minimum
      - 50 ps
      - every data port
+   * - input delay, maximum and minimum
+     - 750 ps and 50 ps
+     - ``rst_ni``
    * - false path
-     - all paths
+     - all paths, before the clock tree
      - from ``rst_ni``
 
-The reset input is a false path because its tree is built in layout and it is unbuffered before placement. The exception is kept through layout sign-off as well, so recovery and removal at the registers are not checked yet.
+The reset input is a false path in synthesis and placement because its tree is built in layout and it is unbuffered before placement. The clock-tree hook of the layout (``post_cts.tcl``) takes the exception back, so repair after the clock tree and every later step time recovery and removal, and ``signoff.tcl`` reports both and fails on a negative slack. Hold has its own uncertainty of 20 ps because with 50 ps nearly every register-to-register path at the fast corner needed a hold buffer.
 
 Synthesis
 ---------
@@ -47,19 +53,15 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
    * - figure
      - value
    * - cells, macros included
-     - 1,742,726
+     - 2,245,499
    * - registers
-     - 240,483
+     - 354,849
    * - area
-     - 712,651 um²
-   * - area of macros
-     - 476,304 um²
-   * - area of sequential cells
-     - 74,193 um²
+     - 787,834 um²
    * - worst setup slack
-     - −2,363 ps
+     - −231 ps
    * - total negative slack
-     - −42,703,560 ps
+     - −10,240 ps
 
 .. list-table:: Macros of the full-size build (``make synth``)
    :header-rows: 1
@@ -78,203 +80,224 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
      - 16
      - 24,279
    * - ``fakeregfile_32x46``
-     - 312
-     - 25,713
+     - 280
+     - 23,076
+   * - ``fakeregfile_128x64``
+     - 8
+     - 2,202
    * - ``fakeregfile_64x64``
      - 8
      - 1,835
 
+The run took 30 minutes of processor time and 10.5 GB of memory. It was made on the design before the decoder's dispatch thresholds were last changed (a wait counter and a second threshold in ``jg_dcmp``), which adds a few gates to the dispatch and none to the failing paths.
+
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
-Each row is the worst setup path that ends in the unit, from ``make synth``. Nine of the eleven units miss the clock. Paths that start in another unit (``u_gbuf`` from ``u_tag``, ``u_sba`` from ``u_mem``) cross an unregistered interface.
+Each row is the worst setup path that ends in the unit, from ``make synth``. Every signal between units now leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Three units miss the clock.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 34 34 10
+   :widths: 12 10 39 39
 
    * - unit
      - slack (ps)
      - startpoint
      - endpoint
-     - cells on path
-   * - ``u_cmp``
-     - −2,363
-     - ``g_eng[0].u_eng.hash_chunk_q[2]``
-     - ``g_eng[0].u_eng.u_hash.seen_q[847]``
-     - 32
    * - ``u_dcmp``
-     - −1,675
-     - ``g_eng[1].u_engine.u_parse.pos_q[6]``
-     - ``g_eng[1].u_engine.u_parse.pos_q[0]``
-     - 50
-   * - ``u_gbuf``
-     - −1,561
-     - ``u_tag.g_fill[6].u_fill.state_q[4]``
-     - ``frq_granule_q[2]``
-     - 58
-   * - ``u_host_trk``
-     - −1,393
-     - ``u_rd.fake_q[15]``
-     - ``u_rd.has_prev_q[25]``
-     - 41
-   * - ``u_tag``
-     - −1,095
-     - ``u_lookup.u_free.buf_count_q[1]``
-     - ``u_evict_ctl.u_order.stored_q[11]``
-     - 53
-   * - ``u_gen``
-     - −1,065
-     - ``scan_ptr_q[2]``
-     - ``scan_level_q[0]``
-     - 57
+     - −231
+     - ``g_eng[3].u_engine.parse_bank_q``
+     - ``g_eng[3].u_engine.u_parse.off_tab[34][9]``
    * - ``u_sec``
-     - −725
-     - ``u_list.state_q[1]``
-     - ``u_list.stack_count_q[28]``
-     - 55
-   * - ``u_stt``
-     - −700
-     - ``s2_op_q[130]``
-     - ``fwd1_row_q[68]``
-     - 27
-   * - ``u_sba``
-     - −320
-     - ``u_mem.u_gather.u_buf.rd_ptr_q[0]``
-     - ``g_group[0].u_ram.g_macros.row_sel_d1[1]``
-     - 26
-   * - ``u_mem``
-     - −248
-     - ``u_scatter.sector_idx_q[0]``
-     - ``u_scatter_track.valid_q[1]``
-     - 39
+     - −49
+     - ``claim_delta_q[3]``
+     - ``claimed_q[28]``
+   * - ``u_gbuf``
+     - −41
+     - ``u_write.held_q[596]``
+     - ``u_state.line_valid_o[366]``
+   * - ``u_cmp``
+     - +0.4
+     - ``g_eng[0].u_eng.u_hash.hash_q[53]``
+     - ``g_eng[0].u_eng.u_hash.port_granted_q[1]``
+   * - ``u_host_trk``
+     - +17
+     - ``u_rd.valid_q[60]``
+     - ``u_rd.stage1_q[6]``
    * - ``u_ctl``
-     - +388
-     - ``u_tag.u_ins.rd_count_q[0]``
-     - ``rdata_q[4]``
-     - 12
+     - +27
+     - ``u_mnt.sent_q``
+     - ``u_mnt.remain_q[27]``
+   * - ``u_tag``
+     - +38
+     - ``u_lookup.s3_q[196]``
+     - ``u_lookup.s2_linked_q[2]``
+   * - ``u_stt``
+     - +49
+     - ``u_lookup.fwd1_valid_q``
+     - ``u_maint.flush_wait_q[9]``
+   * - ``u_mem``
+     - +244
+     - ``u_scatter.burst_sector_q[24]``
+     - ``u_wr.u_aw.skid_data_q[38]``
+   * - ``u_gen``
+     - +452
+     - ``win_valid_q``
+     - ``win_elig_q[26]``
+   * - ``u_sba``
+     - +473
+     - ``u_pool.ram_write_q``
+     - ``u_pool.ram_addr_q[0]``
 
-Startpoints are relative to the unit except where they name another unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock.
+Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock. The estimate of the whole design assumes the wire lengths of its much larger die, so the sector manager and the buffer miss here although they meet the clock when synthesized alone (+125 ps and +27 ps, ``make synth SYN_TOP=jg_sec`` and ``SYN_TOP=jg_gbuf``).
 
-The estimate for the whole design assumes the wire lengths of its much larger die. A unit can therefore miss the clock here and still meet it when it is synthesized and laid out alone, as ``jg_sec`` and ``jg_mem`` do below. A path that enters a unit from another one, as into ``jg_gbuf``, is timed in the unit layout only against the port delays of the constraints.
+Gate-level run
+~~~~~~~~~~~~~~
+
+``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The run of the netlist above passed the test ``smoke``.
 
 Layout
 ------
 
 The layout settings are in ``syn/layout``: the flow variables in ``config.mk``, a hold repair hook in ``post_cts.tcl`` and the sign-off checks in ``signoff.tcl``. The macros are listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` and are placed with a halo of 2 um. The macros have one Liberty view, so the same view times them at both corners.
 
-Size of the layout build
-~~~~~~~~~~~~~~~~~~~~~~~~
+Size of the layout
+~~~~~~~~~~~~~~~~~~
 
-The layout build ``jg_top_layout`` contains ``jg_top`` with ``JgCfgLayout``, which reduces the tag store, the translation-table cache and the sub-block array. It still synthesizes to 1,534,968 cells with 227,271 registers and 218 macros (``make synth SYN_TOP=jg_top_layout``), because most of the logic is in the compressors, decompressors and buffers that both configurations share. This is far above the limit of 40,000 cells for laying out a block whole, so layout is run unit by unit from the same ``config.mk`` and the same constraints. ``make pnr`` lays out each unit in ``PNR_UNITS`` at its default configuration. The units taken so far are ``jg_ctl``, ``jg_sec``, ``jg_host_trk``, ``jg_mem`` and ``jg_gbuf``, whose RTL is the same in both configurations.
+The full block synthesizes to about 2.2 million cells (``make synth``), far above the limit of 40,000 cells for laying out a block whole, so layout is run unit by unit from the same ``config.mk`` and the same constraints. ``make pnr`` lays out each unit in ``PNR_UNITS``. Units whose size does not depend on the tag store, the table cache or the sub-block array are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at ``JgCfgLayout`` (256 tags, 256 table-cache lines, 1,024 sub-blocks) through the wrappers ``jg_tag_layout``, ``jg_stt_layout`` and ``jg_sba_layout`` in ``rtl/top``. ``jg_dcmp_layout`` holds the decoder unit with one engine.
 
-For each unit, ``make pnr`` synthesizes it, runs the flow to the final layout, runs ``signoff.tcl`` and then checks the routed netlist against the RTL. ``signoff.tcl`` fails on negative setup or hold slack at either corner, on a signal net without wires, and on any violation in the router's DRC report.
+For each unit, ``make pnr`` synthesizes it, runs the flow to the final layout, runs ``signoff.tcl`` and then checks the routed netlist against the RTL. ``signoff.tcl`` fails on negative setup or hold slack at either corner, on a negative recovery or removal slack of the reset, on a signal net without wires, and on any violation in the router's DRC report.
 
 Results
 ~~~~~~~
 
-Cells after layout exclude fill and tap cells. Slacks are taken on the extracted parasitics of the final layout.
+Slacks are taken on the extracted parasitics of the final layout. Every run below was made on the RTL of this release with the constraints above.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
-   :widths: 24 15 15 15 15 15
 
-   * - figure
-     - ``jg_ctl``
-     - ``jg_sec``
-     - ``jg_host_trk``
-     - ``jg_mem``
-     - ``jg_gbuf``
-   * - cells after synthesis
-     - 3,481
-     - 19,957
-     - 56,411
-     - 78,914
-     - 90,055
-   * - cells after layout
-     - 5,420
-     - 35,407
-     - 112,784
-     - 159,907
-     - 163,667
-   * - timing repair buffers
-     - 1,855
-     - 14,792
-     - 52,959
-     - 77,643
-     - 66,017
-   * - macros
+   * - unit
+     - configuration
+     - cells after synthesis
+     - design area (um²)
+     - utilization
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - recovery / removal (ps)
+     - nets without wires
+     - router DRC violations
+     - routed netlist equal to RTL
+   * - ``jg_ctl``
+     - shipped
+     - 3,633
+     - 650
+     - 48 %
+     - 666.9 / 822.9
+     - 50.7 / 20.6
+     - 1,400.0 / 45.2
      - 0
      - 0
-     - 8
+     - yes
+   * - ``jg_sec``
+     - shipped
+     - 20,202
+     - 3,714
+     - 50 %
+     - 628.9 / 1,196.9
+     - 66.1 / 20.4
+     - 1,368.0 / 51.1
      - 0
-     - 16
-   * - design area (um²)
-     - 684
-     - 4,326
-     - 14,993
-     - 19,156
-     - 44,356
-   * - utilization
+     - 0
+     - yes
+   * - ``jg_host_trk``
+     - shipped
+     - 63,734
+     - 14,514
      - 53 %
+     - 349.0 / 882.5
+     - 62.9 / 16.7
+     - 854.1 / 79.5
+     - 0
+     - 0
+     - yes
+   * - ``jg_mem``
+     - shipped
+     - 92,618
+     - 20,386
      - 59 %
-     - 60 %
-     - 66 %
-     - 47 %
-   * - setup slack, WC (ps)
-     - 333.9
-     - 93.5
-     - 130.2
-     - 431.8
-     - 46.5
-   * - hold slack, WC (ps)
-     - 53.1
-     - 88.4
-     - 47.6
-     - 94.5
-     - 76.1
-   * - setup slack, BC (ps)
-     - 800.1
-     - 802.1
-     - 828.4
-     - 716.0
-     - 526.0
-   * - hold slack, BC (ps)
-     - 17.7
-     - 15.7
-     - 17.8
-     - 17.9
-     - 13.5
-   * - nets without wires
+     - 708.5 / 1,246.2
+     - 62.4 / 15.4
+     - 934.5 / 47.4
      - 0
      - 0
-     - 0
-     - 0
-     - 0
-   * - router DRC violations
-     - 0
-     - 0
-     - 0
-     - 0
-     - 0
-   * - routed netlist equal to RTL
      - yes
+   * - ``jg_gbuf``
+     - shipped
+     - 95,429
+     - 42,858
+     - 44 %
+     - 414.4 / 1,127.8
+     - 53.3 / 17.2
+     - 786.1 / 139.3
+     - 0
+     - 0
      - yes
+   * - ``jg_gen``
+     - shipped
+     - 116,492
+     - 18,105
+     - 45 %
+     - 159.6 / 392.9
+     - 64.6 / 19.6
+     - 351.8 / 125.1
+     - 0
+     - 0
      - yes
+   * - ``jg_tag_layout``
+     - layout
+     - 126,784
+     - 23,541
+     - 48 %
+     - 338.9 / 1,073.9
+     - 66.1 / 12.8
+     - 828.8 / 130.8
+     - 0
+     - 0
      - yes
+   * - ``jg_stt_layout``
+     - layout
+     - 43,516
+     - 14,250
+     - 45 %
+     - 830.3 / 1,348.2
+     - 62.4 / 14.6
+     - 1,243.0 / 60.7
+     - 0
+     - 0
+     - yes
+   * - ``jg_sba_layout``
+     - layout
+     - 30,702
+     - 53,817
+     - 43 %
+     - 416.8 / 1,134.4
+     - 65.6 / 11.9
+     - 599.8 / 93.0
+     - 0
+     - 0
      - yes
 
-Most of the timing repair buffers are hold buffers. The clock uncertainty of 50 ps also applies to hold, and at the fast corner nearly every register-to-register path is shorter than that. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
+Hold buffers are still a large share of each layout, although hold now has its own uncertainty of 20 ps. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
 
 Equivalence
 ~~~~~~~~~~~
 
-The routed netlist of each unit is proved equal to the RTL of the same unit, with registers matched freely and fill, tap and decap cells left out. Where the reference holds unknown values (an index past the end of an array or an explicit x, as in ``jg_sec`` and ``jg_host_trk``), the netlist may take any value there.
+The routed netlist of each unit is proved equal to the RTL of the same unit, with registers matched freely and fill, tap and decap cells left out. Where the reference holds unknown values (an index past the end of an array or an explicit x), the netlist may take any value there.
 
 Not run
 -------
 
-* The layout of the units ``jg_tag``, ``jg_stt``, ``jg_sba``, ``jg_gen``, ``jg_cmp`` and ``jg_dcmp``. Every one of them misses setup by 320 ps to 2.4 ns in synthesis, and ``jg_tag``, ``jg_stt`` and ``jg_sba`` also need a wrapper with ``JgCfgLayout`` to be laid out at the reduced size.
-* The layout of ``jg_top_layout`` as a whole, for the size given above.
-* Simulation of the synthesized netlist (one top-level test, and reset from unknown values with every control output known).
-* Recovery and removal checks on the reset, which the false path on ``rst_ni`` leaves out.
+* The layout of the encoder unit ``jg_cmp``, which synthesizes to 470,593 cells with two engines and has no reduced build.
+* The layout of the decoder, four engines (about 1.08 million cells) or one engine in ``jg_dcmp_layout`` (about 262,000 cells).
+* The layout of the whole block or of ``jg_top_layout``, for the size given above.
+* A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.

@@ -715,7 +715,7 @@ The table lists the port cover properties first, then the unit cover properties 
 Known issues and specification questions
 ----------------------------------------
 
-Failing tests:
+Failing tests, each listed as a known issue in the README, from ``make test``:
 
 .. list-table::
    :header-rows: 1
@@ -723,20 +723,20 @@ Failing tests:
 
    * - test
      - failure
-   * - ``invalidate_traffic``
-     - Writes accepted around the ``CMD`` write of an INVALIDATE are lost. In a directed case 16 line writes of a trivial granule are queued over a ZERO granule, and INVALIDATE is written while they stream in. The AW of line 0 is accepted in the cycle of the ``CMD`` access phase and that of line 1 one cycle later, and both get OKAY during the command. When ``MNT_BUSY`` falls the table entry is still ZERO, and a later read of line 0 returns zero instead of the written data. Under random traffic a read after the command returns zero for a written line. The specification (Maintenance beside host traffic) requires these writes to reach DRAM and the data to be preserved, and it holds new requests from the ``CMD`` write on.
-   * - ``reset_mid_traffic``
-     - In the second simulator (full configuration, seed 1) the stability assertion of the line FIFO in decoder engine 0 fails at cycle 32,170, during random traffic about 8,000 cycles after the third reset: its output changed while valid and not ready. The first simulator, which starts from a random state, passes the same test.
+   * - ``bw_stream`` (seed 2)
+     - 0.783 beats per cycle on many IDs and 0.705 on one ID, against 0.75. Seed 1, which the list has always run, gives 0.787 and 0.761.
    * - ``bw_stream`` (small configuration)
-     - 0.22 beats per cycle on many IDs and 0.23 on one. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25, so the target applies to the full configuration only and the test list runs it there.
+     - Not in the list. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25 beats per cycle, so the target applies to the full configuration only.
    * - ``uc5_idle_power``
-     - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, until about 290 cycles after the last B. ``CLK_STATUS`` reads 0x30 or 0x70 and ``STATUS.IDLE`` 0 with nothing outstanding and no command. The same happens after the next 48 writes. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
+     - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, until about 290 cycles after the last B. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
    * - ``stt_wr_err_victim``
-     - The write of the evicted table line fails and the zero entry is lost. The next read of the granule from outside the buffer returns the old text with OKAY, although ZERO had returned its sectors.
-   * - ``stt_wr_err_clean_evict``
-     - The line is evicted clean before its failing B, so it is not written again. The granule's entry in DRAM is still the old LZ4 entry, whose sectors were freed by ZERO and reused as a list sector, and the image check fails on it.
+     - The test's scenario check fails in both configurations: no write of the table line failed, so the failed victim write is not reached with the present timing of the table cache.
    * - ``stt_fill_err_parked``
-     - The new entry of the written-back granule waits on the failing fill and is lost. DRAM keeps the old entry, whose sectors were freed and reused, and the image check fails on it.
+     - In both configurations the image check after FLUSH fails on the granule whose table update was parked on the failing fill (an LZ4 block of 579 or 580 bytes that does not decode). The update is kept on chip and poisoned, but FLUSH skips the line until a refetch succeeds, so DRAM keeps the older entry, whose sectors were freed and reused.
+   * - ``cmp_rate`` (both encoder suites)
+     - The worst granule takes 145 cycles per engine with jobs waiting, and 44 of 906 granules (34 of 919 with one engine) take more than 128.
+
+``stt_wr_err_clean_evict`` passes in both configurations: the line stays in the table cache while its write is in flight, and the failed B makes it dirty again.
 
 Specification questions:
 
