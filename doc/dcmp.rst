@@ -305,7 +305,7 @@ Every loop that carries state from one cycle to the next starts and ends at flop
 Limitations
 -----------
 
-* Before repair, full-size synthesis misses the 2.5 ns clock by 152 ps on the unit (see Synthesis), although the layout estimate meets it. The unit has not been laid out.
+* Before repair, synthesis of the unit alone misses the 2.5 ns clock by 152 ps (see Synthesis), and synthesis of the whole design by 231 ps on this unit (``make synth``), although the layout estimate of the unit meets it. The unit is laid out with one engine through ``jg_dcmp_layout`` (``make pnr``), with setup and hold met at both corners and the routed netlist proved equal. Four engines are not laid out.
 * The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
 * A second job waits in an engine until the copy of the first has passed word 56, or word 16 once jobs have queued for 6 cycles, so a host that streams one ID is served by empty engines first. Both thresholds were set by the streaming test (bw_stream) on one ID and on many.

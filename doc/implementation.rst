@@ -287,6 +287,18 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - yes
 
+   * - ``jg_dcmp_layout``
+     - one engine
+     - 275,357
+     - 46,502
+     - 49 %
+     - 83.0 / 336.3
+     - 38.0 / 13.1
+     - 448.5 / 138.7
+     - 0
+     - 0
+     - yes
+
 Hold buffers are still a large share of each layout, although hold now has its own uncertainty of 20 ps. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
 
 Equivalence
@@ -298,6 +310,6 @@ Not run
 -------
 
 * The layout of the encoder unit ``jg_cmp``, which synthesizes to 470,593 cells with two engines and has no reduced build.
-* The layout of the decoder, four engines (about 1.08 million cells) or one engine in ``jg_dcmp_layout`` (about 262,000 cells).
+* The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
 * A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.
