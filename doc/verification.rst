@@ -315,7 +315,7 @@ Exclusions
    * - ``ceil_div`` and ``pick_kind`` in the RAM wrappers
      - 10
      - constant functions, evaluated only at elaboration to pick the macro kind
-   * - state ``default`` arms in ``jg_cmp_pack``, ``jg_dcmp_engine``, ``jg_sec``, ``jg_sec_list`` and ``jg_stt_maint``, operation ``default`` in ``jg_stt_lookup``
+   * - state ``default`` arms in ``jg_cmp_pack``, ``jg_sec``, ``jg_sec_list`` and ``jg_stt_maint``, operation ``default`` in ``jg_stt_lookup``
      - 6
      - every state or operation kind has an arm of its own, so the default is reached only from an encoding that the enumeration does not name
 
