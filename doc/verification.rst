@@ -723,6 +723,10 @@ Failing tests, each listed as a known issue in the README, from ``make test``:
 
    * - test
      - failure
+   * - ``bw_stream`` (seed 1, coverage build only)
+     - 0.739 beats per cycle on many IDs and 0.768 on one in the Verilator build, whose random backpressure differs from the simulator's. The simulator passes seed 1.
+   * - ``tb_stt`` (table cache unit suite, coverage build only)
+     - ``stt_write_pending_evict`` stops the suite: no install meets the line in flight, so its scenario is not reached. The simulator passes the suite.
    * - ``bw_stream`` (seed 2)
      - 0.783 beats per cycle on many IDs and 0.705 on one ID, against 0.75. Seed 1, which the list has always run, gives 0.787 and 0.761.
    * - ``bw_stream`` (small configuration)
