@@ -53,7 +53,8 @@ def build(suite, folder, jobs, extra_files):
         code = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=folder).returncode
     binary = obj / f"V{suite['top']}"
     if code != 0 or not binary.exists():
-        raise StepError(f"build of {suite['name']} failed (exit {code}), see {log}")
+        tail = "".join(open(log, errors="replace").readlines()[-12:])
+        raise StepError(f"build of {suite['name']} failed (exit {code}), see {log}, which ends:\n{tail}")
     return binary, time.time() - start
 
 
