@@ -1,27 +1,25 @@
 [tasks]
-bmc
+order
 progress
 cover
 
 [options]
 timeout 420
-progress: timeout 1800
-bmc: mode bmc
-bmc: depth 10
-progress: mode bmc
-progress: depth 37
+order: mode prove
+progress: mode prove
+progress: depth 22
 cover: mode cover
-cover: depth 12
+cover: depth 16
 
 [engines]
-bmc: abc bmc3
-progress: abc scorr; dc2; scorr; bmc3
+order: abc scorr; dc2; scorr; pdr
+progress: smtbmc yices
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D SYNTHESIS -D FORMAL jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
-progress: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_PROGRESS jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
-cover: read_slang -D SYNTHESIS -D FORMAL -D COVER jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
+order: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_ORDER -G LineW=1 -G BufferBound=4 jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
+progress: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_PROGRESS -G LineW=1 -G BufferBound=2 -G RdBound=20 -G WrBound=20 jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
+cover: read_slang -D SYNTHESIS -D FORMAL -D COVER -G LineW=1 -G BufferBound=4 jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
 prep -top jg_host_trk_harness
 flatten
 memory_map

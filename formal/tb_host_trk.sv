@@ -2,24 +2,33 @@ module tb;
   import jg_pkg::*;
 
   localparam int unsigned Cycles = 20000;
+  localparam int unsigned Outstanding = 2;
+  localparam int unsigned LineW = 2;
+  localparam int unsigned BufferBound = 2;
+  localparam int unsigned Lines = 2 ** LineW;
+  localparam int unsigned SlotIdxW = $clog2(Outstanding);
 
-  logic       clk;
-  logic       rst_n;
-  logic       awvalid;
-  logic [1:0] aw_line;
-  logic       bready;
-  logic       arvalid;
-  logic       ar_id;
-  logic [1:0] ar_line;
-  logic       rready;
-  logic       rd_req_ready;
-  logic       rd_rsp_valid;
-  logic [1:0] rd_rsp_slot;
-  logic       wr_req_ready;
-  logic       wr_rsp_valid;
-  logic [1:0] wr_rsp_slot;
+  logic                clk;
+  logic                rst_n;
+  logic                awvalid;
+  logic [   LineW-1:0] aw_line;
+  logic                bready;
+  logic                arvalid;
+  logic                ar_id;
+  logic [   LineW-1:0] ar_line;
+  logic                rready;
+  logic                rd_req_ready;
+  logic                rd_rsp_valid;
+  logic [SlotIdxW-1:0] rd_rsp_slot;
+  logic                wr_req_ready;
+  logic                wr_rsp_valid;
+  logic [SlotIdxW-1:0] wr_rsp_slot;
 
-  jg_host_trk_harness u_harness (
+  jg_host_trk_harness #(
+      .Outstanding(Outstanding),
+      .LineW(LineW),
+      .BufferBound(BufferBound)
+  ) u_harness (
       .clk_i(clk),
       .rst_ni(rst_n),
       .s_awvalid_i(awvalid),
@@ -41,7 +50,7 @@ module tb;
   always #5 clk = ~clk;
 
   // reads outstanding per line, so a new read picks a free line
-  bit          read_out[4];
+  bit          read_out[Lines];
   int unsigned reads;
   int unsigned writes;
 
@@ -50,7 +59,7 @@ module tb;
       read_out = '{default: 0};
     end else begin
       if (u_harness.s_rvalid && rready && u_harness.s_rlast) begin
-        read_out[u_harness.s_rdata[1:0]] = 1'b0;
+        read_out[u_harness.s_rdata[LineW-1:0]] = 1'b0;
         reads++;
       end
       if (arvalid && u_harness.s_arready) read_out[ar_line] = 1'b1;
@@ -58,9 +67,9 @@ module tb;
     end
   end
 
-  function automatic int oldest(logic [3:0] pend, logic [2:0] age[4]);
+  function automatic int oldest(logic [Outstanding-1:0] pend, int unsigned age[Outstanding]);
     int best = -1;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < Outstanding; i++) begin
       if (pend[i] && ((best < 0) || (age[i] > age[best]))) best = i;
     end
     return best;
@@ -68,8 +77,9 @@ module tb;
 
   // drive on the falling edge
   always @(negedge clk) begin
-    int         slot;
-    logic [1:0] line;
+    int                      slot;
+    int unsigned             age  [Outstanding];
+    logic        [LineW-1:0] line;
     if (!rst_n) begin
       awvalid      <= 1'b0;
       arvalid      <= 1'b0;
@@ -81,30 +91,32 @@ module tb;
       wr_rsp_valid <= 1'b0;
     end else begin
       if (!arvalid || !u_harness.ar_wait_q) begin
-        line = 2'($urandom_range(0, 3));
+        line = LineW'($urandom_range(0, Lines - 1));
         arvalid <= !read_out[line] && ($urandom_range(0, 2) == 0);
         ar_line <= line;
         ar_id   <= 1'($urandom_range(0, 1));
       end
       if (!awvalid || !u_harness.aw_wait_q) begin
         awvalid <= ($urandom_range(0, 2) == 0);
-        aw_line <= 2'($urandom_range(0, 3));
+        aw_line <= LineW'($urandom_range(0, Lines - 1));
       end
       rready       <= u_harness.r_stall_q || ($urandom_range(0, 3) != 0);
       bready       <= u_harness.b_stall_q || ($urandom_range(0, 3) != 0);
       rd_req_ready <= u_harness.rd_stall_q || ($urandom_range(0, 3) != 0);
       wr_req_ready <= u_harness.wr_stall_q || ($urandom_range(0, 3) != 0);
 
-      slot = oldest(u_harness.rd_pend_q, u_harness.rd_age_q);
-      rd_rsp_valid <= (slot >= 0) && ((u_harness.rd_age_q[slot] >= 2) || ($urandom_range(
+      for (int i = 0; i < Outstanding; i++) age[i] = u_harness.rd_age_q[i];
+      slot = oldest(u_harness.rd_pend_q, age);
+      rd_rsp_valid <= (slot >= 0) && ((age[slot] + 1 >= BufferBound) || ($urandom_range(
           0, 1
       ) == 0));
-      rd_rsp_slot <= 2'((slot < 0) ? 0 : slot);
-      slot = oldest(u_harness.wr_pend_q, u_harness.wr_age_q);
-      wr_rsp_valid <= (slot >= 0) && ((u_harness.wr_age_q[slot] >= 2) || ($urandom_range(
+      rd_rsp_slot <= SlotIdxW'((slot < 0) ? 0 : slot);
+      for (int i = 0; i < Outstanding; i++) age[i] = u_harness.wr_age_q[i];
+      slot = oldest(u_harness.wr_pend_q, age);
+      wr_rsp_valid <= (slot >= 0) && ((age[slot] + 1 >= BufferBound) || ($urandom_range(
           0, 1
       ) == 0));
-      wr_rsp_slot <= 2'((slot < 0) ? 0 : slot);
+      wr_rsp_slot <= SlotIdxW'((slot < 0) ? 0 : slot);
     end
   end
 
