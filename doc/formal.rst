@@ -154,16 +154,21 @@ available count shows it.
 Host tracker
 ------------
 
-``jg_host_trk`` is checked with ``RdOutstanding`` and ``WrOutstanding`` of 4.
-Requests are well-formed single-line bursts with ``enable_i`` high and
-``hold_i`` low. Lines 0 to 3 are used, reads take IDs 0 and 1, and the AW ID
-carries the AW order so that B can be checked. At most one read of a line is
-outstanding, which lets the checker name the read behind a buffer request or an
-R beat by its line. The buffer returns the line address as read data, answers
-every request within 4 cycles and never answers with an error. R, B, ``rd_req``
-and ``wr_req`` are stalled for one cycle at most. W follows its AW at once.
-Uninitialized storage starts at zero, so that the wide data paths, which carry
-only constants here, fold away.
+``jg_host_trk`` is proved with ``RdOutstanding`` and ``WrOutstanding`` of 2 and
+with two lines, so that the two read entries can hold reads of both lines while
+writes to either line arrive. Requests are well-formed single-line bursts with
+``enable_i`` high and ``hold_i`` and ``park_i`` low. Reads take IDs 0 and 1,
+and at most one read of a line is outstanding, which lets the checker name the
+read behind a buffer request or an R beat by its line. AW IDs count the AWs
+modulo 4, so the outstanding writes have different IDs. The buffer returns the
+line address as read data and never answers with an error. It answers every
+request within a number of cycles that the harness sets (``BufferBound``), in
+any order. For the tracker this stands for pools above the critical watermark,
+because below it a write held on sectors is not answered. R, B, ``rd_req`` and
+``wr_req`` are stalled for one cycle at most, and W follows its AW at once.
+Reset comes at the start and may come again at any time. Uninitialized storage
+starts at zero, so that the wide data paths, which carry only constants here,
+fold away, and memories are mapped to registers before that.
 
 .. list-table::
    :header-rows: 1
@@ -174,42 +179,117 @@ only constants here, fold away.
      - result
    * - ``a_rd_known``
      - a buffer read belongs to an accepted read not yet issued
-     - no failure to 10 cycles
+     - proved
    * - ``a_raw_clear``
      - a read is not issued while an older write to its line has no write
        response
-     - no failure to 10 cycles
+     - proved
    * - ``a_war_clear``
      - a write is not issued while an older read of its line has no read
        response
-     - no failure to 10 cycles
+     - proved
    * - ``a_wr_in_order``
      - writes reach the buffer in AW order
-     - no failure to 10 cycles
+     - proved
    * - ``a_r_known``
-     - every R beat belongs to an outstanding read and carries its ID
-     - no failure to 10 cycles
+     - every R beat belongs to an outstanding read, carries its ID and its
+       data
+     - proved
    * - ``a_r_in_id_order``
      - R beats of one ID leave in AR order
-     - no failure to 10 cycles
+     - proved
    * - ``a_b_in_order``
      - B leaves in AW order, once for each AW
-     - no failure to 10 cycles
-   * - ``a_rd_in_time``
-     - every read has its last R beat within 32 cycles of AR
-     - no failure to 37 cycles (task progress)
-   * - ``a_wr_in_time``
-     - every write has its B within 32 cycles of AW
-     - no failure to 37 cycles (task progress)
+     - proved
    * - ``a_rd_rsp_ready``
      - ``rd_rsp_ready_o`` is always high
-     - no failure to 10 cycles
+     - proved
+   * - ``a_rd_in_time``
+     - every read has its last R beat within 20 cycles of AR
+     - proved, buffer answers within 2 cycles
+   * - ``a_wr_in_time``
+     - every write has its B within 20 cycles of AW
+     - proved, buffer answers within 2 cycles
 
-The order properties are checked by the task bmc with ``abc bmc3`` to 10 cycles. Each further cycle takes several times longer than the one before, and ``abc pdr`` did not converge in 25 minutes. The two time bounds are checked alone by the task progress, built with ``-D FORMAL_PROGRESS``. Its engine first merges registers that are equal in every reachable state (``scorr``), which takes the model from about 2,270 to 810 registers, and then runs ``abc bmc3`` to 37 cycles in about five minutes. Depth 37 covers the whole 32-cycle bound for the requests accepted in the first two cycles in which the tracker accepts requests, not for later ones. Memories are mapped to registers before uninitialized storage is set to zero. With a bound of 6 the task fails at cycle 10, so the check is not vacuous. With the buffer answering within 2 cycles, a bound of 16 fails at cycle 21. The cover task reaches a read issued after a write to the same line, and an R beat and a B in the same cycle.
+The task order proves the order properties, with the buffer answering within 4
+cycles, by ``abc pdr`` after ``scorr`` and ``dc2``. The same task proves the
+invariants below, which state that the tracker holds the same requests as the
+checker has outstanding. They are given on the harness, which reaches the
+tracker's registers by hierarchical name.
 
-The checker's conventions (one outstanding read per line, AW ID equal to AW
-order, the line as read data) do not hold in the top-level testbench, so it is
-not bound there.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - invariant
+     - statement
+   * - ``a_rd_count_exact``
+     - the read count equals the reads outstanding and the reads in the
+       address stage, the entries, the slot pipeline and the beat queue, the
+       entry count equals the valid entries, and the next free entry is free
+   * - ``a_rd_lines_exact``
+     - an outstanding read is in one of those places and in no other, and it
+       is in the address stage only in the cycle after its AR
+   * - ``a_rd_entries_known``
+     - the address stage and each valid entry match their read in the checker
+       (ID, issued, answered) and in the buffer model, and an answered entry
+       holds its data in the slot memory
+   * - ``a_rd_links_exact``
+     - a read waits only on a valid older write of its line, blocks only a
+       valid younger one that has not issued, links only to a valid older read
+       of its ID, no two entries of one ID are both its newest, and the issue
+       queue holds the entries that neither issued nor waited, once each
+   * - ``a_rd_beats_known``
+     - each beat in the slot pipeline or the beat queue carries the line, ID
+       and response of an answered read
+   * - ``a_wr_count_exact``
+     - the write count equals the writes outstanding, the ring pointers match
+       the checker's, and the W beats owed or queued equal the writes not yet
+       issued
+   * - ``a_wr_entries_known``
+     - each valid entry matches its write in the checker and in the buffer
+       model, the issued entries come first in AW order, and the address
+       stage, the buffer request and B match the checker
+   * - ``a_wr_links_exact``
+     - a write waits only on a valid older write of its line that has not
+       cleared
+   * - ``a_fifos_sound``
+     - the flags and pointers of the three queues match their counts
+
+The task progress proves the two time bounds by k-induction at depth 22 with
+``smtbmc`` and yices, with the buffer answering within 2 cycles. It assumes the
+order properties and the invariants. This is sound because the task order
+proves them for answers within 4 cycles, which include every behaviour of
+answers within 2. The depth exceeds the bound by two, so a request that could
+break its bound in the last step of the window was accepted inside it. A
+request that was already in the tracker in the first step must finish within
+the window, because its bound holds in each step of it. The invariants
+exclude first steps in which the tracker holds work that the checker does not
+count. With a bound of 16 a bounded check from reset fails at cycle 21 on a
+write, and with a read bound of 10 at cycle 15 on a read, so neither check is
+vacuous. A bound of 18 is not inductive at depth 20.
+
+Run as ``make formal`` runs them, two at a time, the three tasks took 2 minutes
+on a machine loaded about four times over. The task order spent 70 seconds of
+processor time, progress 44 and cover 12. The cover task reaches, within 9
+cycles, a read issued after it waited on a write to its line, a write issued
+after it waited on a read of its line, a last R beat while a younger read of
+the same ID is outstanding, a read that overtakes an older read of the other
+ID, a B while both writes are outstanding, and an R beat and a B in the same
+cycle.
+
+The following is not proved. The time bounds do not cover answers slower than 2
+cycles. With answers within 4, a bound of 24 was not inductive at depth 26, and
+a bound of 32 at depth 34 had not finished after 3 minutes. No size above two
+entries and two lines is proved in ``make formal``. The task order with four
+lines passed, but took 229 seconds of processor time, too much of the time
+given to ``make formal``, and the progress task was not tried at that size.
+Malformed or disabled requests, error answers, ``hold_i`` and ``park_i`` are
+left to the unit testbench.
+
+The checker's conventions (one outstanding read per line, AW IDs counted by the
+harness, the line as read data) do not hold in the top-level testbench, so it
+is not bound there.
 
 Simulation
 ----------
@@ -232,4 +312,6 @@ assertion fails the run.
        as long as that testbench runs
    * - ``jg_host_trk_props``
      - ``formal/tb_host_trk.sv``, which drives the host tracker harness with
-       random traffic under the harness rules for 20,000 cycles
+       random traffic under the harness rules for 20,000 cycles, with four
+       lines and the buffer answering within 2 cycles. The harness
+       invariants run there as well
