@@ -7,7 +7,7 @@ cover
 timeout 420
 order: mode prove
 progress: mode prove
-progress: depth 22
+progress: depth 28
 cover: mode cover
 cover: depth 16
 
@@ -18,7 +18,7 @@ cover: smtbmc yices
 
 [script]
 order: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_ORDER -G LineW=1 -G BufferBound=4 jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
-progress: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_PROGRESS -G LineW=1 -G BufferBound=2 -G RdBound=20 -G WrBound=20 jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
+progress: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_PROGRESS -G LineW=1 -G BufferBound=4 -G RdBound=26 -G WrBound=26 jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
 cover: read_slang -D SYNTHESIS -D FORMAL -D COVER -G LineW=1 -G BufferBound=4 jg_pkg.sv jg_fifo.sv jg_rr_arb.sv jg_ram_1r1w.sv jg_host_trk_rd.sv jg_host_trk_wr.sv jg_host_trk.sv host_trk_props.sv host_trk_harness.sv --top jg_host_trk_harness
 prep -top jg_host_trk_harness
 flatten

@@ -3,9 +3,9 @@ module jg_host_trk_harness
 #(
     parameter int unsigned Outstanding = 2,
     parameter int unsigned LineW = 1,
-    parameter int unsigned BufferBound = 2,
-    parameter int unsigned RdBound = 20,
-    parameter int unsigned WrBound = 20,
+    parameter int unsigned BufferBound = 4,
+    parameter int unsigned RdBound = 26,
+    parameter int unsigned WrBound = 26,
     localparam int unsigned SlotIdxW = $clog2(Outstanding)
 ) (
     input logic                clk_i,

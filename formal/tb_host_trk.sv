@@ -4,7 +4,7 @@ module tb;
   localparam int unsigned Cycles = 20000;
   localparam int unsigned Outstanding = 2;
   localparam int unsigned LineW = 2;
-  localparam int unsigned BufferBound = 2;
+  localparam int unsigned BufferBound = 4;
   localparam int unsigned Lines = 2 ** LineW;
   localparam int unsigned SlotIdxW = $clog2(Outstanding);
 
