@@ -205,17 +205,17 @@ fold away, and memories are mapped to registers before that.
      - ``rd_rsp_ready_o`` is always high
      - proved
    * - ``a_rd_in_time``
-     - every read has its last R beat within 20 cycles of AR
-     - proved, buffer answers within 2 cycles
+     - every read has its last R beat within 26 cycles of AR
+     - proved
    * - ``a_wr_in_time``
-     - every write has its B within 20 cycles of AW
-     - proved, buffer answers within 2 cycles
+     - every write has its B within 26 cycles of AW
+     - proved
 
-The task order proves the order properties, with the buffer answering within 4
-cycles, by ``abc pdr`` after ``scorr`` and ``dc2``. The same task proves the
-invariants below, which state that the tracker holds the same requests as the
-checker has outstanding. They are given on the harness, which reaches the
-tracker's registers by hierarchical name.
+In both proof tasks the buffer answers within 4 cycles. The task order proves
+the order properties by ``abc pdr`` after ``scorr`` and ``dc2``. The same task
+proves the invariants below, which state that the tracker holds the same
+requests as the checker has outstanding. They are given on the harness, which
+reaches the tracker's registers by hierarchical name.
 
 .. list-table::
    :header-rows: 1
@@ -256,36 +256,33 @@ tracker's registers by hierarchical name.
    * - ``a_fifos_sound``
      - the flags and pointers of the three queues match their counts
 
-The task progress proves the two time bounds by k-induction at depth 22 with
-``smtbmc`` and yices, with the buffer answering within 2 cycles. It assumes the
-order properties and the invariants. This is sound because the task order
-proves them for answers within 4 cycles, which include every behaviour of
-answers within 2. The depth exceeds the bound by two, so a request that could
-break its bound in the last step of the window was accepted inside it. A
-request that was already in the tracker in the first step must finish within
-the window, because its bound holds in each step of it. The invariants
-exclude first steps in which the tracker holds work that the checker does not
-count. With a bound of 16 a bounded check from reset fails at cycle 21 on a
-write, and with a read bound of 10 at cycle 15 on a read, so neither check is
-vacuous. A bound of 18 is not inductive at depth 20.
+The task progress proves the two time bounds by k-induction at depth 28 with
+``smtbmc`` and yices. It assumes the order properties and the invariants, which
+the task order proves for the same harness. The depth exceeds the bound by two,
+so a request that could break its bound in the last step of the window was
+accepted inside it. A request that was already in the tracker in the first step
+must finish within the window, because its bound holds in each step of it. The
+invariants exclude first steps in which the tracker holds work that the checker
+does not count. With a write bound of 18 a bounded check from reset fails at
+cycle 23, and with a read bound of 12 at cycle 17, so neither check is vacuous.
+A bound of 24 is not inductive at depth 26. With the buffer answering within 2
+cycles, bounds of 20 are proved at depth 22.
 
-Run as ``make formal`` runs them, two at a time, the three tasks took 2 minutes
-on a machine loaded about four times over. The task order spent 70 seconds of
-processor time, progress 44 and cover 12. The cover task reaches, within 9
-cycles, a read issued after it waited on a write to its line, a write issued
-after it waited on a read of its line, a last R beat while a younger read of
-the same ID is outstanding, a read that overtakes an older read of the other
-ID, a B while both writes are outstanding, and an R beat and a B in the same
-cycle.
+Run as ``make formal`` runs them, two at a time, the three tasks took just over
+2 minutes on a machine loaded about four times over. The task order spent 72
+seconds of processor time, progress 71 and cover 11. The cover task reaches,
+within 9 cycles, a read issued after it waited on a write to its line, a write
+issued after it waited on a read of its line, a last R beat while a younger
+read of the same ID is outstanding, a read that overtakes an older read of the
+other ID, a B while both writes are outstanding, and an R beat and a B in the
+same cycle.
 
-The following is not proved. The time bounds do not cover answers slower than 2
-cycles. With answers within 4, a bound of 24 was not inductive at depth 26, and
-a bound of 32 at depth 34 had not finished after 3 minutes. No size above two
-entries and two lines is proved in ``make formal``. The task order with four
-lines passed, but took 229 seconds of processor time, too much of the time
-given to ``make formal``, and the progress task was not tried at that size.
-Malformed or disabled requests, error answers, ``hold_i`` and ``park_i`` are
-left to the unit testbench.
+The following is not proved. No size above two entries and two lines is proved
+in ``make formal``. The task order with four lines passed, but took 229 seconds
+of processor time, too much of the time given to ``make formal``, and the
+progress task was not tried at that size. The time bounds hold only for answers
+within 4 cycles. Malformed or disabled requests, error answers, ``hold_i`` and
+``park_i`` are left to the unit testbench.
 
 The checker's conventions (one outstanding read per line, AW IDs counted by the
 harness, the line as read data) do not hold in the top-level testbench, so it
@@ -313,5 +310,4 @@ assertion fails the run.
    * - ``jg_host_trk_props``
      - ``formal/tb_host_trk.sv``, which drives the host tracker harness with
        random traffic under the harness rules for 20,000 cycles, with four
-       lines and the buffer answering within 2 cycles. The harness
-       invariants run there as well
+       lines. The harness invariants run there as well
