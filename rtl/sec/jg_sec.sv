@@ -64,6 +64,10 @@ module jg_sec
   localparam int unsigned PoolCountW = $clog2(Cfg.SecPoolDepth + 1);
   localparam int unsigned RetCountW = $clog2(Cfg.SecRetDepth + 1);
   localparam int unsigned SpillLeftW = (PoolCountW > RetCountW) ? PoolCountW + 1 : RetCountW + 1;
+  localparam int unsigned ClaimShift = $clog2(ClaimSectors);
+  localparam int unsigned ClaimW = SectorW + 1 - ClaimShift;
+  localparam int unsigned ClaimLowW = 8;
+  localparam int unsigned ClaimHighW = ClaimW - ClaimLowW;
 
   typedef logic [SectorW:0] count_t;
   typedef logic signed [SectorW+1:0] scount_t;
@@ -150,6 +154,8 @@ module jg_sec
   scount_t                      region_diff_q;
   logic                         spilling;
   logic                         dropping;
+  logic                         dropping_q;
+  logic                         drop_set_q;
 
   // allocation offer
   logic                         offer_valid_q;
@@ -166,8 +172,15 @@ module jg_sec
   // counters
   count_t                       free_count_q;
   scount_t                      free_delta_q;
-  count_t                       claimed_q;
-  logic signed [           4:0] claim_delta_q;
+  logic        [ ClaimLowW-1:0] claims_low_q;
+  logic        [ClaimHighW-1:0] claims_high_q;
+  logic        [ClaimHighW-1:0] claims_up_q;
+  logic        [ClaimHighW-1:0] claims_down_q;
+  logic signed [           1:0] claim_delta_q;
+  logic signed [ ClaimLowW+1:0] claims_low_sum;
+  logic                         claims_carry;
+  logic                         claims_borrow;
+  count_t                       claimed;
   scount_t                      available_q;
   count_t                       crit_level_q;
   count_t                       region_size_q;
@@ -284,7 +297,7 @@ module jg_sec
       offer_bump_q  <= 1'b0;
       bump_q        <= '0;
       bump_left_q   <= '0;
-    end else if (mnt_state_q == MntDropSet) begin
+    end else if (drop_set_q) begin
       // the offered sector is withdrawn, because a format holds every client
       offer_valid_q <= 1'b0;
       offer_bump_q  <= 1'b0;
@@ -320,7 +333,7 @@ module jg_sec
     list_spill       = 1'b0;
     list_spill_count = 7'(SpillChunk);
     list_refill      = 1'b0;
-    list_drop        = (mnt_state_q == MntDropSet);
+    list_drop        = drop_set_q;
     if (list_patch) begin
       list_spill  = 1'b0;
       list_refill = 1'b0;
@@ -345,8 +358,7 @@ module jg_sec
   // the offer is not loaded while a spill takes sectors, so the spill count stays true
   assign spilling = (mnt_start && (mnt_op_q == UnitSpill)) || (mnt_state_q == MntSpill) ||
                     (mnt_state_q == MntSpillWait) || list_spill || spill_left;
-  assign dropping = (mnt_state_q == MntDropWait) || (mnt_state_q == MntDropSize) ||
-                    (mnt_state_q == MntDropCount) || (mnt_state_q == MntDropSet);
+  assign dropping = dropping_q;
 
   // snapshot of the sectors a spill takes. The offered sector is listed too, unless it sits in
   // the untouched range, so the image accounts for it while it is still offered
@@ -399,7 +411,7 @@ module jg_sec
       x_patch_q   <= 1'b0;
       x_list_q    <= '0;
       x_word_q    <= '0;
-    end else if (mnt_state_q == MntDropSet) begin
+    end else if (drop_set_q) begin
       x_listed_q  <= 1'b0;
       x_capture_q <= 1'b0;
       x_patch_q   <= 1'b0;
@@ -431,7 +443,7 @@ module jg_sec
     end
   end
 
-  assign pools_flush = (mnt_state_q == MntDropSet);
+  assign pools_flush = drop_set_q;
 
   assign patch_addr  = {x_list_q, 2'(x_word_q >> BeatWordW), 6'h00};
 
@@ -493,7 +505,7 @@ module jg_sec
                       !list_refill && !list_patch;
   assign mnt_ready_o = mnt_ready_q;
   assign dropping_next = (mnt_start && (mnt_op_q == UnitDrop)) ||
-      (dropping && (mnt_state_q != MntDropSet));
+      (dropping_q && !drop_set_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,6 +523,17 @@ module jg_sec
       if (mnt_state_q == MntDone) begin
         mnt_ready_q <= 1'b1;
       end
+    end
+  end
+
+  // decoded format states, registered because they load or clear most of the unit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropping_q <= 1'b0;
+      drop_set_q <= 1'b0;
+    end else begin
+      dropping_q <= dropping_next;
+      drop_set_q <= (mnt_state_q == MntDropCount);
     end
   end
 
@@ -570,6 +593,14 @@ module jg_sec
 
   assign mnt_done_o = mnt_done_q;
 
+  // claim count in claims. The low part takes the change, and its carry or borrow steps the high
+  // part to one of two registers that hold it plus and minus one, so no carry runs the whole width
+  assign claims_low_sum = $signed({2'b00, claims_low_q}) + claim_delta_q;
+  assign claims_borrow = claims_low_sum[ClaimLowW+1];
+  assign claims_carry = !claims_borrow && claims_low_sum[ClaimLowW];
+
+  assign claimed = {claims_high_q, claims_low_q, ClaimShift'(0)};
+
   // free count and claims, each updated from a registered increment
   // a grant, an allocation or a loss is seen in available_q three cycles later, and the ready is
   // registered from the available count, so no claim is granted in the three cycles after one
@@ -583,7 +614,10 @@ module jg_sec
     if (!rst_ni) begin
       free_count_q  <= '0;
       free_delta_q  <= '0;
-      claimed_q     <= '0;
+      claims_low_q  <= '0;
+      claims_high_q <= '0;
+      claims_up_q   <= ClaimHighW'(1);
+      claims_down_q <= '1;
       claim_delta_q <= '0;
       available_q   <= '0;
       crit_level_q  <= count_t'(ClaimSectors);
@@ -593,10 +627,13 @@ module jg_sec
       refused_q     <= 1'b0;
       crit_o        <= 1'b0;
       low_o         <= 1'b0;
-    end else if (mnt_state_q == MntDropSet) begin
+    end else if (drop_set_q) begin
       free_count_q  <= region_size_q;
       free_delta_q  <= '0;
-      claimed_q     <= '0;
+      claims_low_q  <= '0;
+      claims_high_q <= '0;
+      claims_up_q   <= ClaimHighW'(1);
+      claims_down_q <= '1;
       claim_delta_q <= '0;
       claim_lock_q  <= 2'b11;
       claim_ready_q <= 1'b0;
@@ -609,9 +646,17 @@ module jg_sec
                       (loss_valid ? scount_t'({1'b0, loss_count}) - scount_t'(x_listed_q) : '0);
       free_count_q <= count_t'(scount_t'({1'b0, free_count_q}) + free_delta_q);
 
-      claim_delta_q <= (claim_grant ? 5'sd4 : 5'sd0) - (claim_rel_gbuf_i ? 5'sd4 : 5'sd0) -
-                       (claim_rel_tag_i ? 5'sd4 : 5'sd0);
-      claimed_q <= count_t'(scount_t'({1'b0, claimed_q}) + scount_t'(claim_delta_q));
+      claim_delta_q <= 2'(claim_grant) - 2'(claim_rel_gbuf_i) - 2'(claim_rel_tag_i);
+      claims_low_q  <= claims_low_sum[ClaimLowW-1:0];
+      if (claims_carry) begin
+        claims_high_q <= claims_up_q;
+        claims_up_q   <= claims_up_q + 1'b1;
+        claims_down_q <= claims_high_q;
+      end else if (claims_borrow) begin
+        claims_high_q <= claims_down_q;
+        claims_up_q   <= claims_high_q;
+        claims_down_q <= claims_down_q - 1'b1;
+      end
       available_q <= available_next;
       crit_level_q <= count_t'(regs_i.wm_crit) + count_t'(ClaimSectors);
 
@@ -630,14 +675,14 @@ module jg_sec
   end
 
   assign free_count_o = free_count_q;
-  assign claimed_o = claimed_q;
+  assign claimed_o = claimed;
   assign available_o = available_out_q;
   assign free_head_o = {head_valid, 3'b000, head};
   assign bump_o = bump_out_q;
   assign busy_o = busy_q;
 
   // status registers. BUMP lags by a cycle, and busy also covers the cycle after each event
-  assign available_next = scount_t'({1'b0, free_count_q}) - scount_t'({1'b0, claimed_q});
+  assign available_next = scount_t'({1'b0, free_count_q}) - scount_t'({1'b0, claimed});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -669,7 +714,7 @@ module jg_sec
     mnt_valid_i |-> (mnt_i.op == UnitSpill) || (mnt_i.op == UnitDrop));
   a_claimed_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    scount_t'({1'b0, claimed_q}) + scount_t'(claim_delta_q) >= 0);
+    scount_t'({1'b0, claimed}) + scount_t'(ClaimSectors) * scount_t'(claim_delta_q) >= 0);
   a_free_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     scount_t'({1'b0, free_count_q}) + free_delta_q >= 0);
