@@ -395,8 +395,9 @@ module jg_sec
   end
 
   // a listed offer that is then allocated is struck from its list sector by a one-beat rewrite,
-  // and a refill of that list sector while it is still offered leaves it out
-  assign list_patch = x_patch_q && !x_capture_q && list_idle && !dropping;
+  // and a refill of that list sector while it is still offered leaves it out. No rewrite starts
+  // as a loss drops the chain, whose stack count would then go below zero
+  assign list_patch = x_patch_q && !x_capture_q && list_idle && !dropping && !loss_valid;
   assign stack_dec  = patch_done || skip_done;
 
   always_comb begin
