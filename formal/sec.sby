@@ -1,20 +1,23 @@
 [tasks]
+prove
 bmc
 cover
 
 [options]
 timeout 900
+prove: mode prove
+prove: depth 6
 bmc: mode bmc
-bmc: depth 19
+bmc: depth 20
 cover: mode cover
 cover: depth 26
 
 [engines]
-bmc: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-~cover: read_slang -D SYNTHESIS -D FORMAL jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
+prove: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_SAFETY jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
+bmc: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_LIVENESS jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
 cover: read_slang -D SYNTHESIS -D FORMAL -D COVER jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
 prep -top jg_sec_harness
 flatten

@@ -20,7 +20,9 @@ module jg_sec_drive
   logic              mreq_ready;
   logic              mw_ready;
   logic              mr_valid;
+  logic              mr_err;
   logic              mb_valid;
+  logic              mb_err;
 
   jg_sec_harness u_harness (
       .clk_i(clk_i),
@@ -38,7 +40,9 @@ module jg_sec_drive
       .mreq_ready_i(mreq_ready),
       .mw_ready_i(mw_ready),
       .mr_valid_i(mr_valid),
-      .mb_valid_i(mb_valid)
+      .mr_err_i(mr_err),
+      .mb_valid_i(mb_valid),
+      .mb_err_i(mb_err)
   );
 
   // random traffic under the harness rules, which hold here as assertions
@@ -55,7 +59,7 @@ module jg_sec_drive
   initial begin
     wm_crit = 3'($urandom_range(0, 1));
     {alloc_ready, free_valid, claim_valid, claim_hold, claim_rel_gbuf, claim_rel_tag} = '0;
-    {mnt_valid, mreq_ready, mw_ready, mr_valid, mb_valid} = '0;
+    {mnt_valid, mreq_ready, mw_ready, mr_valid, mr_err, mb_valid, mb_err} = '0;
     free_index = '0;
     mnt = '0;
     forever begin
@@ -110,9 +114,12 @@ module jg_sec_drive
       // the DRAM model's answers, each within the stall bound
       mreq_ready = (u_harness.mreq_stall_q != '0) || 1'($urandom_range(0, 1));
       mw_ready = (u_harness.mw_stall_q != '0) || 1'($urandom_range(0, 1));
-      mb_valid = (u_harness.b_owed_q != '0) &&
-          ((u_harness.b_wait_q != '0) || 1'($urandom_range(0, 1)));
+      mb_valid = (u_harness.b_owed_q != '0);
       mr_valid = (u_harness.rd_wait_q != '0) || 1'($urandom_range(0, 1));
+
+      // rare list errors, each lifted by the next format
+      mr_err = ($urandom_range(0, 150) == 0);
+      mb_err = ($urandom_range(0, 150) == 0);
     end
   end
 

@@ -16,7 +16,9 @@ module jg_sec_harness
     input logic              mreq_ready_i,
     input logic              mw_ready_i,
     input logic              mr_valid_i,
-    input logic              mb_valid_i
+    input logic              mr_err_i,
+    input logic              mb_valid_i,
+    input logic              mb_err_i
 );
 
   localparam int unsigned DataFirst = 5;
@@ -24,6 +26,7 @@ module jg_sec_harness
   localparam int unsigned ListWords = 2;
   localparam int unsigned IndexW = $clog2(RegionSize);
   localparam int unsigned StallMax = 2;
+  localparam int unsigned ClaimBound = 4;
   localparam jg_cfg_t Cfg = '{
       GbufEntries: 32,
       GbufBanks: 4,
@@ -138,7 +141,7 @@ module jg_sec_harness
       .mr_ready_o(mr_ready),
       .mr_i(mr),
       .mb_valid_i(mb_valid_i),
-      .mb_err_i(1'b0),
+      .mb_err_i(mb_err_i),
       .mnt_valid_i(mnt_valid_i),
       .mnt_ready_o(mnt_ready),
       .mnt_i(mnt_i),
@@ -166,7 +169,6 @@ module jg_sec_harness
   index_t                                                    rd_index_q;
   logic          [           1:0]                            mreq_stall_q;
   logic          [           1:0]                            mw_stall_q;
-  logic          [           1:0]                            b_wait_q;
   logic          [           1:0]                            rd_wait_q;
 
   jg_sector_t                                                mreq_sector;
@@ -235,6 +237,7 @@ module jg_sec_harness
   always_comb begin
     mr = '0;
     mr.last = 1'b1;
+    mr.err = mr_err_i;
     for (int w = 0; w < ListWords; w++) begin
       mr.data[32*w+31] = mem_valid_q[rd_index_q][w];
       mr.data[32*w+:SectorW] = jg_sector_t'(DataFirst) + jg_sector_t'(mem_index_q[rd_index_q][w]);
@@ -248,12 +251,10 @@ module jg_sec_harness
     if (!rst_ni) begin
       mreq_stall_q <= '0;
       mw_stall_q   <= '0;
-      b_wait_q     <= '0;
       rd_wait_q    <= '0;
     end else begin
       mreq_stall_q <= (mreq_valid && !mreq_ready_i) ? mreq_stall_q + 1'b1 : '0;
       mw_stall_q   <= (mw_valid && !mw_ready_i) ? mw_stall_q + 1'b1 : '0;
-      b_wait_q     <= ((b_owed_q != '0) && !mb_valid_i) ? b_wait_q + 1'b1 : '0;
       rd_wait_q    <= (rd_armed_q && !(mr_valid && mr_ready)) ? rd_wait_q + 1'b1 : '0;
     end
   end
@@ -266,14 +267,15 @@ module jg_sec_harness
   m_mw_stall :
   assume property (@(posedge clk_i) !rst_ni || !mw_valid || mw_ready_i ||
     (mw_stall_q < 2'(StallMax)));
+  // a write response comes in the cycle after its write, so at most one is owed
   m_b_wait :
-  assume property (@(posedge clk_i) !rst_ni || (b_owed_q == '0) || mb_valid_i ||
-    (b_wait_q < 2'(StallMax)));
+  assume property (@(posedge clk_i) !rst_ni || (b_owed_q == '0) || mb_valid_i);
   m_rd_wait :
   assume property (@(posedge clk_i) !rst_ni || !rd_armed_q || !mr_ready || mr_valid_i ||
     (rd_wait_q < 2'(StallMax)));
 
   // list traffic stays in the region
+`ifndef FORMAL_LIVENESS
 `ifdef FORMAL
   a_list_write_in_region :
   assert property (@(posedge clk_i) !rst_ni || !mw_fire || (mw_in_region && mw_words_ok));
@@ -285,27 +287,117 @@ module jg_sec_harness
   a_list_read_in_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mreq_fire && !mreq.we |-> mw_in_region);
 `endif
+`endif
 
-  // ownership: with the list engine idle, every sector of the region is in exactly one place
-  typedef logic [2:0] own_t;
+  // list engine and maintenance states as the units encode them
+  localparam logic [3:0] StIdle = 4'd0;
+  localparam logic [3:0] StSpillLink = 4'd1;
+  localparam logic [3:0] StSpillBuild = 4'd2;
+  localparam logic [3:0] StSpillSend = 4'd3;
+  localparam logic [3:0] StRefillBeat = 4'd4;
+  localparam logic [3:0] StRefillWords = 4'd5;
+  localparam logic [3:0] StSpillEnd = 4'd6;
+  localparam logic [3:0] StRefillEnd = 4'd7;
+  localparam logic [3:0] StLoss = 4'd8;
+  localparam logic [3:0] StPatchSend = 4'd9;
+  localparam logic [3:0] StPatchEnd = 4'd10;
+  localparam logic [2:0] MntIdle = 3'd0;
+  localparam logic [2:0] MntSpill = 3'd1;
+  localparam logic [2:0] MntSpillWait = 3'd2;
+  localparam logic [2:0] MntDropWait = 3'd3;
+  localparam logic [2:0] MntDropSize = 3'd4;
+  localparam logic [2:0] MntDropCount = 3'd5;
+  localparam logic [2:0] MntDropSet = 3'd6;
+  localparam logic [2:0] MntDone = 3'd7;
+
+  function automatic logic in_region(jg_sector_t sector);
+    return (sector >= jg_sector_t'(DataFirst)) && (sector < jg_sector_t'(DataFirst + RegionSize));
+  endfunction
+
+  function automatic index_t index_of(jg_sector_t sector);
+    return index_t'(sector - jg_sector_t'(DataFirst));
+  endfunction
+
+  logic          [3:0] list_state;
+  logic          [2:0] mnt_state;
+  jg_list_word_t       beat_word   [ListWords];
+  jg_list_word_t       x_link;
+  logic                formatted;
+  logic                live;
+  logic                list_err_q;
+
+  assign list_state = 4'(u_sec.u_list.state_q);
+  assign mnt_state = 3'(u_sec.mnt_state_q);
+  assign formatted = u_props.formatted_q && !u_props.format_q;
+  assign live = u_props.formatted_q && !((mnt_state == MntDone) && (u_sec.mnt_op_q == UnitDrop));
+  assign x_link = jg_list_word_t'(u_sec.x_beat_q[31:0]);
+
+  always_comb begin
+    for (int w = 0; w < ListWords; w++) begin
+      beat_word[w] = jg_list_word_t'(u_sec.u_list.beat_q[32*w+:32]);
+    end
+  end
+
+  // a failed list read or write may lose sectors until the next format
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_err_q <= 1'b0;
+    end else if (u_props.format_done) begin
+      list_err_q <= 1'b0;
+    end else if ((mr_valid && mr_ready && mr_err_i) || (mb_valid_i && mb_err_i)) begin
+      list_err_q <= 1'b1;
+    end
+  end
+
+  // ownership: every sector of the region is in exactly one place, or in none once a list error
+  // has lost it
+  typedef logic [4:0] own_t;
 
   logic   [RegionSize-1:0] held;
-  logic                    own_checked;
   logic                    own_exact;
+  logic                    own_once;
   own_t                    own_count   [RegionSize];
+  logic                    root_valid;
+  jg_sector_t              root;
   logic   [RegionSize-1:0] link_valid;
   index_t                  link_index  [RegionSize];
   index_t                  x_index;
-  logic   [     SectorW:0] bump_end;
+  logic   [   SectorW+1:0] bump_end;
+  logic                    spill_built;
+  logic                    refill_head;
+  logic                    refill_words;
+  logic                    x_in_beat;
 
   assign held = u_props.held_q[RegionSize-1:0];
-  assign x_index = index_t'(u_sec.x_list_q - jg_sector_t'(DataFirst));
-  assign bump_end = {1'b0, u_sec.bump_q} + u_sec.bump_left_q;
+  assign x_index = index_of(u_sec.x_list_q);
+  assign bump_end = {2'b00, u_sec.bump_q} + {1'b0, u_sec.bump_left_q};
 
-  // the stack, followed from the head at most once round the region
+  // sectors the list engine holds: the list sector of a spill with its entries, and during a refill
+  // the list sector and the entries not yet in the pool
+  assign spill_built = (list_state == StSpillSend) || (list_state == StSpillEnd);
+  assign refill_words = (list_state == StRefillWords);
+  assign refill_head = refill_words && (u_sec.u_list.word_q == '0);
+  assign x_in_beat = u_sec.x_listed_q && (u_sec.x_list_q == u_sec.u_list.list_q);
+
+  // a refill follows the chain from the link it read, and a failed one drops it
   always_comb begin
-    link_valid[0] = u_sec.u_list.head_valid_q;
-    link_index[0] = index_t'(u_sec.u_list.head_q - jg_sector_t'(DataFirst));
+    root_valid = u_sec.u_list.head_valid_q;
+    root       = u_sec.u_list.head_q;
+    if (refill_head) begin
+      root_valid = beat_word[0].valid && !u_sec.u_list.beat_err_q;
+      root       = beat_word[0].sector;
+    end else if (refill_words || (list_state == StRefillEnd)) begin
+      root_valid = u_sec.u_list.next_valid_q;
+      root       = u_sec.u_list.next_q;
+    end else if (list_state == StLoss) begin
+      root_valid = 1'b0;
+    end
+  end
+
+  // the stack, followed from its root at most once round the region
+  always_comb begin
+    link_valid[0] = root_valid;
+    link_index[0] = index_of(root);
     for (int k = 1; k < RegionSize; k++) begin
       link_valid[k] = link_valid[k-1] && mem_valid_q[link_index[k-1]][0];
       link_index[k] = mem_index_q[link_index[k-1]][0];
@@ -319,7 +411,7 @@ module jg_sec_harness
         own_count[s] += 1'b1;
       end
       if ((jg_sector_t'(DataFirst + s) >= u_sec.bump_q) &&
-          ({1'b0, jg_sector_t'(DataFirst + s)} < bump_end)) begin
+          ({2'b00, jg_sector_t'(DataFirst + s)} < bump_end)) begin
         own_count[s] += 1'b1;
       end
       for (int e = 0; e < Cfg.SecRetDepth; e++) begin
@@ -350,24 +442,294 @@ module jg_sec_harness
           end
         end
       end
+      if ((spill_built || (list_state == StSpillBuild) || refill_head) &&
+          (u_sec.u_list.list_q == jg_sector_t'(DataFirst + s))) begin
+        own_count[s] += 1'b1;
+      end
+      for (int w = 1; w < ListWords; w++) begin
+        if ((spill_built || (refill_words && !u_sec.u_list.beat_err_q)) && beat_word[w].valid &&
+            (beat_word[w].sector == jg_sector_t'(DataFirst + s)) &&
+            !(x_in_beat && (int'(u_sec.x_word_q) == w))) begin
+          own_count[s] += 1'b1;
+        end
+      end
     end
 
     own_exact = 1'b1;
+    own_once  = 1'b1;
     for (int s = 0; s < RegionSize; s++) begin
-      if (own_count[s] != 3'd1) begin
+      if (own_count[s] != own_t'(1)) begin
         own_exact = 1'b0;
+      end
+      if (own_count[s] > own_t'(1)) begin
+        own_once = 1'b0;
       end
     end
   end
 
-  assign own_checked = u_props.formatted_q && !u_props.format_q && u_sec.list_idle;
-
+`ifndef FORMAL_LIVENESS
 `ifdef FORMAL
   a_own_exact :
-  assert property (@(posedge clk_i) !rst_ni || !own_checked || own_exact);
+  assert property (@(posedge clk_i) !rst_ni || !live || u_props.lost_q || list_err_q ||
+    own_exact);
+  a_own_once :
+  assert property (@(posedge clk_i) !rst_ni || !live || own_once);
 `else
   a_own_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) own_checked |-> own_exact);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live && !u_props.lost_q && !list_err_q |-> own_exact);
+  a_own_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live |-> own_once);
+`endif
+
+  // invariants that make the properties above inductive, each checked like them
+`ifdef FORMAL
+`define SEC_INVARIANT(name, cond, expr) \
+  name : assert property (@(posedge clk_i) !rst_ni || !(cond) || (expr));
+`else
+`define SEC_INVARIANT(name, cond, expr) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (cond) |-> (expr));
+`endif
+
+  logic [RegionSize-1:0] x_chain_hit;
+  logic [RegionSize-1:0] list_chain_hit;
+  logic                  beat_is_list;
+  logic       ret_in_region;
+  logic       pool_in_region;
+  logic [2:0] spill_pops;
+  logic [2:0] held_total;
+
+  always_comb begin
+    ret_in_region  = 1'b1;
+    pool_in_region = 1'b1;
+    for (int e = 0; e < Cfg.SecRetDepth; e++) begin
+      if ((e < int'(u_sec.ret_count)) &&
+          !in_region(u_sec.u_ret.mem_q[(int'(u_sec.u_ret.head_q) + e) % Cfg.SecRetDepth])) begin
+        ret_in_region = 1'b0;
+      end
+    end
+    for (int e = 0; e < Cfg.SecPoolDepth; e++) begin
+      if ((e < int'(u_sec.pool_count)) &&
+          !in_region(u_sec.u_pool.mem_q[(int'(u_sec.u_pool.head_q) + e) % Cfg.SecPoolDepth])) begin
+        pool_in_region = 1'b0;
+      end
+    end
+    held_total = '0;
+    for (int s = 0; s < RegionSize; s++) begin
+      held_total += 3'(held[s]);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < RegionSize; k++) begin
+      x_chain_hit[k]    = (link_index[k] == x_index);
+      list_chain_hit[k] = (link_index[k] == index_of(u_sec.u_list.list_q));
+    end
+    beat_is_list = 1'b1;
+    for (int w = 0; w < ListWords; w++) begin
+      if ((beat_word[w].valid != mem_valid_q[index_of(u_sec.u_list.list_q)][w]) ||
+          (beat_word[w].valid && (beat_word[w].sector != jg_sector_t'(DataFirst) +
+           jg_sector_t'(mem_index_q[index_of(u_sec.u_list.list_q)][w])))) begin
+        beat_is_list = 1'b0;
+      end
+    end
+  end
+
+  // sources a spill still pops: the list sector, then the entries
+  assign spill_pops = (list_state == StSpillLink) ? 3'(u_sec.u_list.left_q) + 3'd1 :
+      (list_state == StSpillBuild) ? 3'(u_sec.u_list.left_q) : 3'd0;
+
+  // sectors stay in the region
+  `SEC_INVARIANT(a_ret_in_region, 1'b1, ret_in_region)
+  `SEC_INVARIANT(a_pool_in_region, 1'b1, pool_in_region)
+  `SEC_INVARIANT(a_offered_in_region, u_sec.offer_valid_q, in_region(u_sec.offer_q))
+  `SEC_INVARIANT(a_bump_in_region, u_sec.bump_left_q != '0,
+                 (u_sec.bump_q >= jg_sector_t'(DataFirst)) &&
+                 (bump_end <= (SectorW + 2)'(DataFirst + RegionSize)))
+  `SEC_INVARIANT(a_root_in_region, root_valid, in_region(root))
+  `SEC_INVARIANT(a_chain_ends, live,
+                 !link_valid[RegionSize-1] || !mem_valid_q[link_index[RegionSize-1]][0])
+  `SEC_INVARIANT(a_list_in_region,
+                 (list_state != StIdle) && (list_state != StSpillLink) && (list_state != StLoss) &&
+                 (list_state != StPatchSend) && (list_state != StPatchEnd) &&
+                 (list_state != StRefillEnd), in_region(u_sec.u_list.list_q))
+  `SEC_INVARIANT(a_beat_in_region,
+                 spill_built || refill_words || (list_state == StPatchSend) ||
+                 (list_state == StPatchEnd),
+                 (!beat_word[0].valid || in_region(beat_word[0].sector)) &&
+                 (!beat_word[1].valid || in_region(beat_word[1].sector)))
+
+  // queues
+  `SEC_INVARIANT(a_ret_queue, 1'b1,
+                 (u_sec.ret_count <= 2'd2) &&
+                 (u_sec.u_ret.tail_q == (u_sec.u_ret.head_q ^ (u_sec.ret_count == 2'd1))))
+  `SEC_INVARIANT(a_pool_queue, 1'b1,
+                 (u_sec.pool_count <= 2'd2) &&
+                 (u_sec.u_pool.tail_q == (u_sec.u_pool.head_q ^ (u_sec.pool_count == 2'd1))))
+  `SEC_INVARIANT(a_free_ready, u_sec.free_ready_q, (u_sec.ret_count != 2'd2) && !u_sec.dropping_q)
+
+  // registered decodes and the claim count
+  `SEC_INVARIANT(a_drop_flags, 1'b1,
+                 (u_sec.dropping_q == ((mnt_state >= MntDropWait) && (mnt_state <= MntDropSet))) &&
+                 (u_sec.drop_set_q == (mnt_state == MntDropSet)))
+  `SEC_INVARIANT(a_claim_steps, 1'b1,
+                 (u_sec.claims_up_q == u_sec.claims_high_q + 1'b1) &&
+                 (u_sec.claims_down_q == u_sec.claims_high_q - 1'b1))
+
+  // maintenance and format
+  `SEC_INVARIANT(a_mnt_ready, 1'b1,
+                 (u_sec.mnt_ready_q == (!u_sec.mnt_pending_q && (mnt_state == MntIdle))) &&
+                 (!u_sec.mnt_pending_q || (mnt_state == MntIdle)))
+  `SEC_INVARIANT(a_mnt_op, (mnt_state == MntSpill) || (mnt_state == MntSpillWait),
+                 u_sec.mnt_op_q == UnitSpill)
+  `SEC_INVARIANT(a_drop_op, u_sec.dropping_q, u_sec.mnt_op_q == UnitDrop)
+  `SEC_INVARIANT(a_op_known, 1'b1, (u_sec.mnt_op_q == UnitDrop) || (u_sec.mnt_op_q == UnitSpill))
+  `SEC_INVARIANT(a_format_window, 1'b1,
+                 u_props.format_q == ((u_sec.mnt_op_q == UnitDrop) &&
+                                      (u_sec.mnt_pending_q || u_sec.dropping_q ||
+                                       (mnt_state == MntDone))))
+  `SEC_INVARIANT(a_format_region, u_props.formatted_q || u_props.format_q,
+                 (u_props.first_q == jg_sector_t'(DataFirst)) && (u_props.size_q == RegionSize))
+  `SEC_INVARIANT(a_drop_region, (mnt_state >= MntDropSize) && (mnt_state <= MntDropSet),
+                 (u_sec.region_first_q == jg_sector_t'(DataFirst)) &&
+                 (u_sec.region_last_q == jg_sector_t'(DataFirst + RegionSize - 1)))
+  `SEC_INVARIANT(a_drop_diff, (mnt_state == MntDropCount) || (mnt_state == MntDropSet),
+                 u_sec.region_diff_q == (SectorW + 2)'(RegionSize - 1))
+  `SEC_INVARIANT(a_drop_size, mnt_state == MntDropSet,
+                 u_sec.region_size_q == (SectorW + 1)'(RegionSize))
+  `SEC_INVARIANT(a_drop_list_idle,
+                 ((mnt_state >= MntDropSize) && (mnt_state <= MntDropSet)) ||
+                 ((mnt_state == MntDone) && (u_sec.mnt_op_q == UnitDrop)),
+                 (list_state == StIdle) && !u_sec.u_list.mreq_pending_q &&
+                 (u_sec.u_list.writes_q == '0) && !u_sec.u_list.write_err_q)
+  `SEC_INVARIANT(a_unformatted, !u_props.formatted_q,
+                 !u_sec.offer_valid_q && (held == '0) && (u_props.claims_q == 0))
+  `SEC_INVARIANT(a_unformatted_empty, !u_props.formatted_q && (mnt_state != MntDone),
+                 (u_sec.ret_count == '0) && (u_sec.pool_count == '0) &&
+                 (u_sec.bump_left_q == '0) && !u_sec.u_list.head_valid_q &&
+                 (list_state == StIdle) && !u_sec.u_list.mreq_pending_q &&
+                 (u_sec.u_list.writes_q == '0) && !u_sec.u_list.write_err_q &&
+                 (u_sec.free_count_q == '0) &&
+                 (u_sec.free_delta_q == '0) && (u_sec.claimed == '0) &&
+                 (u_sec.claim_delta_q == '0) && !u_sec.x_listed_q &&
+                 (u_sec.available_q == '0) && !u_sec.claim_ready_q)
+  `SEC_INVARIANT(a_held_count, 1'b1, u_props.held_count_q == int'(held_total))
+
+  // counts seen from outside
+  `SEC_INVARIANT(a_free_exact, live && !u_props.lost_q,
+                 int'(u_sec.free_count_q) + int'(u_sec.free_delta_q) ==
+                 u_props.size_q - u_props.held_count_q)
+  `SEC_INVARIANT(a_claims_exact, live && !u_props.lost_q,
+                 (int'(u_sec.claimed) + 4 * int'(u_sec.claim_delta_q) == 4 * u_props.claims_q) &&
+                 (u_props.claims_q <= RegionSize / 4))
+  `SEC_INVARIANT(a_crit_level, u_props.formatted_q,
+                 u_sec.crit_level_q == (SectorW + 1)'(wm_crit_i) + (SectorW + 1)'(ClaimSectors))
+  `SEC_INVARIANT(a_claims_positive, 1'b1, u_props.claims_q >= 0)
+  `SEC_INVARIANT(a_claim_ready_locked, u_sec.claim_ready_q, u_sec.claim_lock_q == '0)
+
+  // spill sources
+  `SEC_INVARIANT(a_spill_idle, mnt_state != MntSpill,
+                 (u_sec.spill_pool_left_q == '0) && !u_sec.spill_offer_left_q &&
+                 !u_sec.spill_bump_left_q)
+  `SEC_INVARIANT(a_spill_auto, mnt_state == MntIdle,
+                 int'(u_sec.spill_ret_left_q) == int'(spill_pops))
+  `SEC_INVARIANT(a_spill_done, (mnt_state != MntIdle) && (mnt_state != MntSpill),
+                 (u_sec.spill_total == '0) && (list_state != StSpillLink) &&
+                 (list_state != StSpillBuild) && !spill_built && (list_state != StRefillBeat) &&
+                 !refill_words && (list_state != StRefillEnd))
+  `SEC_INVARIANT(a_spill_enough, mnt_state == MntSpill,
+                 int'(u_sec.spill_total) >= int'(spill_pops))
+  `SEC_INVARIANT(a_spill_offer_last, (mnt_state == MntSpill) && u_sec.spill_offer_left_q,
+                 int'(u_sec.spill_total) != int'(spill_pops) + 1)
+  `SEC_INVARIANT(a_spill_sizes, 1'b1,
+                 (int'(u_sec.spill_ret_left_q) <= Cfg.SecRetDepth) &&
+                 (int'(u_sec.spill_pool_left_q) <= Cfg.SecPoolDepth) &&
+                 (int'(u_sec.u_list.left_q) < ListWords))
+  `SEC_INVARIANT(a_spill_bump, u_sec.spill_bump_left_q, u_sec.bump_left_q != '0)
+  `SEC_INVARIANT(a_spill_offer, u_sec.spill_offer_left_q && u_sec.offer_valid_q,
+                 !u_sec.offer_bump_q && !u_sec.x_listed_q)
+  `SEC_INVARIANT(a_spill_link_source, list_state == StSpillLink, !u_sec.src_from_offer)
+  `SEC_INVARIANT(a_offer_bump, u_sec.offer_bump_q, u_sec.offer_valid_q)
+
+  // the listed offer
+  `SEC_INVARIANT(a_x_word, u_sec.x_listed_q, int'(u_sec.x_word_q) == 1)
+  `SEC_INVARIANT(a_x_capture, u_sec.x_capture_q,
+                 u_sec.x_listed_q && (list_state == StSpillSend) && x_in_beat)
+  `SEC_INVARIANT(a_x_patch_capture, u_sec.x_patch_q, u_sec.x_listed_q)
+  `SEC_INVARIANT(a_x_link, live && u_sec.x_listed_q && !u_sec.x_capture_q,
+                 (x_link.valid == mem_valid_q[x_index][0]) &&
+                 (!x_link.valid || (x_link.sector ==
+                                    jg_sector_t'(DataFirst) + jg_sector_t'(mem_index_q[x_index][0]))) &&
+                 in_region(u_sec.x_list_q))
+  `SEC_INVARIANT(a_x_offered, live && u_sec.x_listed_q && !u_sec.x_patch_q,
+                 u_sec.offer_valid_q && !u_sec.offer_bump_q &&
+                 ((spill_built && x_in_beat) ?
+                  (beat_word[1].valid && (beat_word[1].sector == u_sec.offer_q)) :
+                  (mem_valid_q[x_index][1] &&
+                   (jg_sector_t'(DataFirst) + jg_sector_t'(mem_index_q[x_index][1]) == u_sec.offer_q))))
+  `SEC_INVARIANT(a_x_listed_where, live && u_sec.x_listed_q && !(spill_built && x_in_beat),
+                 (refill_words && x_in_beat) || (list_state == StRefillBeat && x_in_beat) ||
+                 (|(link_valid & x_chain_hit)) || u_sec.loss_valid || (list_state == StLoss) ||
+                 ((refill_words || (list_state == StRefillEnd)) && u_sec.u_list.any_err_q))
+  `SEC_INVARIANT(a_patch, (list_state == StPatchSend) || (list_state == StPatchEnd),
+                 u_sec.x_listed_q && u_sec.x_patch_q && !u_sec.x_capture_q &&
+                 u_sec.u_list.mreq_we_q &&
+                 (u_sec.u_list.mreq_addr_q == {u_sec.x_list_q, 8'h00}) &&
+                 (beat_word[0] == x_link) && !beat_word[1].valid)
+
+  // the list engine against the DRAM model
+  `SEC_INVARIANT(a_list_state, 1'b1, list_state <= StPatchEnd)
+  `SEC_INVARIANT(a_list_beat, 1'b1,
+                 (u_sec.u_list.mw_valid_q == ((list_state == StSpillSend) ||
+                                              (list_state == StPatchSend))) &&
+                 (u_sec.u_list.mw_last_q == u_sec.u_list.mw_valid_q) &&
+                 (u_sec.u_list.mr_ready_q == (list_state == StRefillBeat)))
+  `SEC_INVARIANT(a_list_request, u_sec.u_list.mreq_pending_q,
+                 (list_state == StSpillBuild) || spill_built || (list_state == StRefillBeat) ||
+                 (list_state == StPatchSend) || (list_state == StPatchEnd))
+  `SEC_INVARIANT(a_list_spill_request, (list_state == StSpillBuild) || spill_built,
+                 u_sec.u_list.mreq_we_q && (u_sec.u_list.mreq_beats_q == '0) &&
+                 (u_sec.u_list.mreq_addr_q == {u_sec.u_list.list_q, 8'h00}))
+  `SEC_INVARIANT(a_list_refill_request, list_state == StRefillBeat,
+                 !u_sec.u_list.mreq_we_q && (u_sec.u_list.mreq_beats_q == '0) &&
+                 (u_sec.u_list.mreq_addr_q == {u_sec.u_list.list_q, 8'h00}) &&
+                 (u_sec.u_list.list_q == u_sec.u_list.head_q) && u_sec.u_list.head_valid_q &&
+                 (u_sec.u_list.word_q == '0) &&
+                 (rd_armed_q == !u_sec.u_list.mreq_pending_q) &&
+                 (!rd_armed_q || (rd_index_q == index_of(u_sec.u_list.list_q))))
+  `SEC_INVARIANT(a_list_reading, rd_armed_q, list_state == StRefillBeat)
+  `SEC_INVARIANT(a_refill_list, refill_words || (list_state == StRefillEnd),
+                 u_sec.u_list.head_valid_q && (u_sec.u_list.head_q == u_sec.u_list.list_q) &&
+                 beat_is_list && !(|(link_valid & list_chain_hit)))
+  `SEC_INVARIANT(a_refill_next,
+                 (refill_words && (u_sec.u_list.word_q != '0)) || (list_state == StRefillEnd),
+                 (u_sec.u_list.next_valid_q == (beat_word[0].valid && !u_sec.u_list.beat_err_q)) &&
+                 (!u_sec.u_list.next_valid_q || (u_sec.u_list.next_q == beat_word[0].sector)))
+  `SEC_INVARIANT(a_list_words, spill_built, int'(u_sec.u_list.word_q) == 1)
+  `SEC_INVARIANT(a_spill_link,
+                 spill_built || ((list_state == StSpillBuild) && (u_sec.u_list.word_q != '0)),
+                 (beat_word[0].valid == u_sec.u_list.head_valid_q) &&
+                 (!beat_word[0].valid || (beat_word[0].sector == u_sec.u_list.head_q)))
+  `SEC_INVARIANT(a_list_refill_end, list_state == StRefillEnd, u_sec.u_list.word_q == '0)
+  `SEC_INVARIANT(a_list_write_open,
+                 (list_state == StSpillBuild) || (list_state == StSpillSend) ||
+                 (list_state == StPatchSend),
+                 !wr_beat_done_q && (wr_req_done_q == !u_sec.u_list.mreq_pending_q))
+  `SEC_INVARIANT(a_list_write_sent, (list_state == StSpillEnd) || (list_state == StPatchEnd),
+                 !wr_req_done_q && (wr_beat_done_q == u_sec.u_list.mreq_pending_q))
+  `SEC_INVARIANT(a_list_write_none,
+                 !((list_state == StSpillBuild) || spill_built || (list_state == StPatchSend) ||
+                   (list_state == StPatchEnd)), !wr_req_done_q && !wr_beat_done_q)
+  `SEC_INVARIANT(a_list_writes, 1'b1,
+                 (u_sec.u_list.writes_q == b_owed_q + 3'(wr_req_done_q)) && (b_owed_q <= 3'd1))
+  `SEC_INVARIANT(a_list_errors,
+                 u_sec.u_list.write_err_q || (list_state == StLoss) || u_sec.u_list.loss_valid_q ||
+                 ((refill_words || (list_state == StRefillEnd) || (list_state == StRefillBeat)) &&
+                  u_sec.u_list.any_err_q) ||
+                 (refill_words && u_sec.u_list.beat_err_q), list_err_q)
+  `SEC_INVARIANT(a_list_lost,
+                 u_sec.u_list.write_err_q || ((list_state == StLoss) && !u_sec.u_list.any_err_q) ||
+                 (u_sec.u_list.loss_valid_q && !u_sec.u_list.err_valid_q), u_props.lost_q)
 `endif
 
 `ifdef COVER
@@ -405,12 +767,23 @@ module jg_sec_harness
     (bump == jg_sector_t'(DataFirst + RegionSize)));
   c_claim :
   cover property (@(posedge clk_i) rst_ni && (free_count != '0) && claim_valid_i && claim_ready);
+
+  // a claim granted after the longest wait the bound allows, a failed list read, and the loss
+  // after a failed list write
+  c_claim_late :
+  cover property (@(posedge clk_i) rst_ni && claim_valid_i && claim_ready &&
+    (32'(u_props.claim_late_q) == ClaimBound - 1));
+  c_read_error :
+  cover property (@(posedge clk_i) rst_ni && mr_valid && mr_ready && mr_err_i);
+  c_write_loss :
+  cover property (@(posedge clk_i) rst_ni && u_sec.loss_valid && !err_valid);
 `endif
 
   jg_sec_props #(
       .Cfg(Cfg),
       .RegionMax(RegionSize),
       .AllocBound(24),
+      .ClaimBound(ClaimBound),
       .ListWaitBounded(1'b1)
   ) u_props (
       .clk_i(clk_i),
@@ -426,15 +799,17 @@ module jg_sec_harness
       .claim_ready_o(claim_ready),
       .claim_rel_gbuf_i(claim_rel_gbuf_i),
       .claim_rel_tag_i(claim_rel_tag_i),
+      .claim_hold_i(claim_hold_i),
       .mreq_valid_o(mreq_valid),
       .mb_valid_i(mb_valid_i),
-      .mb_err_i(1'b0),
+      .mb_err_i(mb_err_i),
       .mnt_valid_i(mnt_valid_i),
       .mnt_ready_o(mnt_ready),
       .mnt_i(mnt_i),
       .mnt_done_o(mnt_done),
       .free_count_o(free_count),
       .claimed_o(claimed),
+      .loss_valid(u_sec.loss_valid),
       .err_valid_o(err_valid)
   );
 

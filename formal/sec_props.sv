@@ -5,6 +5,7 @@ module jg_sec_props
     parameter type mnt_t = jg_mnt_req_t,
     parameter int unsigned RegionMax = 1024,
     parameter int unsigned AllocBound = 2,
+    parameter int unsigned ClaimBound = 4,
     parameter bit ListWaitBounded = 1'b0
 ) (
     input logic                   clk_i,
@@ -20,6 +21,7 @@ module jg_sec_props
     input logic                   claim_ready_o,
     input logic                   claim_rel_gbuf_i,
     input logic                   claim_rel_tag_i,
+    input logic                   claim_hold_i,
     input logic                   mreq_valid_o,
     input logic                   mb_valid_i,
     input logic                   mb_err_i,
@@ -29,11 +31,13 @@ module jg_sec_props
     input logic                   mnt_done_o,
     input logic       [SectorW:0] free_count_o,
     input logic       [SectorW:0] claimed_o,
+    input logic                   loss_valid,
     input logic                   err_valid_o
 );
 
   localparam int unsigned IndexW = $clog2(RegionMax);
   localparam int unsigned WaitW = $clog2(AllocBound + 2);
+  localparam int unsigned ClaimLateW = $clog2(ClaimBound + 1);
 
   typedef logic [IndexW-1:0] index_t;
 
@@ -149,6 +153,25 @@ module jg_sec_props
     end
   end
 
+  logic claim_fits;
+
+  // cycles a fitting claim waits with nothing allocated, held or lost meanwhile
+  logic                  claim_blocked;
+  logic [ClaimLateW-1:0] claim_late_q;
+
+  assign claim_blocked = !claim_valid_i || !claim_fits || claim_hold_i || take || loss_valid ||
+      lost_q || !formatted_q || format_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_late_q <= '0;
+    end else if (claim_blocked || claim_ready_o) begin
+      claim_late_q <= '0;
+    end else if (claim_late_q < ClaimLateW'(ClaimBound)) begin
+      claim_late_q <= claim_late_q + 1'b1;
+    end
+  end
+
   // a held handshake must stay
   logic       free_wait_q;
   jg_sector_t free_sector_q;
@@ -182,7 +205,6 @@ module jg_sec_props
   logic handshakes_kept;
   logic count_exact;
   logic claimed_exact;
-  logic claim_fits;
   logic offer_soon;
   logic checked;
 
@@ -200,7 +222,7 @@ module jg_sec_props
   assign count_exact = int'(free_count_o) == free_seen_q;
   assign claimed_exact = int'(claimed_o) == 4 * claims_seen_q;
   assign claim_fits = free_now - 4 * claims_q - 4 >= int'(regs_i.wm_crit);
-  assign offer_soon = (list_used_q && !ListWaitBounded) || (32'(wait_q) < AllocBound);
+  assign offer_soon = (list_used_q && !ListWaitBounded) || lost_q || (32'(wait_q) < AllocBound);
 
 `ifdef FORMAL
   // environment
@@ -213,7 +235,8 @@ module jg_sec_props
   m_handshakes_kept :
   assume property (@(posedge clk_i) !rst_ni || handshakes_kept);
 
-  // allocator
+  // allocator, proved for every depth by the task prove
+`ifndef FORMAL_LIVENESS
   a_offer_in_region :
   assert property (@(posedge clk_i) !rst_ni || !alloc_valid_o || format_q || offer_in_region);
   a_offer_not_held :
@@ -222,10 +245,20 @@ module jg_sec_props
   assert property (@(posedge clk_i) !rst_ni || !checked || count_exact);
   a_claimed_exact :
   assert property (@(posedge clk_i) !rst_ni || !checked || claimed_exact);
+  a_claim_soon :
+  assert property (@(posedge clk_i) !rst_ni || (32'(claim_late_q) < ClaimBound));
+`endif
+
+  // the same proof leaves a claim after a list error, and the offer bound, to the task bmc
+`ifdef FORMAL_SAFETY
+  a_claim_fits :
+  assert property (@(posedge clk_i) !rst_ni || !grant || lost_q || claim_fits);
+`else
   a_claim_fits :
   assert property (@(posedge clk_i) !rst_ni || !grant || claim_fits);
   a_offer_soon :
   assert property (@(posedge clk_i) !rst_ni || offer_soon);
+`endif
 `else
   a_ret_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_i |-> ret_legal);
@@ -264,9 +297,12 @@ module jg_sec_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> claim_fits);
   a_offer_soon :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    formatted_q && !format_q && (free_now != 0) && (!list_used_q || ListWaitBounded) |->
-    ##[0:AllocBound] alloc_valid_o || format_q || (free_now == 0) ||
+    formatted_q && !format_q && (free_now != 0) && !lost_q && (!list_used_q || ListWaitBounded) |->
+    ##[0:AllocBound] alloc_valid_o || format_q || (free_now == 0) || lost_q ||
     (list_used_q && !ListWaitBounded));
+  a_claim_soon :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !claim_blocked && !claim_ready_o |-> ##[1:ClaimBound-1] claim_blocked || claim_ready_o);
 `endif
 
 endmodule
