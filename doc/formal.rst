@@ -17,16 +17,18 @@ files ``formal/sba_bind.sv`` and ``formal/sec_bind.sv`` attach the checkers to
 ``jg_sba_pool`` and ``jg_sec`` in their unit testbenches. ``formal/sec_bind.sv``
 also runs the sector manager's harness beside the unit testbench, driven by
 ``formal/sec_drive.sv`` with random traffic under the harness rules, so that
-the harness's own properties run in the simulator with spills and refills. The RTL is read with
+the harness's own properties and invariants run in the simulator with spills,
+refills and list errors. The RTL is read with
 ``SYNTHESIS`` defined, so the units' own assertions are left to simulation.
 
 ``sh formal/run.sh BUILD`` runs every task of every ``.sby`` file, two at a
 time, and exits non-zero unless every task passes. A failed, errored, timed-out
 or undecided task counts as a failure. Each task has a limit of 420 seconds,
 except those of the sub-block pool and the sector manager, which have 900. The
-pool's proof takes about 2 minutes of processor time and the sector manager's
-bounded check about 3, but on a machine loaded six to eight times over they
-took up to 14 and 4 minutes. The whole of ``make formal`` took 19 minutes
+pool's proof takes about 2 minutes of processor time, and the sector manager's
+three tasks about 2, 1 and 1.5 minutes. On a machine loaded six to eight times
+over the pool's proof took up to 14 minutes, and on one loaded four times over
+the sector manager's induction took 5. The whole of ``make formal`` took 19 minutes
 there.
 
 Sub-block pool
@@ -71,21 +73,34 @@ bounded checking took 10 minutes to reach 17 cycles.
 Sector manager
 --------------
 
-``jg_sec`` is checked with its list engine, a data region of 4 sectors
+``jg_sec`` is proved with its list engine, a data region of 4 sectors
 (``DATA_FIRST`` 5), ``SecRetDepth`` and ``SecPoolDepth`` of 2, and list
 sectors of ``ListWords`` 2, a link and one entry. A list sector is then one
 beat, and a full return buffer spills one list sector with one entry. The
 harness holds a DRAM model of the region that keeps the valid bit and the
-region index of every list word. It writes a beat at the address of the engine's request, which is
-the request the beat belongs to because a list write is one beat and the next
-request waits for it. The model answers every request, beat, write response
-and read within 2 cycles, never with an error, and sends a write response only
-for a write whose request and beat it has taken. Reset comes only at the start,
-because a later reset returns every register that a property reads to its
-reset value. ``WM_CRIT`` is any stable value from 0 to 7, ``claim_hold_i`` is
-free, and both UnitDrop and UnitSpill are issued. While UnitDrop runs the
-environment takes, returns, claims and releases nothing, as FORMAT holds every
-client. Returned sectors are given as an index into the region.
+region index of every list word. It writes a beat at the address of the
+engine's request, which is the request the beat belongs to because a list write
+is one beat and the next request waits for it. The model takes a request or a
+beat and answers a read within 2 cycles, and sends the write response in the
+cycle after the write's request and beat have both been taken, so at most one
+response is owed. Any read and any write response may carry an error. Reset
+comes only at the start, because a later reset returns every register that a
+property reads to its reset value. ``WM_CRIT`` is any stable value from 0 to 7,
+``claim_hold_i`` is free, and both UnitDrop and UnitSpill are issued. While
+UnitDrop runs the environment takes, returns, claims and releases nothing, as
+FORMAT holds every client. Returned sectors are given as an index into the
+region.
+
+The ownership check counts, for every sector of the region, the places that
+hold it: the environment, the offer register, the return buffer, the
+allocation pool, the untouched range, the chain from ``FREE_HEAD`` (list
+sectors and valid entries), and the list engine. During a spill the engine
+holds the list sector it builds and the entries of its beat. During a refill
+the chain is followed from the link that the engine has read, and the engine
+holds the list sector until it is pushed and the entries not yet pushed. The
+entry of an offered sector that was also listed is not counted until it is
+struck out or skipped. A list error loses sectors until the next format, so
+after one only the weaker check that no sector is in two places applies.
 
 .. list-table::
    :header-rows: 1
@@ -95,52 +110,90 @@ client. Returned sectors are given as an index into the region.
      - statement
      - result
    * - ``a_own_exact``
-     - with the list engine idle, every sector of the region is in exactly one
-       place: held by the environment, offered, in the return buffer or the
-       allocation pool, in the untouched range, a list sector of the chain
-       from ``FREE_HEAD``, or a valid entry of one. The entry of an offered
-       sector that was also listed is not counted until it is struck out
-     - no failure to 19 cycles
+     - in every cycle after a format and up to the first list error, every
+       sector of the region is in exactly one place
+     - proved
+   * - ``a_own_once``
+     - in every cycle after a format, list errors included, no sector is in
+       two places
+     - proved
    * - ``a_list_write_in_region``
      - a list write goes to a list sector of the region, and every valid word
        names a sector of the region
-     - no failure to 19 cycles
+     - proved
    * - ``a_list_read_in_region``
      - a list read is of a list sector of the region
-     - no failure to 19 cycles
+     - proved
    * - ``a_offer_in_region``
      - after a format, an offered sector lies in the data region
-     - no failure to 19 cycles
+     - proved
    * - ``a_offer_not_held``
      - an offered sector is never one the environment holds
-     - no failure to 19 cycles
+     - proved
    * - ``a_count_exact``
-     - ``free_count_o`` equals the free sectors of the cycle before
-     - no failure to 19 cycles
+     - ``free_count_o`` equals the free sectors of the cycle before, up to the
+       first list error
+     - proved
    * - ``a_claimed_exact``
      - ``claimed_o`` equals 4 times the claims granted less those released, as
-       of the cycle before
-     - no failure to 19 cycles
+       of the cycle before, up to the first list error
+     - proved
    * - ``a_claim_fits``
      - a claim is granted only while ``free - claimed - 4 >= WM_CRIT``
-     - no failure to 19 cycles
+     - proved up to the first list error, no failure to 20 cycles after one
+   * - ``a_claim_soon``
+     - a claim that waits while it fits, with ``claim_hold_i`` low and no
+       sector allocated or lost meanwhile, is granted within 4 cycles (it
+       waits at most 3). Up to the first list error
+     - proved
    * - ``a_offer_soon``
      - while sectors are free, a sector is offered within 24 cycles, spills
        and refills included
-     - not reached at 19 cycles, holds in simulation
+     - no failure to 20 cycles
 
-The engine is ``smtbmc`` with yices, and the check reaches 19 cycles. The cover task reaches the list write of a spill at cycle 16, and
-at cycle 24 an allocation after the refill of that list sector. A depth of 19
-therefore covers a spill of the full return buffer and the ownership check
-after it, but not a refill. Each cycle past 17 took about twice as long as the
-one before, so a depth of 25 is out of reach. The refill, the rewrite of a
-listed offer and UnitSpill are covered in simulation, where the harness runs
-beside the unit testbench. ``abc pdr`` did not converge in 5 minutes at this
-size, and ``abc bmc3``, btormc, boolector and bitwuzla each took longer per
-cycle than yices. The count and claim properties are stated one cycle late
-because both counters are updated from a registered increment. In simulation the count is not checked after a
-list read or write error until the next format, because the lost sectors then
-leave the free count on purpose.
+The task prove runs k-induction with ``smtbmc`` and yices at a depth of 6: the
+base case checks the first 6 cycles from reset, and the induction step shows
+that 6 cycles in which every property holds are always followed by one in
+which they hold again. The results therefore hold for every depth, and they
+cover every spill, refill, rewrite of a listed offer, UnitSpill batch, format
+and list error the environment allows. The step needs 65 helper invariants,
+which are properties of the harness checked like the others. They state that
+the queues, the untouched range, the chain root, the list sector in the
+engine and every beat word stay in the region, that the chain ends within 4
+list sectors, that the registered decodes match the maintenance state, that
+the claim count's high registers hold it plus and minus one, that the spill
+bookkeeping leaves enough sources and never makes the offer a list sector, how
+the listed offer relates to its list sector and its rewrite, how each engine
+state relates to the model's request, beat, read and write response, and that
+every state that follows a list error has seen one. Depths of 5 and 6 pass
+and 4 fails. A depth of 6 took about 2 minutes of processor time.
+
+The task bmc checks the two properties that the induction leaves out, the
+offer bound and ``a_claim_fits`` after a list error, to 20 cycles, in about a
+minute. The ownership and count checks are left out of it, since the
+task prove covers them. The cover task reaches a claim at cycle 11, a returned
+sector offered again at 14, the list write of a spill at 16, an allocation
+after the refill of that list sector at 24, a claim granted after 3 cycles of
+waiting (so a bound of 3 would fail), a failed list read at 20 and the loss
+after a failed list write at 20. A depth of 20 therefore covers a spill and the
+read of a refill but not the end of the refill, and each cycle past 17 took
+about twice as long as the one before.
+``abc pdr`` did not converge in 5 minutes at this size, and ``abc bmc3`` after
+register merging was no faster than yices.
+
+What is not proved: the offer bound past 20 cycles, so not across a refill;
+the free and claim counts after a list error, which then fall below the
+environment's count by the sectors lost on purpose, and a claim after a list
+error past 20 cycles; write responses that come later than the cycle after the
+write; and sizes other than the ones above. In simulation the harness runs
+beside the unit testbench with write responses in the next cycle and about one
+read and one write response in 150 failing, so the list errors there are
+followed by a format.
+
+The induction found a fault in the first version of the rewrite of a listed
+offer. A rewrite could start in the cycle in which a failed list write dropped
+the chain, and its end then took the stack count below zero. The rewrite now
+waits for that cycle to pass.
 
 ``a_claim_fits`` failed on the first version of the sector manager in two
 ways. A claim in the first cycle after reset was granted because the

@@ -85,10 +85,18 @@ happens, because a refill starts with the pool empty.
 Counters
 --------
 
-``free_count`` and ``claimed`` are 29-bit registers. Each is updated from an
+``free_count`` and ``claimed`` are 29-bit counts. Each is updated from an
 increment that was registered in the cycle before, so no stage holds more than
-one add. The list engine's stack count is kept the same way. ``available = free_count - claimed`` is registered from the two
-counters and can be negative while allocations made under claims are in flight.
+one add. The list engine's stack count is kept the same way.
+
+``claimed`` is always a multiple of 4 and is held as a count of claims in two
+parts. The low 8 bits take the registered change of -2 to +1 claims. Their
+carry or borrow moves the high part to one of two registers that hold it plus
+one and minus one, and those registers step in turn. The longest carry is
+therefore the 8-bit add, and ``claimed_o`` is the two parts side by side.
+
+``available = free_count - claimed`` is registered from the two counters and
+can be negative while allocations made under claims are in flight.
 ``available_o`` shows zero in that case, and the comparisons use the signed
 value. ``low_o`` is high while ``available < WM_LOW``.
 
@@ -120,7 +128,9 @@ untouched range to hold it. The offered sector is never the first sector of a
 batch, which would make it a list sector, so a batch of 64 is cut to 63 when
 only the offered sector would remain. The offered sector stays offered. If it is then
 allocated, its word is struck out by rewriting that one beat of its list sector,
-and a refill of that list sector while it is still offered leaves it out. After
+and a refill of that list sector while it is still offered leaves it out. No
+rewrite starts in the cycle in which a list error drops the chain, because the
+rewrite would then take one more sector off a stack count that is already zero. After
 UnitSpill with no other traffic, the chain from ``FREE_HEAD``, the range from
 ``BUMP`` to ``DATA_LAST`` and the allocated sectors name every data-region
 sector exactly once, and ``FREE_COUNT`` equals the number of free sectors named.
@@ -148,13 +158,18 @@ the DRAM master. The lost sectors return only at the next FORMAT.
 Implementation
 --------------
 
-At full size the unit has 20,202 cells and 5,378 registers after synthesis
+The decodes of the format states that load or clear most of the unit
+(``dropping_q`` and ``drop_set_q``) are registers of their own, so the
+allocation path does not decode the maintenance state.
+
+At full size the unit has 20,391 cells and 5,418 registers after synthesis
 (``make synth SYN_TOP=jg_sec``), and the worst setup slack at the slow corner
-is 125 ps. The longest paths load ``BUMP`` at a format and update the claim
-count. After layout (``make pnr-jg_sec``) the worst setup slack is 629 ps at
-the slow corner and 1,197 ps at the fast corner, the worst hold slack is 66 ps
-and 21 ps, no net is left unrouted, the router reports no violation, and the
-routed netlist is equivalent to the RTL.
+is 338 ps. The longest paths update ``free_delta`` from ``alloc_ready_i``
+and the list engine's stack count. No path into the claim count is among the 200
+worst endpoints of the report. After layout (``make pnr-jg_sec``) the
+worst setup slack is 660 ps at the slow corner and 1,205 ps at the fast corner,
+the worst hold slack is 65 ps and 19 ps, no net is left unrouted, the router
+reports no violation, and the routed netlist is equivalent to the RTL.
 
 Verification
 ------------
@@ -191,6 +206,7 @@ a model of the allocator written from this page.
        loss counted exactly, allocation continues
 
 The proofs of the allocator are described on the formal verification page.
+They found the rewrite that started as a list error dropped the chain.
 
 Cover points
 ------------
