@@ -596,7 +596,7 @@ module jg_sec
 
   // claim count in claims. The low part takes the change, and its carry or borrow steps the high
   // part to one of two registers that hold it plus and minus one, so no carry runs the whole width
-  assign claims_low_sum = $signed({2'b00, claims_low_q}) + claim_delta_q;
+  assign claims_low_sum = $signed({2'b00, claims_low_q}) + (ClaimLowW + 2)'(claim_delta_q);
   assign claims_borrow = claims_low_sum[ClaimLowW+1];
   assign claims_carry = !claims_borrow && claims_low_sum[ClaimLowW];
 
