@@ -27,9 +27,9 @@ or undecided task counts as a failure. Each task has a limit of 420 seconds,
 except those of the sub-block pool and the sector manager, which have 900. The
 pool's proof takes about 2 minutes of processor time, and the sector manager's
 three tasks about 2, 1 and 1.5 minutes. On a machine loaded six to eight times
-over the pool's proof took up to 14 minutes, and on one loaded four times over
-the sector manager's induction took 5. The whole of ``make formal`` took 19 minutes
-there.
+over the pool's proof took up to 14 minutes. On one loaded about four times
+over, the whole of ``make formal`` took 8.5 minutes, of which the pool's proof
+took 3.7 and the sector manager's induction 1.9.
 
 Sub-block pool
 --------------
