@@ -148,7 +148,7 @@ after one only the weaker check that no sector is in two places applies.
      - proved
    * - ``a_offer_soon``
      - while sectors are free, a sector is offered within 24 cycles, spills
-       and refills included
+       and refills included, up to the first list error
      - no failure to 20 cycles
 
 The task prove runs k-induction with ``smtbmc`` and yices at a depth of 6: the
