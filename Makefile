@@ -99,7 +99,7 @@ test:
 	python3 dv/run_tests.py --list dv/tests.list --jobs $(JOBS) --build $(BUILD)/tests
 
 formal:
-	sh formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(JOBS) sh formal/run.sh $(BUILD)/formal
 
 mutants:
 	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS) --timeout 2400

@@ -1,6 +1,20 @@
 #!/bin/sh
-# usage: sh formal/run.sh BUILD_DIR
+# usage: sh formal/run.sh BUILD_DIR (FORMAL_JOBS tasks at a time, 2 by default)
 set -u
+
+if [ "${1:-}" = "--one" ]; then
+  build=$2 name=$3 task=$4
+  here=$(cd "$(dirname "$0")" && pwd)
+  (cd "$here" && sby -f -d "$build/${name}_$task" "$name.sby" "$task" > "$build/${name}_$task.log" 2>&1)
+  rc=$?
+  if [ "$rc" -eq 0 ] && grep -q "DONE (PASS" "$build/${name}_$task.log"; then
+    echo "PASS ${name}_$task"
+  else
+    echo "FAIL ${name}_$task (sby exit $rc, log $build/${name}_$task.log)"
+    grep -E "failed assertion|summary: engine|DONE" "$build/${name}_$task.log" | sed 's/^/  /'
+  fi > "$build/${name}_$task.result"
+  exit 0
+fi
 
 build=${1:?usage: run.sh BUILD_DIR}
 here=$(cd "$(dirname "$0")" && pwd)
@@ -20,27 +34,8 @@ for sby_file in "$here"/*.sby; do
   done
 done
 
-run_one() {
-  (cd "$here" && sby -f -d "$build/$1_$2" "$1.sby" "$2" > "$build/$1_$2.log" 2>&1)
-  rc=$?
-  if [ "$rc" -eq 0 ] && grep -q "DONE (PASS" "$build/$1_$2.log"; then
-    echo "PASS $1_$2"
-  else
-    echo "FAIL $1_$2 (sby exit $rc, log $build/$1_$2.log)"
-    grep -E "failed assertion|summary: engine|DONE" "$build/$1_$2.log" | sed 's/^/  /'
-  fi
-}
-
-running=0
-while read -r name task; do
-  run_one "$name" "$task" > "$build/${name}_$task.result" &
-  running=$((running + 1))
-  if [ "$running" -ge 2 ]; then
-    wait
-    running=0
-  fi
-done < "$jobs_file"
-wait
+# each task starts as soon as a slot is free
+xargs -P "${FORMAL_JOBS:-2}" -L 1 sh "$0" --one "$build" < "$jobs_file"
 
 status=0
 while read -r name task; do
