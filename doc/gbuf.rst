@@ -23,7 +23,7 @@ Structure
    * - ``jg_gbuf_write``
      - write port skid buffer, write lookup, held write, claims and ``wr_held_o``
    * - ``jg_gbuf_commit``
-     - host line writes and read-modify-write, write responses
+     - host line writes and read-modify-write, write responses and the queue that holds them
    * - ``jg_gbuf_fill``
      - line skid register, fill stage, fill response skid buffer, expander, fill requests, fills in progress
    * - ``jg_gbuf_pick``
@@ -77,6 +77,8 @@ Entry state
      - a fill is wanted, or has been requested and not yet completed
    * - ``wb_want``, ``flight``
      - a write-back is wanted, or its job was sent and ``ins_done`` has not arrived
+   * - ``forced``
+     - the write-back was wanted by a trigger other than FLUSH and ``ins_done`` has not arrived
 
 An entry is pinned while a fill is wanted or running, a read of it is parked or issued, a host write to it is in the commit stage, the held write refers to it, or its write-back is being prepared or in flight. A pinned or dirty entry is never chosen as a victim.
 
@@ -99,6 +101,8 @@ Writes enter through a skid buffer, so ``wr_req_ready_o`` comes from a register,
 
 The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. ``wr_held_o`` is a register that is high in the cycle after a cycle in which the claim request was refused. A claim granted in a cycle in which ``wr_held_o`` is high is released again at once and the request stays up, so a write shown as held never keeps a claim granted in that cycle. After such a release ``wr_held_o`` rises again only after four refusals in a row, because the sector manager refuses for two cycles after every grant and the write would otherwise give back every claim it is granted. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
 
+A write-back that a trigger other than FLUSH wants (DIRTY_MAX, demand or victim) marks its entry ``forced`` until its ``ins_done``. While any entry is forced, or a trigger is about to mark one, the commit stage keeps storing lines but queues their answers in store order, and the queue sends one answer per cycle once no entry is forced. The write that forced a write-back is therefore answered only after the encoders and the compressed cache have taken the granule, and the tracker holds the B of every later write behind it, so the engines are idle when the last response leaves. Writes at the dirty limit take one write-back time longer to be answered, and reads of their lines wait for the answers. Reads of other lines are not delayed.
+
 Write-back
 ----------
 
@@ -119,7 +123,7 @@ A write-back is wanted for one of four reasons. UnitZero and UnitDrop start none
    * - FLUSH
      - every entry dirty when the command is accepted
 
-The first three pick the least recently used dirty entry that is not already wanted or in flight. An entry whose lines are not all valid starts its fill first. A selected entry is classified from its line flags one cycle later: ZERO when all lines are uniform with value 0 and the tail is zero, TRIVIAL when all lines are uniform with the same value, and COMPRESS otherwise. A poisoned entry is sent as a ZERO job with the poison bit, because its lines are unreadable and some may never have been filled. While a job is being prepared or presented, writes to its entry go to the held slot, so the job always matches the data. A selection made in the same cycle as a direct write to the entry is dropped one cycle later, when that write is seen in the commit stage, and made again afterwards. When the job is accepted the entry turns clean, its claim leaves with the job, and it stays in flight until ``ins_done``. A write during the flight takes a new claim, and the entry is written back again only after ``ins_done``.
+The first three pick the least recently used dirty entry that is not already wanted or in flight. An entry whose lines are not all valid starts its fill first. A selected entry is classified from its line flags one cycle later: ZERO when all lines are uniform with value 0 and the tail is zero, TRIVIAL when all lines are uniform with the same value, and COMPRESS otherwise. A poisoned entry is sent as a ZERO job with the poison bit, because its lines are unreadable and some may never have been filled. While a job is being prepared or presented, writes to its entry go to the held slot, so the job always matches the data. A selection made in the same cycle as a direct write to the entry is dropped one cycle later, when that write is seen in the commit stage, and made again afterwards. When the job is accepted the entry turns clean, its claim leaves with the job, and it stays in flight until ``ins_done``. The held write waits only for the job to be accepted, which brings the dirty count under the limit, and its answer then waits for ``ins_done`` (Write path). A write during the flight takes a new claim, and the entry is written back again only after ``ins_done``.
 
 Fills
 -----
@@ -184,7 +188,7 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
    * - ``gbuf_fill_error``
      - poisoned entry, error event, partial write error, dropped entry, reads of lines decoded before a failure, poison cleared by a full rewrite
    * - ``gbuf_write_during_write_back``
-     - a write during a write-back takes a new claim, UnitDrop waits for an open insert, dropped dirty entries release their claims
+     - a write during a write-back takes a new claim, the writes past DIRTY_MAX are stored but not all answered while the insert of their write-back is open, UnitDrop waits for that insert, dropped dirty entries release their claims
    * - ``gbuf_write_while_job_waits``
      - a write to an entry whose ZERO job is waiting for the encoders is not lost
    * - ``gbuf_zero_passes_held_write``

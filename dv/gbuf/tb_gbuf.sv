@@ -1229,7 +1229,13 @@ module tb;
     start = cycle;
     while (done_q.size() == 0 && cycle - start < 5000) @(posedge clk);
     if (done_q.size() == 0) fail("no write-back started at DIRTY_MAX");
-    wait_ops();
+    // every write is stored, and the write that forced the write-back is not answered yet
+    start = cycle;
+    while ((wr_req_valid || dut.u_write.wr_in_valid || dut.u_write.wq_valid_q ||
+            dut.u_write.held_valid_q || dut.cm_valid) && cycle - start < 5000)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (op_done_count == op_next) fail("writes answered while the insert they forced was open");
     drop_done = 0;
     fork
       begin

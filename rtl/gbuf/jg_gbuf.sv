@@ -90,6 +90,7 @@ module jg_gbuf
   entry_vec_t                                      poison_q;
   entry_vec_t                                      fill_want_q;
   entry_vec_t                                      wb_want_q;
+  entry_vec_t                                      forced_q;
   entry_vec_t                                      flight_q;
   entry_vec_t                                      fire_wait_q;
   entry_vec_t                                      ins_wait_q;
@@ -199,6 +200,7 @@ module jg_gbuf
   logic                                            wb_idle;
   logic                                            wb_select;
   logic                                            wb_fire;
+  logic                                            rsp_hold;
 
   // maintenance
   logic                                            mnt_flush;
@@ -357,6 +359,7 @@ module jg_gbuf
       .wr_req_i(wr_req_i),
       .wr_rsp_valid_o(wr_rsp_valid_o),
       .wr_rsp_o(wr_rsp_o),
+      .rsp_hold_i(rsp_hold),
       .claim_valid_o(claim_valid_o),
       .claim_ready_i(claim_ready_i),
       .wr_held_o(wr_held_o),
@@ -447,6 +450,10 @@ module jg_gbuf
       .want_o(wb_want_set),
       .want_entry_o(wb_want_entry)
   );
+
+  // Write answers wait while a write-back that a trigger started is wanted or in flight, so the
+  // engines it keeps busy are idle by the last answer. FLUSH write-backs do not hold them.
+  assign rsp_hold = wb_want_set || (forced_q != '0);
 
   assign alloc_fire = held_alloc || rd_alloc;
   assign alloc_granule = held_alloc ? held_granule : rd_granule;
@@ -577,6 +584,7 @@ module jg_gbuf
       .poison_o(poison_q),
       .fill_want_o(fill_want_q),
       .wb_want_o(wb_want_q),
+      .forced_o(forced_q),
       .flight_o(flight_q),
       .fire_wait_o(fire_wait_q),
       .ins_wait_o(ins_wait_q),

@@ -2,7 +2,8 @@ module jg_gbuf_commit
   import jg_pkg::*;
 #(
     parameter type wr_rsp_t = jg_wr_rsp_t,
-    localparam int unsigned LineAddrW = GbufIdxW + LineIdxW
+    localparam int unsigned LineAddrW = GbufIdxW + LineIdxW,
+    localparam int unsigned Slots = 2 ** WrSlotW
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -32,6 +33,8 @@ module jg_gbuf_commit
     output logic         [          7:0] store_value_o,
     output logic         [         39:0] store_tail_o,
     // write response
+    input  logic                         rsp_hold_i,
+    output logic                         rsp_waiting_o,
     output logic                         wr_rsp_valid_o,
     output wr_rsp_t                      wr_rsp_o
 );
@@ -54,6 +57,13 @@ module jg_gbuf_commit
   jg_data_t                   merged;
   logic                       done;
   logic                       merge_now;
+  logic                       wait_push;
+  logic                       wait_room;
+  logic                       wait_valid;
+  logic                       send_wait;
+  logic                       send_now;
+  wr_rsp_t                    wait_rsp;
+  wr_rsp_t                    done_rsp;
 
   // a partial strobe reads the old line first, because the macros have no byte mask
   assign ram_req_o    = valid_q && (phase_q == PhaseRead || phase_q == PhaseStore);
@@ -118,16 +128,42 @@ module jg_gbuf_commit
       .tail_o(store_tail_o)
   );
 
-  // a write is answered the cycle after its line is stored
+  // A write is answered the cycle after its line is stored. While a write-back started for
+  // host writes runs, answers wait here in order, so the last one leaves after that work.
+  assign done_rsp.slot = slot_q;
+  assign done_rsp.err  = err_q;
+  assign send_wait     = !rsp_hold_i && wait_valid;
+  assign send_now      = !rsp_hold_i && !wait_valid && done;
+  assign wait_push     = done && !send_now;
+  assign rsp_waiting_o = wait_valid;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  jg_fifo #(
+      .T(wr_rsp_t),
+      .Depth(Slots)
+  ) u_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(wait_push),
+      .push_ready_o(wait_room),
+      .push_data_i (done_rsp),
+      .pop_valid_o (wait_valid),
+      .pop_ready_i (send_wait),
+      .pop_data_o  (wait_rsp),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_rsp_valid_o <= 1'b0;
       wr_rsp_o       <= '0;
     end else begin
-      wr_rsp_valid_o <= done;
-      if (done) begin
-        wr_rsp_o.slot <= slot_q;
-        wr_rsp_o.err  <= err_q;
+      wr_rsp_valid_o <= send_wait || send_now;
+      if (send_wait) begin
+        wr_rsp_o <= wait_rsp;
+      end else if (send_now) begin
+        wr_rsp_o <= done_rsp;
       end
     end
   end
@@ -137,6 +173,8 @@ module jg_gbuf_commit
   /* verilator lint_off SYNCASYNCNET */
   a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
+  a_wait_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_push |-> wait_room);
   a_read_data_in_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q && ram_rvalid_i |-> phase_q == PhaseWait);

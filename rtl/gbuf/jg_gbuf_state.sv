@@ -47,6 +47,7 @@ module jg_gbuf_state
     output logic         [Entries-1:0]                 poison_o,
     output logic         [Entries-1:0]                 fill_want_o,
     output logic         [Entries-1:0]                 wb_want_o,
+    output logic         [Entries-1:0]                 forced_o,
     output logic         [Entries-1:0]                 flight_o,
     output logic         [Entries-1:0]                 fire_wait_o,
     output logic         [Entries-1:0]                 ins_wait_o,
@@ -82,6 +83,7 @@ module jg_gbuf_state
       poison_o     <= '0;
       fill_want_o  <= '0;
       wb_want_o    <= '0;
+      forced_o     <= '0;
       flight_o     <= '0;
       fire_wait_o  <= '0;
       ins_wait_o   <= '0;
@@ -137,6 +139,10 @@ module jg_gbuf_state
       if (ins_done_i) begin
         flight_o[ins_entry_i]   <= 1'b0;
         ins_wait_o[ins_entry_i] <= 1'b0;
+        forced_o[ins_entry_i]   <= 1'b0;
+      end
+      if (want_i) begin
+        forced_o[want_entry_i] <= 1'b1;
       end
       // a job sent or an insert done in the cycle of the command is already counted
       if (flush_start_i) begin
@@ -152,6 +158,7 @@ module jg_gbuf_state
           dirty_o[e]      <= 1'b0;
           poison_o[e]     <= 1'b0;
           wb_want_o[e]    <= 1'b0;
+          forced_o[e]     <= 1'b0;
           line_valid_o[e] <= '0;
           written_o[e]    <= '0;
         end
@@ -163,6 +170,7 @@ module jg_gbuf_state
           dirty_o[e]      <= 1'b0;
           poison_o[e]     <= 1'b0;
           wb_want_o[e]    <= 1'b0;
+          forced_o[e]     <= 1'b0;
           line_valid_o[e] <= '0;
           written_o[e]    <= '0;
           fill_want_o[e]  <= alloc_fill_i;

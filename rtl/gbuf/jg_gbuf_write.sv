@@ -16,6 +16,7 @@ module jg_gbuf_write
     input  wr_req_t                                 wr_req_i,
     output logic                                    wr_rsp_valid_o,
     output wr_rsp_t                                 wr_rsp_o,
+    input  logic                                    rsp_hold_i,
     // claims
     output logic                                    claim_valid_o,
     input  logic                                    claim_ready_i,
@@ -131,8 +132,11 @@ module jg_gbuf_write
   logic               held_unbind;
   logic               held_err;
 
-  // claims
+  // commit stage
   logic               cm_free;
+  logic               rsp_waiting;
+
+  // claims
   logic               claim_req_q;
   logic               claim_own_q;
   logic               claim_keep;
@@ -308,6 +312,8 @@ module jg_gbuf_write
       .store_uniform_o(cm_uniform_o),
       .store_value_o(cm_value_o),
       .store_tail_o(cm_tail_o),
+      .rsp_hold_i(rsp_hold_i),
+      .rsp_waiting_o(rsp_waiting),
       .wr_rsp_valid_o(wr_rsp_valid_o),
       .wr_rsp_o(wr_rsp_o)
   );
@@ -321,7 +327,7 @@ module jg_gbuf_write
   assign claim_return_o = claim_release || claim_back;
   assign claim_own_o = claim_own_q;
   assign busy_o = wr_in_valid || wq_valid_q || held_valid_q || claim_req_q || claim_own_q ||
-                  cm_valid_o || wr_rsp_valid_o;
+                  cm_valid_o || rsp_waiting || wr_rsp_valid_o;
 
   // wr_held_o follows a refusal by one cycle, so a claim granted while it is high is given
   // back at once and the request stays up. The drain of INVALIDATE and FORMAT ends on it.
