@@ -39,7 +39,7 @@ Structure
    * - ``jg_gbuf_banks``
      - four banks of 128 lines of 64 B, one round-robin arbiter per bank over four ports
    * - ``jg_gbuf_rdq``
-     - looked-up reads, one per tracker slot, woken when their line is stored
+     - looked-up reads, one per tracker slot, woken when their line is stored, and a count of parked reads per entry
    * - ``jg_gbuf_lru``
      - 32 by 32 age matrix, oldest entry of a set
    * - ``jg_gbuf_expand``
@@ -80,7 +80,7 @@ Entry state
    * - ``forced``
      - the write-back was wanted by a trigger other than FLUSH and ``ins_done`` has not arrived
 
-An entry is pinned while a fill is wanted or running, a read of it is parked or issued, a host write to it is in the commit stage, the held write refers to it, or its write-back is being prepared or in flight. A pinned or dirty entry is never chosen as a victim.
+An entry is pinned while a fill is wanted or running, a read of it is parked or issued, a host write to it is in the commit stage, the held write refers to it, or its write-back is being prepared or in flight. A pinned or dirty entry is never chosen as a victim. The pins are taken from one-hot copies of the entry registers of the fill stage, expander, fill request, commit stage, read issue and write-back steps, and from a count of parked reads per entry, so the victim choice starts from flops. A parked read enters its count one cycle late and is pinned by a one-hot register meanwhile, and it leaves the count one cycle after it is issued, when the read issue stage pins it.
 
 Data RAM
 --------
@@ -90,7 +90,7 @@ Line ``l`` of entry ``e`` is held in bank ``l % 4`` at address ``4e + l / 4``, s
 Read path
 ---------
 
-A read is registered, compared with the CAM and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked round-robin, reads its bank and is pushed into a four-entry response queue. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
+A read is compared with the CAM as it arrives, registered together with its hit vector and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. The hit vectors of the lookup and skid registers are updated with every allocation and drop, so they always equal a compare of the request's granule with the CAM, and the lookup decisions start from flops. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked round-robin, reads its bank and is pushed into a four-entry response queue. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
 
 A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
 
@@ -99,7 +99,7 @@ Write path
 
 Writes enter through a skid buffer, so ``wr_req_ready_o`` comes from a register, and are looked up in order. A write that hits a dirty entry whose job is not being prepared goes straight to the commit stage: a full-strobe write is stored in one bank access, a partial-strobe write to a valid line reads the line, merges the strobed bytes and stores it. Every other write moves to the held slot, and later writes continue as long as they hit dirty entries and are not to the held granule. A later write that needs the held slot, or is to the held granule, waits.
 
-The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. ``wr_held_o`` is a register that is high in the cycle after a cycle in which the claim request was refused. A claim granted in a cycle in which ``wr_held_o`` is high is released again at once and the request stays up, so a write shown as held never keeps a claim granted in that cycle. After such a release ``wr_held_o`` rises again only after four refusals in a row, because the sector manager refuses for two cycles after every grant and the write would otherwise give back every claim it is granted. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
+The held write keeps its CAM match in a register in the same way. The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. ``wr_held_o`` is a register that is high in the cycle after a cycle in which the claim request was refused. A claim granted in a cycle in which ``wr_held_o`` is high is released again at once and the request stays up, so a write shown as held never keeps a claim granted in that cycle. After such a release ``wr_held_o`` rises again only after four refusals in a row, because the sector manager refuses for two cycles after every grant and the write would otherwise give back every claim it is granted. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
 
 A write-back that a trigger other than FLUSH wants (DIRTY_MAX, demand or victim) marks its entry ``forced`` until its ``ins_done``. While any entry is forced, or a trigger is about to mark one, the commit stage keeps storing lines but queues their answers in store order, and the queue sends one answer per cycle once no entry is forced. The write that forced a write-back is therefore answered only after the encoders and the compressed cache have taken the granule, and the tracker holds the B of every later write behind it, so the engines are idle when the last response leaves. Writes at the dirty limit take one write-back time longer to be answered, and reads of their lines wait for the answers. Reads of other lines are not delayed.
 
@@ -123,7 +123,7 @@ A write-back is wanted for one of four reasons. UnitZero and UnitDrop start none
    * - FLUSH
      - every entry dirty when the command is accepted
 
-The first three pick the least recently used dirty entry that is not already wanted or in flight. An entry whose lines are not all valid starts its fill first. A selected entry is classified from its line flags one cycle later: ZERO when all lines are uniform with value 0 and the tail is zero, TRIVIAL when all lines are uniform with the same value, and COMPRESS otherwise. A poisoned entry is sent as a ZERO job with the poison bit, because its lines are unreadable and some may never have been filled. While a job is being prepared or presented, writes to its entry go to the held slot, so the job always matches the data. A selection made in the same cycle as a direct write to the entry is dropped one cycle later, when that write is seen in the commit stage, and made again afterwards. When the job is accepted the entry turns clean, its claim leaves with the job, and it stays in flight until ``ins_done``. The held write waits only for the job to be accepted, which brings the dirty count under the limit, and its answer then waits for ``ins_done`` (Write path). A write during the flight takes a new claim, and the entry is written back again only after ``ins_done``.
+The first three pick the least recently used dirty entry that is not already wanted or in flight. An entry whose lines are not all valid starts its fill first. Line flags are written one cycle after their line, and the snapshot reads them two cycles after the selection at the earliest, so it never misses a stored line. A selected entry is classified from its line flags one cycle later: ZERO when all lines are uniform with value 0 and the tail is zero, TRIVIAL when all lines are uniform with the same value, and COMPRESS otherwise. A poisoned entry is sent as a ZERO job with the poison bit, because its lines are unreadable and some may never have been filled. While a job is being prepared or presented, writes to its entry go to the held slot, so the job always matches the data. A selection made in the same cycle as a direct write to the entry is dropped one cycle later, when that write is seen in the commit stage, and made again afterwards. When the job is accepted the entry turns clean, its claim leaves with the job, and it stays in flight until ``ins_done``. The held write waits only for the job to be accepted, which brings the dirty count under the limit, and its answer then waits for ``ins_done`` (Write path). A write during the flight takes a new claim, and the entry is written back again only after ``ins_done``.
 
 Fills
 -----
@@ -171,7 +171,7 @@ Status outputs
 Verification
 ------------
 
-The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX and handshake stability. The testbench also fails if a claim granted while ``wr_held_o`` is high is kept.
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). The testbench also fails if a claim granted while ``wr_held_o`` is high is kept.
 
 .. list-table::
    :header-rows: 1
@@ -237,13 +237,13 @@ Synthesis
    * - figure
      - value
    * - cells
-     - 95,429
+     - 95,047
    * - registers
-     - 19,556
+     - 20,563
    * - worst setup slack
-     - +27 ps
+     - +165 ps
 
-The worst path runs from the held write's granule through the CAM compare and the allocation decision into the enable of the read port's skid register.
+The worst path runs from the ready flags of the parked reads through their round-robin pick and the entry multiplexer into the one-hot entry register of the read issue stage. The next runs from the maintenance state through the drop mask into the line flags. No CAM compare lies on a path into the allocation any more. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist.
 
 Layout
 ------

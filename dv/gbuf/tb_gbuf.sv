@@ -138,9 +138,13 @@ module tb;
     if (trace_on && rst_n) begin
       if (dut.alloc_fire && dut.alloc_granule == trace_g)
         trace(trace_g, $sformatf("dut alloc entry %0d held %0b", dut.victim_idx, dut.held_alloc));
-      if (dut.fs_valid_q && dut.granule_q[dut.fs_entry_q] == trace_g && dut.u_fill.fs_done)
+      if (dut.u_fill.fs_valid_q && dut.granule_q[dut.fs_entry_q] == trace_g && dut.u_fill.fs_done)
         trace(trace_g, $sformatf(
-              "dut fill line %0d entry %0d skip %0b", dut.fs_line_q, dut.fs_entry_q, dut.u_fill.fs_skip_q));
+              "dut fill line %0d entry %0d skip %0b",
+              dut.fs_line_q,
+              dut.fs_entry_q,
+              dut.u_fill.fs_skip_q
+              ));
       if (dut.cm_store && dut.granule_q[dut.cm_entry] == trace_g)
         trace(trace_g, $sformatf("dut host store line %0d entry %0d", dut.cm_line, dut.cm_entry));
       for (int e = 0; e < 32; e++)
@@ -783,7 +787,7 @@ module tb;
           fills[i].delay
       );
     $display("fill_rsp v %0b r %0b line v %0b r %0b fs %0b exp %0b", fill_rsp_valid,
-             fill_rsp_ready, line_valid, line_ready, dut.fs_valid_q, dut.exp_busy);
+             fill_rsp_ready, line_valid, line_ready, dut.u_fill.fs_valid_q, dut.u_fill.exp_busy);
     $display("mnt state %s fire_wait %h ins_wait %h job idle %0b wb_ready %0b done_q %0d",
              dut.u_mnt.mnt_state_q.name(), dut.fire_wait_q, dut.ins_wait_q, dut.wb_idle, wb_ready,
              done_q.size());

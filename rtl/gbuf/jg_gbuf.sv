@@ -118,15 +118,14 @@ module jg_gbuf
   logic         [  CountW-1:0]                     dirty_count;
 
   // fill path
-  logic                                            fs_valid_q;
   jg_gbuf_idx_t                                    fs_entry_q;
   jg_line_idx_t                                    fs_line_q;
   logic                                            fs_store;
   logic                                            fs_uniform;
   logic         [         7:0]                     fs_value;
   logic         [        39:0]                     fs_tail;
-  logic                                            exp_busy;
-  jg_gbuf_idx_t                                    exp_entry;
+  entry_vec_t                                      fs_vec;
+  entry_vec_t                                      exp_use;
   entry_vec_t                                      fill_start;
   jg_gbuf_idx_t                                    fr_entry;
   logic                                            fill_err_fire;
@@ -151,8 +150,7 @@ module jg_gbuf
 
   // parked reads and their issue
   entry_vec_t                                      rdq_pending;
-  logic                                            ri_valid_q;
-  jg_gbuf_idx_t                                    ri_entry_q;
+  entry_vec_t                                      ri_vec;
   logic                                            enc_busy;
 
   // writes, held write and claims
@@ -180,12 +178,14 @@ module jg_gbuf
   jg_gbuf_idx_t                                    victim_idx;
   entry_vec_t                                      victim_vec;
   logic                                            alloc_fire;
+  entry_vec_t                                      alloc_vec;
   jg_granule_t                                     alloc_granule;
   logic                                            alloc_fill;
 
   // commit stage
   logic                                            cm_valid;
   jg_gbuf_idx_t                                    cm_entry;
+  entry_vec_t                                      cm_vec;
   logic                                            cm_store;
   jg_line_idx_t                                    cm_line;
   logic                                            cm_uniform;
@@ -279,15 +279,14 @@ module jg_gbuf
       .ram_addr_o(port_addr[PortFill]),
       .ram_wdata_o(port_wdata[PortFill]),
       .ram_gnt_i(port_gnt[PortFill]),
-      .fs_valid_o(fs_valid_q),
       .fs_entry_o(fs_entry_q),
       .fs_line_o(fs_line_q),
       .fs_store_o(fs_store),
       .fs_uniform_o(fs_uniform),
       .fs_value_o(fs_value),
       .fs_tail_o(fs_tail),
-      .exp_busy_o(exp_busy),
-      .exp_entry_o(exp_entry),
+      .fs_vec_o(fs_vec),
+      .exp_use_o(exp_use),
       .fill_start_o(fill_start),
       .fr_entry_o(fr_entry),
       .fill_err_o(fill_err_fire),
@@ -324,9 +323,12 @@ module jg_gbuf
       .fr_entry_i(fr_entry),
       .victim_found_i(victim_found),
       .victim_idx_i(victim_idx),
+      .held_alloc_req_i(held_alloc_req),
       .held_alloc_i(held_alloc),
       .held_unbound_i(held_unbound),
       .held_granule_i(held_granule),
+      .drop_i(drop_mask),
+      .alloc_vec_i(alloc_vec),
       .alloc_o(rd_alloc),
       .starved_o(rd_starved),
       .granule_o(rd_granule),
@@ -337,8 +339,7 @@ module jg_gbuf
       .park_entry_o(rd_park_entry),
       .err_o(rd_err),
       .pending_o(rdq_pending),
-      .issue_valid_o(ri_valid_q),
-      .issue_entry_o(ri_entry_q),
+      .issue_vec_o(ri_vec),
       .ram_req_o(port_req[PortRead]),
       .ram_addr_o(port_addr[PortRead]),
       .ram_gnt_i(port_gnt[PortRead]),
@@ -380,6 +381,8 @@ module jg_gbuf
       .fr_entry_i(fr_entry),
       .victim_found_i(victim_found),
       .victim_idx_i(victim_idx),
+      .alloc_vec_i(alloc_vec),
+      .rd_granule_i(rd_granule),
       .alloc_req_o(held_alloc_req),
       .alloc_o(held_alloc),
       .alloc_fill_o(held_alloc_fill),
@@ -388,6 +391,7 @@ module jg_gbuf
       .held_mask_o(held_mask),
       .cm_valid_o(cm_valid),
       .cm_entry_o(cm_entry),
+      .cm_vec_o(cm_vec),
       .cm_store_o(cm_store),
       .cm_line_o(cm_line),
       .cm_uniform_o(cm_uniform),
@@ -458,6 +462,7 @@ module jg_gbuf
   assign alloc_fire = held_alloc || rd_alloc;
   assign alloc_granule = held_alloc ? held_granule : rd_granule;
   assign alloc_fill = held_alloc ? held_alloc_fill : 1'b1;
+  assign alloc_vec = alloc_fire ? victim_vec : '0;
 
   jg_gbuf_enc #(
       .enc_rd_t (enc_rd_t),
@@ -505,10 +510,7 @@ module jg_gbuf
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       entry_idle[e] = !fill_busy[e] && !rdq_pending[e] && !flight_q[e] && !presenting[e] &&
-                      !(ri_valid_q && ri_entry_q == jg_gbuf_idx_t'(e)) &&
-                      !(cm_valid && cm_entry == jg_gbuf_idx_t'(e)) &&
-                      !(fs_valid_q && fs_entry_q == jg_gbuf_idx_t'(e)) &&
-                      !(exp_busy && exp_entry == jg_gbuf_idx_t'(e));
+                      !ri_vec[e] && !cm_vec[e] && !fs_vec[e] && !exp_use[e];
       pinned[e] = !entry_idle[e] || (mnt_zero_wait && zero_hit_vec[e]);
     end
   end
@@ -574,7 +576,7 @@ module jg_gbuf
       .ins_entry_i(ins_done_i.entry),
       .flush_start_i(mnt_flush),
       .drop_i(drop_mask),
-      .alloc_i(alloc_fire ? victim_vec : '0),
+      .alloc_i(alloc_vec),
       .alloc_granule_i(alloc_granule),
       .alloc_fill_i(alloc_fill),
       .valid_o(valid_q),

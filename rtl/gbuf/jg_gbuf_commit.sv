@@ -1,7 +1,9 @@
 module jg_gbuf_commit
   import jg_pkg::*;
 #(
+    parameter jg_cfg_t Cfg = JgCfgFull,
     parameter type wr_rsp_t = jg_wr_rsp_t,
+    localparam int unsigned Entries = Cfg.GbufEntries,
     localparam int unsigned LineAddrW = GbufIdxW + LineIdxW,
     localparam int unsigned Slots = 2 ** WrSlotW
 ) (
@@ -18,6 +20,7 @@ module jg_gbuf_commit
     output logic                         free_o,
     output logic                         valid_o,
     output jg_gbuf_idx_t                 entry_o,
+    output logic         [  Entries-1:0] entry_vec_o,
     // data RAM port
     output logic                         ram_req_o,
     output logic                         ram_we_o,
@@ -50,6 +53,7 @@ module jg_gbuf_commit
   phase_e                     phase_q;
   logic         [WrSlotW-1:0] slot_q;
   jg_gbuf_idx_t               entry_q;
+  logic         [Entries-1:0] entry_vec_q;
   jg_line_idx_t               line_q;
   jg_strb_t                   strb_q;
   jg_data_t                   data_q;
@@ -76,11 +80,23 @@ module jg_gbuf_commit
   assign free_o       = !valid_q || done;
   assign valid_o      = valid_q;
   assign entry_o      = entry_q;
+  assign entry_vec_o  = entry_vec_q;
   assign store_line_o = line_q;
 
   always_comb begin
     for (int i = 0; i < StrbW; i++) begin
       merged[8*i+:8] = strb_q[i] ? data_q[8*i+:8] : ram_rdata_i[8*i+:8];
+    end
+  end
+
+  // the entry is also kept one-hot and zero when idle, apart from the valid flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_vec_q <= '0;
+    end else if (load_i) begin
+      entry_vec_q <= Entries'(1) << load_entry_i;
+    end else if (done) begin
+      entry_vec_q <= '0;
     end
   end
 
@@ -173,6 +189,9 @@ module jg_gbuf_commit
   /* verilator lint_off SYNCASYNCNET */
   a_load_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
+  a_entry_vec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    entry_vec_q == (valid_q ? (Entries'(1) << entry_q) : '0));
   a_wait_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_push |-> wait_room);
   a_read_data_in_wait :

@@ -37,15 +37,14 @@ module jg_gbuf_fill
     output jg_data_t                                ram_wdata_o,
     input  logic                                    ram_gnt_i,
     // fill stage
-    output logic                                    fs_valid_o,
     output jg_gbuf_idx_t                            fs_entry_o,
     output jg_line_idx_t                            fs_line_o,
     output logic                                    fs_store_o,
     output logic                                    fs_uniform_o,
     output logic         [          7:0]            fs_value_o,
     output logic         [         39:0]            fs_tail_o,
-    output logic                                    exp_busy_o,
-    output jg_gbuf_idx_t                            exp_entry_o,
+    output logic         [  Entries-1:0]            fs_vec_o,
+    output logic         [  Entries-1:0]            exp_use_o,
     // fill events
     output logic         [  Entries-1:0]            fill_start_o,
     output jg_gbuf_idx_t                            fr_entry_o,
@@ -80,6 +79,7 @@ module jg_gbuf_fill
   // fill stage
   logic         fs_valid_q;
   jg_gbuf_idx_t fs_entry_q;
+  entry_vec_t   fs_vec_q;
   jg_line_idx_t fs_line_q;
   jg_data_t     fs_data_q;
   logic         fs_skip_q;
@@ -92,6 +92,8 @@ module jg_gbuf_fill
 
   // expander
   logic         exp_start;
+  logic         exp_busy;
+  jg_gbuf_idx_t exp_entry;
   logic         exp_line_valid;
   logic         exp_line_ready;
   jg_line_idx_t exp_line;
@@ -113,25 +115,26 @@ module jg_gbuf_fill
   logic         frq_valid_q;
   logic         frq_fire;
   jg_gbuf_idx_t frq_entry_q;
+  entry_vec_t   frq_vec_q;
   jg_granule_t  frq_granule_q;
   entry_vec_t   fill_cand;
   logic         fill_any;
   jg_gbuf_idx_t fill_pick;
 
-  assign fs_valid_o   = fs_valid_q;
   assign fs_entry_o   = fs_entry_q;
+  assign fs_vec_o     = fs_vec_q;
   assign fs_line_o    = fs_line_q;
   assign ram_req_o    = fs_valid_q && !fs_skip_q;
   assign ram_addr_o   = {fs_entry_q, fs_line_q};
   assign ram_wdata_o  = fs_data_q;
   assign err_arm_o    = err_arm_q;
-  assign busy_o       = fs_valid_q || ln_skid_valid_q || fr_valid || exp_busy_o;
+  assign busy_o       = fs_valid_q || ln_skid_valid_q || fr_valid || exp_busy;
 
   // decoded lines, through a skid register so that the ready comes from a flop
   assign line_ready_o = ln_ready_q;
   assign ln_valid     = ln_skid_valid_q || line_valid_i;
   assign ln           = ln_skid_valid_q ? ln_skid_q : line_i;
-  assign ln_take      = !exp_busy_o && (!fs_valid_q || fs_done);
+  assign ln_take      = !exp_busy && (!fs_valid_q || fs_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,17 +159,22 @@ module jg_gbuf_fill
   assign fs_store_o     = fs_valid_q && !fs_skip_q && ram_gnt_i;
   assign fs_done        = fs_valid_q && (fs_skip_q || ram_gnt_i);
   assign exp_line_ready = !fs_valid_q || fs_done;
-  assign fs_load        = exp_busy_o ? (exp_line_valid && exp_line_ready) : (ln_valid && ln_take);
-  assign fs_load_entry  = exp_busy_o ? exp_entry_o : ln.entry;
-  assign fs_load_line   = exp_busy_o ? exp_line : ln.line;
+  assign fs_load        = exp_busy ? (exp_line_valid && exp_line_ready) : (ln_valid && ln_take);
+  assign fs_load_entry  = exp_busy ? exp_entry : ln.entry;
+  assign fs_load_line   = exp_busy ? exp_line : ln.line;
 
+  // the entry is also kept one-hot and zero when idle, apart from the valid flop, which has a
+  // large load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fs_valid_q <= 1'b0;
+      fs_vec_q   <= '0;
     end else if (fs_load) begin
       fs_valid_q <= 1'b1;
+      fs_vec_q   <= entry_vec_t'(1) << fs_load_entry;
     end else if (fs_done) begin
       fs_valid_q <= 1'b0;
+      fs_vec_q   <= '0;
     end
   end
 
@@ -177,9 +185,9 @@ module jg_gbuf_fill
       fs_line_q <= fs_load_line;
       fs_skip_q   <= written_i[fs_load_entry][fs_load_line] ||
                      (cm_store_i && cm_entry_i == fs_load_entry && cm_line_i == fs_load_line);
-      fs_data_q <= exp_busy_o ? exp_data : ln.data;
-      fs_expand_q <= exp_busy_o;
-      fs_last_q <= exp_busy_o && exp_last;
+      fs_data_q <= exp_busy ? exp_data : ln.data;
+      fs_expand_q <= exp_busy;
+      fs_last_q <= exp_busy && exp_last;
     end else if (cm_store_i && cm_entry_i == fs_entry_q && cm_line_i == fs_line_q) begin
       fs_skip_q <= 1'b1;
     end
@@ -209,7 +217,7 @@ module jg_gbuf_fill
 
   assign fr_entry_o = fr.entry;
   assign fr_entry = fr.entry;
-  assign fr_ready = !exp_busy_o && !(fs_valid_q && fs_entry_q == fr.entry) &&
+  assign fr_ready = !exp_busy && !(fs_valid_q && fs_entry_q == fr.entry) &&
                     !(ln_skid_valid_q && ln_skid_q.entry == fr.entry) &&
                     !(line_valid_i && line_i.entry == fr.entry);
   assign fr_take = (fr.kind == FillError) ? err_arm_q : fr_ready;
@@ -229,14 +237,17 @@ module jg_gbuf_fill
     end
   end
 
-  jg_gbuf_expand u_expand (
+  jg_gbuf_expand #(
+      .Cfg(Cfg)
+  ) u_expand (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(exp_start),
       .entry_i(fr.entry),
       .triv_i(exp_triv),
-      .busy_o(exp_busy_o),
-      .entry_o(exp_entry_o),
+      .busy_o(exp_busy),
+      .entry_o(exp_entry),
+      .use_o(exp_use_o),
       .line_valid_o(exp_line_valid),
       .line_ready_i(exp_line_ready),
       .line_o(exp_line),
@@ -255,10 +266,12 @@ module jg_gbuf_fill
     if (!rst_ni) begin
       frq_valid_q   <= 1'b0;
       frq_entry_q   <= '0;
+      frq_vec_q     <= '0;
       frq_granule_q <= '0;
     end else if (!frq_valid_q || frq_fire) begin
       frq_valid_q   <= fill_any && !drop_i[fill_pick];
       frq_entry_q   <= fill_pick;
+      frq_vec_q     <= (fill_any && !drop_i[fill_pick]) ? (entry_vec_t'(1) << fill_pick) : '0;
       frq_granule_q <= granule_i[fill_pick];
     end
   end
@@ -293,8 +306,7 @@ module jg_gbuf_fill
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      fill_busy_o[e] = fill_want_i[e] || fill_run_q[e] ||
-                       (frq_valid_q && frq_entry_q == jg_gbuf_idx_t'(e));
+      fill_busy_o[e] = fill_want_i[e] || fill_run_q[e] || frq_vec_q[e];
     end
   end
 
@@ -303,6 +315,12 @@ module jg_gbuf_fill
   assign fill_start_o = ((!frq_valid_q || frq_fire) && fill_any) ? entry_vec_t'(1) << fill_pick : '0;
 
 `ifndef SYNTHESIS
+  a_fs_vec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fs_vec_q == (fs_valid_q ? (entry_vec_t'(1) << fs_entry_q) : '0));
+  a_frq_vec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    frq_vec_q == (frq_valid_q ? (entry_vec_t'(1) << frq_entry_q) : '0));
   a_fill_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_req_valid_o && !fill_req_ready_i |=> fill_req_valid_o && $stable(
@@ -316,7 +334,7 @@ module jg_gbuf_fill
   a_no_line_after_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_arm_q |-> !(fs_valid_q && fs_entry_q == fr.entry) && !(line_valid_i && line_i.entry == fr.entry) &&
-    !(ln_skid_valid_q && ln_skid_q.entry == fr.entry) && !exp_busy_o);
+    !(ln_skid_valid_q && ln_skid_q.entry == fr.entry) && !exp_busy);
   a_err_after_arm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_err_o |-> $past(
       fr_valid && fr.kind == FillError

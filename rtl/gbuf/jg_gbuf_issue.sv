@@ -1,7 +1,9 @@
 module jg_gbuf_issue
   import jg_pkg::*;
 #(
+    parameter jg_cfg_t Cfg = JgCfgFull,
     parameter type rd_rsp_t = jg_rd_rsp_t,
+    localparam int unsigned Entries = Cfg.GbufEntries,
     localparam int unsigned LineAddrW = GbufIdxW + LineIdxW
 ) (
     input  logic                         clk_i,
@@ -23,8 +25,7 @@ module jg_gbuf_issue
     input  logic                         rd_rsp_ready_i,
     output rd_rsp_t                      rd_rsp_o,
     // state
-    output logic                         issue_valid_o,
-    output jg_gbuf_idx_t                 issue_entry_o,
+    output logic         [  Entries-1:0] issue_vec_o,
     output logic                         busy_o
 );
 
@@ -34,6 +35,7 @@ module jg_gbuf_issue
   logic                         ri_valid_q;
   logic         [  RdSlotW-1:0] ri_slot_q;
   jg_gbuf_idx_t                 ri_entry_q;
+  logic         [  Entries-1:0] ri_vec_q;
   jg_line_idx_t                 ri_line_q;
   logic                         ri_err_q;
   logic                         ri_room;
@@ -50,8 +52,7 @@ module jg_gbuf_issue
 
   assign ram_req_o = ri_valid_q && !ri_err_q && ri_room;
   assign ram_addr_o = {ri_entry_q, ri_line_q};
-  assign issue_valid_o = ri_valid_q;
-  assign issue_entry_o = ri_entry_q;
+  assign issue_vec_o = ri_vec_q;
   assign busy_o = ri_valid_q || rp1_valid_q || rp2_valid_q || rd_rsp_valid_o;
 
   // read issue, with room kept in the response queue for every read in the RAM pipeline
@@ -63,11 +64,13 @@ module jg_gbuf_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ri_valid_q  <= 1'b0;
+      ri_vec_q    <= '0;
       rp1_valid_q <= 1'b0;
       rp2_valid_q <= 1'b0;
     end else begin
       if (rdq_ready_o) begin
         ri_valid_q <= rdq_valid_i;
+        ri_vec_q   <= rdq_valid_i ? (Entries'(1) << rdq_entry_i) : '0;
       end
       rp1_valid_q <= ri_done;
       rp2_valid_q <= rp1_valid_q;
@@ -113,6 +116,9 @@ module jg_gbuf_issue
 `ifndef SYNTHESIS
   a_rsp_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rp2_valid_q |-> rsp_push_ready);
+  a_ri_vec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ri_vec_q == (ri_valid_q ? (Entries'(1) << ri_entry_q) : '0));
 `endif
 
 endmodule

@@ -3,7 +3,8 @@ module jg_gbuf_rdq
 #(
     parameter jg_cfg_t Cfg = JgCfgFull,
     localparam int unsigned Slots = Cfg.RdOutstanding,
-    localparam int unsigned Entries = Cfg.GbufEntries
+    localparam int unsigned Entries = Cfg.GbufEntries,
+    localparam int unsigned CountW = $clog2(Slots + 1)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -27,6 +28,7 @@ module jg_gbuf_rdq
     output jg_gbuf_idx_t               out_entry_o,
     output jg_line_idx_t               out_line_o,
     output logic                       out_err_o,
+    input  logic         [Entries-1:0] issued_vec_i,
     // entry use
     output logic         [Entries-1:0] pending_o,
     output logic                       empty_o
@@ -40,6 +42,9 @@ module jg_gbuf_rdq
   logic         [  Slots-1:0] pick;
   logic         [RdSlotW-1:0] pick_idx;
   logic                       take;
+  logic         [ CountW-1:0] count_q    [Entries];
+  logic         [Entries-1:0] park_vec_q;
+  logic                       took_q;
 
   jg_rr_arb #(
       .N(Slots)
@@ -95,12 +100,28 @@ module jg_gbuf_rdq
     end
   end
 
-  always_comb begin
-    pending_o = '0;
-    for (int s = 0; s < Slots; s++) begin
-      if (used_q[s]) begin
-        pending_o[entry_q[s]] = 1'b1;
+  // Parked reads are counted per entry, so the pin of an entry comes from a few flops. The
+  // count follows a park and a take one cycle late. A new read pins its entry through a one-hot
+  // register meanwhile, and a taken one through the issue stage's copy of its entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_vec_q <= '0;
+      took_q     <= 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        count_q[e] <= '0;
       end
+    end else begin
+      park_vec_q <= park_valid_i ? (Entries'(1) << park_entry_i) : '0;
+      took_q     <= take;
+      for (int e = 0; e < Entries; e++) begin
+        count_q[e] <= count_q[e] + CountW'(park_vec_q[e]) - CountW'(took_q && issued_vec_i[e]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      pending_o[e] = (count_q[e] != '0) || park_vec_q[e];
     end
   end
 
@@ -109,6 +130,26 @@ module jg_gbuf_rdq
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_valid_i |-> !used_q[park_slot_i]);
   a_pick_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_q & ~used_q) == '0);
+  jg_gbuf_idx_t took_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      took_entry_q <= out_entry_o;
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : g_count
+    logic [CountW-1:0] parked;
+    always_comb begin
+      parked = CountW'(took_q && took_entry_q == jg_gbuf_idx_t'(e));
+      for (int s = 0; s < Slots; s++) begin
+        parked = parked + CountW'(used_q[s] && entry_q[s] == jg_gbuf_idx_t'(e));
+      end
+    end
+    a_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q[e] + CountW'(park_vec_q[e]) == parked);
+  end
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o);

@@ -31,9 +31,12 @@ module jg_gbuf_read
     // allocation
     input  logic                                    victim_found_i,
     input  jg_gbuf_idx_t                            victim_idx_i,
+    input  logic                                    held_alloc_req_i,
     input  logic                                    held_alloc_i,
     input  logic                                    held_unbound_i,
     input  jg_granule_t                             held_granule_i,
+    input  logic         [  Entries-1:0]            drop_i,
+    input  logic         [  Entries-1:0]            alloc_vec_i,
     output logic                                    alloc_o,
     output logic                                    starved_o,
     output jg_granule_t                             granule_o,
@@ -45,8 +48,7 @@ module jg_gbuf_read
     output jg_gbuf_idx_t                            park_entry_o,
     output logic                                    err_o,
     output logic         [  Entries-1:0]            pending_o,
-    output logic                                    issue_valid_o,
-    output jg_gbuf_idx_t                            issue_entry_o,
+    output logic         [  Entries-1:0]            issue_vec_o,
     // data RAM port
     output logic                                    ram_req_o,
     output logic         [LineAddrW-1:0]            ram_addr_o,
@@ -74,6 +76,8 @@ module jg_gbuf_read
   logic                       rd_advance;
   logic                       rd_q_valid;
   rd_req_t                    rd_q;
+  entry_vec_t                 req_hit_vec;
+  entry_vec_t                 skid_hit_q;
   entry_vec_t                 rd_hit_vec;
   entry_vec_t                 rd_line_vec;
   logic                       rd_line_now;
@@ -91,9 +95,19 @@ module jg_gbuf_read
   logic                       rdq_empty;
   logic                       issue_busy;
 
+  // The entries that hold a granule after this cycle's drops and allocation. The granule is
+  // compared with both allocating granules, and the late allocation choice picks the result.
+  function automatic entry_vec_t next_hits(entry_vec_t hits, jg_granule_t granule);
+    logic match;
+    match = held_alloc_i ? (held_granule_i == granule) : (rd_q.granule == granule);
+    return (hits & ~drop_i & ~alloc_vec_i) | (match ? alloc_vec_i : '0);
+  endfunction
+
+  // A request is compared with the CAM as it arrives, and the match is kept up to date in the
+  // skid and lookup registers, so the lookup starts from a registered hit vector.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      rd_hit_vec[e]  = valid_i[e] && (granule_i[e] == rd_q.granule);
+      req_hit_vec[e] = valid_i[e] && (granule_i[e] == rd_req_i.granule);
       rd_line_vec[e] = line_valid_i[e][rd_q.line];
     end
   end
@@ -121,11 +135,32 @@ module jg_gbuf_read
     end
   end
 
+  // the skid register takes every accepted request, so its enable does not wait for the lookup
   always_ff @(posedge clk_i) begin
     if (rd_advance) begin
       rd_q <= rd_skid_valid_q ? rd_skid_q : rd_req_i;
-    end else if (rd_req_valid_i && rd_req_ready_o) begin
+    end
+    if (rd_req_valid_i && rd_req_ready_o) begin
       rd_skid_q <= rd_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_hit_vec <= '0;
+      skid_hit_q <= '0;
+    end else begin
+      if (rd_advance) begin
+        rd_hit_vec <= rd_skid_valid_q ? next_hits(skid_hit_q, rd_skid_q.granule) :
+            next_hits(req_hit_vec, rd_req_i.granule);
+      end else begin
+        rd_hit_vec <= next_hits(rd_hit_vec, rd_q.granule);
+      end
+      if (rd_req_valid_i && rd_req_ready_o) begin
+        skid_hit_q <= next_hits(req_hit_vec, rd_req_i.granule);
+      end else begin
+        skid_hit_q <= next_hits(skid_hit_q, rd_skid_q.granule);
+      end
     end
   end
 
@@ -136,7 +171,7 @@ module jg_gbuf_read
 
   // held writes take the allocation port first, and a read of the granule they allocate waits
   assign starved_o = rd_q_valid && !hit_o && !victim_found_i;
-  assign alloc_o = rd_q_valid && !hit_o && !block_i && victim_found_i && !held_alloc_i &&
+  assign alloc_o = rd_q_valid && !hit_o && !block_i && victim_found_i && !held_alloc_req_i &&
                    !(held_unbound_i && held_granule_i == rd_q.granule);
   assign done_o = rd_q_valid && !block_i && (hit_o || alloc_o);
   assign park_entry_o = hit_o ? first_index(rd_hit_vec) : victim_idx_i;
@@ -146,6 +181,17 @@ module jg_gbuf_read
   assign rd_wants_fill = rd_q_valid && !block_i && hit_o && !rd_line_now && !rd_poison &&
                          ((rd_hit_vec & fill_busy_i) == '0);
   assign want_fill_o = rd_wants_fill ? rd_hit_vec : '0;
+
+`ifndef SYNTHESIS
+  for (genvar e = 0; e < Entries; e++) begin : g_hit
+    a_rd_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_hit_vec[e] == (valid_i[e] && granule_i[e] == rd_q.granule));
+    a_skid_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_hit_q[e] == (valid_i[e] && granule_i[e] == rd_skid_q.granule));
+  end
+`endif
 
   // parked reads, one per tracker slot
   jg_gbuf_rdq #(
@@ -170,11 +216,13 @@ module jg_gbuf_read
       .out_entry_o(rdq_out_entry),
       .out_line_o(rdq_out_line),
       .out_err_o(rdq_out_err),
+      .issued_vec_i(issue_vec_o),
       .pending_o(pending_o),
       .empty_o(rdq_empty)
   );
 
   jg_gbuf_issue #(
+      .Cfg(Cfg),
       .rd_rsp_t(rd_rsp_t)
   ) u_issue (
       .clk_i(clk_i),
@@ -192,8 +240,7 @@ module jg_gbuf_read
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_ready_i(rd_rsp_ready_i),
       .rd_rsp_o(rd_rsp_o),
-      .issue_valid_o(issue_valid_o),
-      .issue_entry_o(issue_entry_o),
+      .issue_vec_o(issue_vec_o),
       .busy_o(issue_busy)
   );
 

@@ -60,9 +60,23 @@ module jg_gbuf_state
 
   typedef logic [Entries-1:0] entry_vec_t;
 
-  entry_vec_t              fired_mask;
-  logic       [GbufIdxW:0] dirty_count;
-  entry_vec_t              ins_mask;
+  entry_vec_t                fired_mask;
+  logic         [GbufIdxW:0] dirty_count;
+  entry_vec_t                ins_mask;
+
+  // line flags one cycle behind their line
+  logic                      fs_flag_q;
+  jg_gbuf_idx_t              fs_flag_entry_q;
+  jg_line_idx_t              fs_flag_line_q;
+  logic                      fs_flag_uniform_q;
+  logic         [       7:0] fs_flag_value_q;
+  logic         [      39:0] fs_flag_tail_q;
+  logic                      cm_flag_q;
+  jg_gbuf_idx_t              cm_flag_entry_q;
+  jg_line_idx_t              cm_flag_line_q;
+  logic                      cm_flag_uniform_q;
+  logic         [       7:0] cm_flag_value_q;
+  logic         [      39:0] cm_flag_tail_q;
 
   always_comb begin
     dirty_count = '0;
@@ -179,20 +193,49 @@ module jg_gbuf_state
     end
   end
 
-  // line flags are data, kept for valid lines only
+  // Line flags are data, kept for valid lines only. They are written a cycle after their line,
+  // which keeps the bank grant off their enables. Only the write-back snapshot reads them, and
+  // it does so two cycles after the selection at the earliest.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fs_flag_q <= 1'b0;
+      cm_flag_q <= 1'b0;
+    end else begin
+      fs_flag_q <= fs_store_i;
+      cm_flag_q <= cm_store_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (fs_store_i) begin
-      uniform_o[fs_entry_i][fs_line_i] <= fs_uniform_i;
-      value_o[fs_entry_i][fs_line_i]   <= fs_value_i;
-      if (fs_line_i == jg_line_idx_t'(Lines - 1)) begin
-        tail_o[fs_entry_i] <= fs_tail_i;
-      end
+      fs_flag_entry_q   <= fs_entry_i;
+      fs_flag_line_q    <= fs_line_i;
+      fs_flag_uniform_q <= fs_uniform_i;
+      fs_flag_value_q   <= fs_value_i;
+      fs_flag_tail_q    <= fs_tail_i;
     end
     if (cm_store_i) begin
-      uniform_o[cm_entry_i][cm_line_i] <= cm_uniform_i;
-      value_o[cm_entry_i][cm_line_i]   <= cm_value_i;
-      if (cm_line_i == jg_line_idx_t'(Lines - 1)) begin
-        tail_o[cm_entry_i] <= cm_tail_i;
+      cm_flag_entry_q   <= cm_entry_i;
+      cm_flag_line_q    <= cm_line_i;
+      cm_flag_uniform_q <= cm_uniform_i;
+      cm_flag_value_q   <= cm_value_i;
+      cm_flag_tail_q    <= cm_tail_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fs_flag_q) begin
+      uniform_o[fs_flag_entry_q][fs_flag_line_q] <= fs_flag_uniform_q;
+      value_o[fs_flag_entry_q][fs_flag_line_q]   <= fs_flag_value_q;
+      if (fs_flag_line_q == jg_line_idx_t'(Lines - 1)) begin
+        tail_o[fs_flag_entry_q] <= fs_flag_tail_q;
+      end
+    end
+    if (cm_flag_q) begin
+      uniform_o[cm_flag_entry_q][cm_flag_line_q] <= cm_flag_uniform_q;
+      value_o[cm_flag_entry_q][cm_flag_line_q]   <= cm_flag_value_q;
+      if (cm_flag_line_q == jg_line_idx_t'(Lines - 1)) begin
+        tail_o[cm_flag_entry_q] <= cm_flag_tail_q;
       end
     end
   end

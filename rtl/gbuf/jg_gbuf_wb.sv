@@ -25,33 +25,32 @@ module jg_gbuf_wb
     output logic                                       fire_o
 );
 
-  logic                          select_q;
-  jg_gbuf_idx_t                  select_entry_q;
-  logic                          snap_q;
-  jg_gbuf_idx_t                  snap_entry_q;
-  jg_granule_t                   snap_granule_q;
-  logic         [Lines-1:0]      snap_uniform_q;
-  logic         [Lines-1:0][7:0] snap_value_q;
-  logic         [     39:0]      snap_tail_q;
-  logic                          snap_poison_q;
-  logic                          job_valid_q;
-  wb_job_t                       job_q;
-  logic                          trivial;
-  logic                          zero;
-  wb_job_t                       job;
+  logic                            select_q;
+  jg_gbuf_idx_t                    select_entry_q;
+  logic         [Entries-1:0]      select_vec_q;
+  logic         [Entries-1:0]      snap_vec_q;
+  logic         [Entries-1:0]      job_vec_q;
+  logic                            snap_q;
+  jg_gbuf_idx_t                    snap_entry_q;
+  jg_granule_t                     snap_granule_q;
+  logic         [  Lines-1:0]      snap_uniform_q;
+  logic         [  Lines-1:0][7:0] snap_value_q;
+  logic         [       39:0]      snap_tail_q;
+  logic                            snap_poison_q;
+  logic                            job_valid_q;
+  wb_job_t                         job_q;
+  logic                            trivial;
+  logic                            zero;
+  wb_job_t                         job;
 
   assign idle_o     = !select_q && !snap_q && !job_valid_q;
   assign wb_valid_o = job_valid_q;
   assign wb_o       = job_q;
   assign fire_o     = job_valid_q && wb_ready_i;
 
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      busy_o[e] = (select_q && select_entry_q == jg_gbuf_idx_t'(e)) ||
-                  (snap_q && snap_entry_q == jg_gbuf_idx_t'(e)) ||
-                  (job_valid_q && job_q.entry == jg_gbuf_idx_t'(e));
-    end
-  end
+  // each step also keeps its entry one-hot and zero when idle, because the victim choice
+  // reads it early
+  assign busy_o     = select_vec_q | snap_vec_q | job_vec_q;
 
   // classification from the line flags
   always_comb begin
@@ -108,6 +107,18 @@ module jg_gbuf_wb
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_vec_q <= '0;
+      snap_vec_q   <= '0;
+      job_vec_q    <= '0;
+    end else begin
+      select_vec_q <= select_i ? (Entries'(1) << select_entry_i) : '0;
+      snap_vec_q   <= (write_valid_i && write_entry_i == select_entry_q) ? '0 : select_vec_q;
+      job_vec_q    <= snap_vec_q | (fire_o ? '0 : job_vec_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (select_q) begin
       snap_granule_q <= granule_i[select_entry_q];
@@ -123,6 +134,11 @@ module jg_gbuf_wb
   /* verilator lint_off SYNCASYNCNET */
   a_select_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) select_i |-> idle_o);
+  a_busy_vec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_o == ((select_q ? (Entries'(1) << select_entry_q) : '0) |
+               (snap_q ? (Entries'(1) << snap_entry_q) : '0) |
+               (job_valid_q ? (Entries'(1) << job_q.entry) : '0)));
   a_job_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(

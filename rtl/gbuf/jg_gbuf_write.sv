@@ -40,6 +40,8 @@ module jg_gbuf_write
     // allocation
     input  logic                                    victim_found_i,
     input  jg_gbuf_idx_t                            victim_idx_i,
+    input  logic         [  Entries-1:0]            alloc_vec_i,
+    input  jg_granule_t                             rd_granule_i,
     output logic                                    alloc_req_o,
     output logic                                    alloc_o,
     output logic                                    alloc_fill_o,
@@ -49,6 +51,7 @@ module jg_gbuf_write
     // commit stage and its data RAM port
     output logic                                    cm_valid_o,
     output jg_gbuf_idx_t                            cm_entry_o,
+    output logic         [  Entries-1:0]            cm_vec_o,
     output logic                                    cm_store_o,
     output jg_line_idx_t                            cm_line_o,
     output logic                                    cm_uniform_o,
@@ -86,6 +89,14 @@ module jg_gbuf_write
     return idx;
   endfunction
 
+  // the entries that hold a granule after this cycle's drops and allocation, of which the
+  // held write's own allocation always matches
+  function automatic entry_vec_t next_hits(entry_vec_t hits, jg_granule_t granule);
+    logic match;
+    match = alloc_o || (rd_granule_i == granule);
+    return (hits & ~drop_i & ~alloc_vec_i) | (match ? alloc_vec_i : '0);
+  endfunction
+
   function automatic entry_vec_t onehot(jg_gbuf_idx_t idx);
     entry_vec_t vec;
     vec      = '0;
@@ -114,9 +125,11 @@ module jg_gbuf_write
   wr_req_t            held_q;
   logic               held_bound_q;
   jg_gbuf_idx_t       held_entry_q;
+  entry_vec_t         held_bound_vec_q;
   logic               held_err_q;
   logic               held_full;
-  entry_vec_t         held_hit_vec;
+  entry_vec_t         held_hit_q;
+  jg_granule_t        held_next;
   entry_vec_t         held_line_vec;
   entry_vec_t         held_sel;
   logic               held_hit;
@@ -148,7 +161,6 @@ module jg_gbuf_write
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       wr_hit_vec[e]    = valid_i[e] && (granule_i[e] == wq.granule);
-      held_hit_vec[e]  = valid_i[e] && (granule_i[e] == held_q.granule);
       wr_line_vec[e]   = line_valid_i[e][wq.line];
       held_line_vec[e] = line_valid_i[e][held_q.line];
     end
@@ -197,17 +209,15 @@ module jg_gbuf_write
 
   // held write: allocation, fill, room under DIRTY_MAX and the claim
   assign held_full = &held_q.strb;
-  assign held_hit = |held_hit_vec;
+  assign held_hit = |held_hit_q;
   assign held_has = held_bound_q || held_hit;
-  assign held_entry_o = held_bound_q ? held_entry_q : first_index(held_hit_vec);
-  assign held_sel = held_bound_q ? onehot(held_entry_q) : held_hit_vec;
+  assign held_entry_o = held_bound_q ? held_entry_q : first_index(held_hit_q);
+  assign held_sel = held_bound_q ? held_bound_vec_q : held_hit_q;
   assign held_line_ok = held_full || ((held_sel & held_line_vec) != '0);
   assign held_poison = ((held_sel & poison_i) != '0);
   assign held_dirty = ((held_sel & dirty_i) != '0);
   assign held_active = held_valid_q && !block_i;
-  assign held_mask_o = held_valid_q ? (held_hit_vec | (held_bound_q ? onehot(
-      held_entry_q
-  ) : '0)) : '0;
+  assign held_mask_o = held_valid_q ? (held_hit_q | held_bound_vec_q) : '0;
   assign held_granule_o = held_q.granule;
   assign held_unbound_o = held_valid_q && !held_has;
 
@@ -241,39 +251,45 @@ module jg_gbuf_write
   end
 
   assign held_new_dirty = held_valid_q && !(held_has && held_dirty);
-  assign fill_set_o     = held_wants_fill ? onehot(held_entry_o) : '0;
+  assign fill_set_o     = held_wants_fill ? held_sel : '0;
   assign held_unbind    = held_bound_q && drop_i[held_entry_q];
   assign new_dirty_o    = 2'(held_new_dirty) + 2'(wq_new_dirty);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_valid_q <= 1'b0;
-      held_bound_q <= 1'b0;
-      held_entry_q <= '0;
-      held_err_q   <= 1'b0;
+      held_valid_q     <= 1'b0;
+      held_bound_q     <= 1'b0;
+      held_entry_q     <= '0;
+      held_bound_vec_q <= '0;
+      held_err_q       <= 1'b0;
     end else begin
       if (held_to_cm) begin
-        held_valid_q <= 1'b0;
-        held_bound_q <= 1'b0;
-        held_err_q   <= 1'b0;
+        held_valid_q     <= 1'b0;
+        held_bound_q     <= 1'b0;
+        held_bound_vec_q <= '0;
+        held_err_q       <= 1'b0;
       end else if (held_valid_q) begin
         if (alloc_o) begin
-          held_bound_q <= 1'b1;
-          held_entry_q <= victim_idx_i;
+          held_bound_q     <= 1'b1;
+          held_entry_q     <= victim_idx_i;
+          held_bound_vec_q <= alloc_vec_i;
         end else if (held_active && held_hit && !held_bound_q) begin
-          held_bound_q <= 1'b1;
-          held_entry_q <= held_entry_o;
+          held_bound_q     <= 1'b1;
+          held_entry_q     <= held_entry_o;
+          held_bound_vec_q <= held_hit_q;
         end
         if (fill_err_i && held_has && held_entry_o == fr_entry_i && !held_full) begin
           held_err_q <= 1'b1;
         end else if (held_unbind) begin
-          held_bound_q <= 1'b0;
+          held_bound_q     <= 1'b0;
+          held_bound_vec_q <= '0;
         end
       end
       if (wq_to_held) begin
-        held_valid_q <= 1'b1;
-        held_bound_q <= 1'b0;
-        held_err_q   <= 1'b0;
+        held_valid_q     <= 1'b1;
+        held_bound_q     <= 1'b0;
+        held_bound_vec_q <= '0;
+        held_err_q       <= 1'b0;
       end
     end
   end
@@ -284,8 +300,21 @@ module jg_gbuf_write
     end
   end
 
+  // The held write's CAM match is kept in a register and updated from the allocations and
+  // drops of the cycle, which keeps the granule compare off the allocation path.
+  assign held_next = wq_to_held ? wq.granule : held_q.granule;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_hit_q <= '0;
+    end else begin
+      held_hit_q <= next_hits(wq_to_held ? wr_hit_vec : held_hit_q, held_next);
+    end
+  end
+
   // commit stage: host line writes and read-modify-write
   jg_gbuf_commit #(
+      .Cfg(Cfg),
       .wr_rsp_t(wr_rsp_t)
   ) u_commit (
       .clk_i(clk_i),
@@ -300,6 +329,7 @@ module jg_gbuf_write
       .free_o(cm_free),
       .valid_o(cm_valid_o),
       .entry_o(cm_entry_o),
+      .entry_vec_o(cm_vec_o),
       .ram_req_o(ram_req_o),
       .ram_we_o(ram_we_o),
       .ram_addr_o(ram_addr_o),
@@ -371,6 +401,18 @@ module jg_gbuf_write
     claim_valid_o && !claim_ready_i |=> claim_valid_o);
   a_one_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(claim_release && claim_back));
+
+  a_held_bound_vec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_bound_vec_q == (held_bound_q ? onehot(
+      held_entry_q
+  ) : '0));
+
+  for (genvar e = 0; e < Entries; e++) begin : g_held_hit
+    a_held_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_hit_q[e] == (valid_i[e] && granule_i[e] == held_q.granule));
+  end
 `endif
 
 endmodule
