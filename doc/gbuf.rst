@@ -257,11 +257,11 @@ Layout
    * - figure
      - value
    * - design area
-     - 42,772 um², 44% utilization
+     - 43,040 um², 44% utilization
    * - worst setup slack, slow and fast corner
-     - +416 ps, +1,128 ps
+     - +431 ps, +1,143 ps
    * - worst hold slack, slow and fast corner
-     - +54 ps, +17 ps
+     - +61 ps, +18 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - equivalence of the routed netlist

@@ -149,7 +149,7 @@ Each row is the worst setup path that ends in the unit, from ``make synth``. Eve
      - ``u_pool.ram_write_q``
      - ``u_pool.ram_addr_q[0]``
 
-Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock. The estimate of the whole design assumes the wire lengths of its much larger die, so the sector manager and the buffer miss here although they meet the clock when synthesized alone (+125 ps and +27 ps, ``make synth SYN_TOP=jg_sec`` and ``SYN_TOP=jg_gbuf``).
+Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock. The estimate of the whole design assumes the wire lengths of its much larger die, so the sector manager and the buffer miss here although they met the clock when synthesized alone (+125 ps and +27 ps, ``make synth SYN_TOP=jg_sec`` and ``SYN_TOP=jg_gbuf``). The buffer row was measured before the buffer's CAM matches and entry numbers were kept in registers, which takes the held write's granule compare off this path. The buffer alone now gives +165 ps (``make synth SYN_TOP=jg_gbuf``).
 
 Gate-level run
 ~~~~~~~~~~~~~~
@@ -233,12 +233,12 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - yes
    * - ``jg_gbuf``
      - shipped
-     - 95,429
-     - 42,858
+     - 95,047
+     - 43,040
      - 44 %
-     - 414.4 / 1,127.8
-     - 53.3 / 17.2
-     - 786.1 / 139.3
+     - 431.0 / 1,143.4
+     - 61.1 / 18.4
+     - 983.9 / 106.6
      - 0
      - 0
      - yes
