@@ -60,9 +60,9 @@ After a FLUSH with no host traffic, the checker requires ``CLAIMED`` and ``DIRTY
 Power monitor
 ~~~~~~~~~~~~~
 
-The block may work in the background only for an accepted request not yet answered or a command not finished. The monitor counts a cycle as busy while reset is asserted, while a read or write accepted by the block is unanswered, and while a command runs, from the ``CMD`` write until a read of ``STATUS`` shows ``MNT_BUSY`` low. From the 64th cycle after the last busy cycle or host response it fails the test in any cycle in which an engine clock enable is high without ``CTRL.CG_FORCE``, or a RAM macro has its chip enable high. The engine clock enables are the ``clk_en_o`` outputs of ``u_dcmp``, ``u_cmp`` and ``u_gen``, in the bit order of ``CLK_STATUS``. The chip enables are watched by ``jg_tb_macro_mon``, which is bound into every ``fakeram7`` and ``fakeregfile`` model (``ce_in``, or ``ren_in`` or ``wen_in``) and samples on the testbench clock, because an engine's macros sit on its gated clock. While a test marks reads of ZERO and TRIVIAL granules, any decoder clock enable and any DRAM beat in the data region also fail it.
+The block may work in the background only for an accepted request not yet answered or a command not finished. The monitor counts a cycle as busy while reset is asserted, while a read or write accepted by the block is unanswered, and while a command runs, from the ``CMD`` write until a read of ``STATUS`` shows ``MNT_BUSY`` low. From the 64th cycle after the last busy cycle or host response it fails the test in any cycle in which an engine clock enable is high without ``CTRL.CG_FORCE``, or a RAM macro has its chip enable high. The engines register their clock enables, so the monitor takes a write that clears ``CG_FORCE`` into account one cycle after its handshake. The engine clock enables are the ``clk_en_o`` outputs of ``u_dcmp``, ``u_cmp`` and ``u_gen``, in the bit order of ``CLK_STATUS``. The chip enables are watched by ``jg_tb_macro_mon``, which is bound into every ``fakeram7`` and ``fakeregfile`` model (``ce_in``, or ``ren_in`` or ``wen_in``) and samples on the testbench clock, because an engine's macros sit on its gated clock. While a test marks reads of ZERO and TRIVIAL granules, any decoder clock enable and any DRAM beat in the data region also fail it.
 
-The monitor is armed by ``uc5_idle_power`` and, with ``+power_checks=1``, in any other test. It is not armed by default, because every test with more dirty granules than ``DIRTY_MAX`` would then fail on the one fault given under Known issues.
+The monitor is armed in every top-level test.
 
 Running
 -------

@@ -5,6 +5,7 @@
   bit power_checks = 1'b1;
   bit command_open = 1'b0;
   bit cg_force = 1'b0;
+  bit cg_force_q = 1'b0;
   longint busy_until = 0;
   longint quiet_cycles_checked = 0;
   bit light_reads = 1'b0;
@@ -33,6 +34,9 @@
     end
   end
 
+  // the engines register their clock enables, so a cleared CG_FORCE reaches them a cycle later
+  always @(posedge clk) cg_force_q <= cg_force;
+
   // sampled between edges, after the host model has booked the handshakes of the cycle
   always @(negedge clk) begin
     bit quiet;
@@ -42,7 +46,7 @@
     power_quiet = quiet;
     if (quiet) begin
       quiet_cycles_checked++;
-      if (engine_en != 0 && !cg_force)
+      if (engine_en != 0 && !cg_force && !cg_force_q)
         fail($sformatf("engine clock enables %02h %0d cycles after the last response", engine_en,
                        cycle - busy_until));
     end
