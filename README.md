@@ -62,7 +62,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 145 (44 of 906 granules over 128) | cmp_rate (known issue) |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 74 to 75 | dcmp_rate |
-| idle: engine clock enables and RAM enables low after the last response | 64 cycles | not met, up to about 290 | uc5_idle_power (known issue) |
+| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
 | worst setup slack, full-size design, slow corner | 0 ps | -231 ps (-10.2 ns total) | `make synth` |
 | unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | 10 of 11: every unit but the encoder, the decoder with one engine | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
@@ -77,14 +77,13 @@ These are open. Each failing test stays in the test list, marked as a known issu
 
 | item | reason |
 | --- | --- |
-| Timing at 400 MHz: the full-size design misses 2.5 ns at the slow corner by 231 ps, with -10.2 ns total (`make synth`). Failing endpoints are in the decoder (-231 ps, scan tables and position), the sector manager (-49 ps, claimed count) and the buffer (-41 ps, line-valid flags). Every other unit meets the clock. | Second timing pass of every unit. Unit synthesis alone meets the clock for the sector manager (+125 ps) and the buffer (+27 ps), but the estimate of the whole design assumes the wires of its much larger die. doc/implementation.rst lists the paths. |
+| Timing at 400 MHz: the full-size design misses 2.5 ns at the slow corner by 231 ps, with -10.2 ns total (`make synth`). Failing endpoints are in the decoder (-231 ps, scan tables and position), the sector manager (-49 ps, claimed count) and the buffer (-41 ps, line-valid flags). Every other unit meets the clock. | Second timing pass of every unit. Unit synthesis alone meets the clock for the sector manager (+125 ps) and the buffer (+27 ps when the full-size figure was taken, +165 ps since its CAM matches were registered, which takes the failing path's compare off it), but the estimate of the whole design assumes the wires of its much larger die. The full-size figure has not been taken again since. doc/implementation.rst lists the paths. |
 | Read streaming on seed 2 (`bw_stream` seed 2 fails) | On one ID the rate is 0.705 beats per cycle with seed 2 (0.783 on many IDs). The boundary registers of the read path left little margin, and the decoder's dispatch thresholds were set on seed 1, which passes on both. Before those thresholds changed, seed 2 gave 0.659 on many IDs and 0.750 on one. |
 | `bw_stream` seed 1 fails in the coverage build | Verilator's run of seed 1 streams at 0.739 beats per cycle on many IDs (0.768 on one), because its random backpressure differs from the simulator's, which passes at 0.787 and 0.761. The test is listed as a known issue in both, since the rate has little margin (see seed 2). |
 | The table cache's unit suite (`stt` `tb_stt`) fails in the coverage build | In Verilator the test stt_write_pending_evict does not reach its scenario (no install meets the line in flight) and stops the suite, so the later tests and six cover properties of the table cache are not counted there. The suite passes in the simulator. It is listed as a known issue. |
 | Cover properties never hit | 17 cover properties (interrupt corner cases, list-sector errors and stalls of the sector manager, a DRAM write losing its turn to a read, and the table cache's error paths in the coverage build) are listed with their reasons in dv/coverage_exclude.txt. |
 | Encoder rate: granules with long literal tails take up to 145 cycles per engine with jobs waiting, 44 of 906 over 128 (`cmp_rate` fails) | The packer emits a closing literal run only after the last chunk. An insert hold that covers every tail meets 128 cycles but pushes the dirty-limit read latency (dr05) past 110 cycles. Second attempt at this target. |
 | Encoder layout, and the decoder laid out with one engine | The encoder unit synthesizes to 470,593 cells and has no reduced build, so it is not laid out. The four-engine decoder is about 1.08 million cells, so the decoder is laid out with one engine through `jg_dcmp_layout` (275,357 cells after synthesis), which passes. |
-| Idle power after forced write-backs (`uc5_idle_power` fails) | A write that pushes a granule past DIRTY_MAX starts a write-back and is answered once the write-back has started, so the encoders, the replacement engine and the encoder hash RAMs run on for up to about 290 cycles after the last response. Every other idle stretch of the test passes. |
 | Table cache: INVALIDATE or FORMAT after a FLUSH that could not write a table line | The table cache drops every line, poisoned or dirty ones included, so DRAM keeps the older entry and later reads of those granules return stale data with OKAY. This happens only under persistent DRAM write errors on the table region. |
 | Table cache: a set whose four ways hold lines that DRAM keeps refusing to write | Installs into that set wait until a write succeeds, so reads of granules in that set hang under persistent DRAM write errors. |
 | Table cache: a table update parked on a line whose fill fails twice (`stt_fill_err_parked` fails in both builds) | The update is kept on chip, poisoned, and its reads return SLVERR, but until the line is read again successfully FLUSH skips it and the DRAM image keeps the older entry, whose sectors may have been reused, so the image check fails. |
