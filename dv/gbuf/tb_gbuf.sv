@@ -138,9 +138,13 @@ module tb;
     if (trace_on && rst_n) begin
       if (dut.alloc_fire && dut.alloc_granule == trace_g)
         trace(trace_g, $sformatf("dut alloc entry %0d held %0b", dut.victim_idx, dut.held_alloc));
-      if (dut.fs_valid_q && dut.granule_q[dut.fs_entry_q] == trace_g && dut.u_fill.fs_done)
+      if (dut.u_fill.fs_valid_q && dut.granule_q[dut.fs_entry_q] == trace_g && dut.u_fill.fs_done)
         trace(trace_g, $sformatf(
-              "dut fill line %0d entry %0d skip %0b", dut.fs_line_q, dut.fs_entry_q, dut.u_fill.fs_skip_q));
+              "dut fill line %0d entry %0d skip %0b",
+              dut.fs_line_q,
+              dut.fs_entry_q,
+              dut.u_fill.fs_skip_q
+              ));
       if (dut.cm_store && dut.granule_q[dut.cm_entry] == trace_g)
         trace(trace_g, $sformatf("dut host store line %0d entry %0d", dut.cm_line, dut.cm_entry));
       for (int e = 0; e < 32; e++)
@@ -783,7 +787,7 @@ module tb;
           fills[i].delay
       );
     $display("fill_rsp v %0b r %0b line v %0b r %0b fs %0b exp %0b", fill_rsp_valid,
-             fill_rsp_ready, line_valid, line_ready, dut.fs_valid_q, dut.exp_busy);
+             fill_rsp_ready, line_valid, line_ready, dut.u_fill.fs_valid_q, dut.u_fill.exp_busy);
     $display("mnt state %s fire_wait %h ins_wait %h job idle %0b wb_ready %0b done_q %0d",
              dut.u_mnt.mnt_state_q.name(), dut.fire_wait_q, dut.ins_wait_q, dut.wb_idle, wb_ready,
              done_q.size());
@@ -1229,7 +1233,13 @@ module tb;
     start = cycle;
     while (done_q.size() == 0 && cycle - start < 5000) @(posedge clk);
     if (done_q.size() == 0) fail("no write-back started at DIRTY_MAX");
-    wait_ops();
+    // every write is stored, and the write that forced the write-back is not answered yet
+    start = cycle;
+    while ((wr_req_valid || dut.u_write.wr_in_valid || dut.u_write.wq_valid_q ||
+            dut.u_write.held_valid_q || dut.cm_valid) && cycle - start < 5000)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (op_done_count == op_next) fail("writes answered while the insert they forced was open");
     drop_done = 0;
     fork
       begin
