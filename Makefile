@@ -108,7 +108,7 @@ SYN_SRCS = $(addprefix rtl/,$(shell sed -e 's/\#.*//' $(RTL_F) | grep -v '^-' | 
 SYN_TOP ?= jg_top
 # wrappers that set the layout configuration, for the whole block and for the units it shrinks
 LAYOUT_SRCS = $(wildcard rtl/top/jg_*_layout.sv)
-PNR_UNITS ?= jg_ctl jg_sec jg_host_trk jg_mem jg_gbuf jg_gen jg_tag_layout jg_stt_layout jg_sba_layout jg_dcmp_layout
+PNR_UNITS ?= jg_ctl jg_sec jg_host_trk jg_mem jg_gbuf jg_gen jg_tag_layout jg_stt_layout jg_sba_layout jg_dcmp_layout jg_cmp_layout
 
 # full-size build, or the layout build with SYN_TOP=jg_top_layout
 synth:
