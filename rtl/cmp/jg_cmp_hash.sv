@@ -83,10 +83,25 @@ module jg_cmp_hash
   window_t                            hash_window_q;
   logic    [WordBytes-1:0][HashW-1:0] hash_q;
   logic    [WordBytes-1:0]            insert_ok_q;
+  logic    [WordBytes-1:0]            granted;
+  logic    [WordBytes-1:0]            granted_q;
 
   for (genvar j = 0; j < WordBytes; j++) begin : g_hash
     assign hash[j] = hash4(win_window_q[j+:4]);
     assign insert_ok[j] = ({win_chunk_q, 3'(j)} <= OffW'(MatchStartMax));
+  end
+
+  // a position gets the table candidate when the lowest position of its bank has the same hash,
+  // which is decided here from the hashes alone to keep the bank stage short
+  always_comb begin
+    for (int j = 0; j < WordBytes; j++) begin
+      granted[j] = insert_ok[j];
+      for (int i = j - 1; i >= 0; i--) begin
+        if (insert_ok[i] && (hash[i][BankW-1:0] == hash[j][BankW-1:0])) begin
+          granted[j] = insert_ok[j] && (hash[i] == hash[j]);
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,6 +120,7 @@ module jg_cmp_hash
       hash_window_q  <= win_window_q;
       hash_q         <= hash;
       insert_ok_q    <= insert_ok;
+      granted_q      <= granted;
     end
   end
 
@@ -115,7 +131,6 @@ module jg_cmp_hash
   logic [HashBanks-1:0][2:0] bank_rd_sel;
   logic [HashBanks-1:0]      bank_wr;
   logic [HashBanks-1:0][2:0] bank_wr_sel;
-  logic [WordBytes-1:0]      granted;
 
   always_comb begin
     bank_rd     = '0;
@@ -135,9 +150,6 @@ module jg_cmp_hash
           bank_wr_sel[b] = 3'(j);
         end
       end
-    end
-    for (int j = 0; j < WordBytes; j++) begin
-      granted[j] = insert_ok_q[j] && (hash_q[bank_rd_sel[hash_q[j][BankW-1:0]]] == hash_q[j]);
     end
   end
 
@@ -173,7 +185,7 @@ module jg_cmp_hash
       port_chunk_q   <= hash_chunk_q;
       port_window_q  <= hash_window_q;
       port_hash_q    <= hash_q;
-      port_granted_q <= granted;
+      port_granted_q <= granted_q;
       for (int b = 0; b < HashBanks; b++) begin
         port_raddr_q[b] <= hash_q[bank_rd_sel[b]][HashW-1:BankW];
         port_waddr_q[b] <= hash_q[bank_wr_sel[b]][HashW-1:BankW];
@@ -291,21 +303,32 @@ module jg_cmp_hash
       logic [OffW-1:0] here;
       logic [OffW-1:0] left;
       key_t            current;
+      logic [WordBytes-1:0][3:0] length;
 
       here         = {s1_chunk_q, 3'(j)};
       current      = s1_window_q[j+:KeyBytes];
 
       // every earlier position of this chunk is compared directly, longest then nearest wins
-      near_ok[j]   = 1'b0;
+      for (int i = 0; i < WordBytes; i++) begin
+        length[i] = (i < j) ? leading_equal(s1_window_q[i+:KeyBytes], current) : '0;
+      end
+      near_ok[j]   = (j > 0);
       near_dist[j] = '0;
       near_len[j]  = '0;
       for (int i = 0; i < j; i++) begin
-        logic [3:0] length;
-        length = leading_equal(s1_window_q[i+:KeyBytes], current);
-        if (length >= near_len[j]) begin
-          near_ok[j]   = 1'b1;
-          near_dist[j] = 3'(j - i);
-          near_len[j]  = length;
+        logic wins;
+        wins = 1'b1;
+        for (int k = 0; k < j; k++) begin
+          if ((k < i) && (length[k] > length[i])) begin
+            wins = 1'b0;
+          end
+          if ((k > i) && (length[k] >= length[i])) begin
+            wins = 1'b0;
+          end
+        end
+        if (wins) begin
+          near_dist[j] = near_dist[j] | 3'(j - i);
+          near_len[j]  = near_len[j] | length[i];
         end
       end
 

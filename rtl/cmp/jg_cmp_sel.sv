@@ -112,111 +112,141 @@ module jg_cmp_sel
     assign open_len[j] = base + PosW'(j) - lit_start;
   end
 
-  // extension of the long match, then greedy choice of new matches
-  logic                 long_continues;
-  logic [     PosW-1:0] lit_start_n;
-  logic [     PosW-1:0] covered_n;
-  logic                 long_n;
-  logic [     PosW-1:0] long_start_n;
-  logic [     OffW-1:0] long_off_n;
-  logic [     OffW-1:0] back_pos_n;
-  logic [   ChunkW-1:0] back_next_n;
-  seq_t [ChunkSeqs-1:0] seq;
+  // The greedy walk is worked out for every point where the long match can stop, for a long match
+  // that goes on and for no long match, so that the compare of the long match only selects one.
+  typedef struct packed {
+    seq_t [ChunkSeqs-1:0] seq;
+    logic [PosW-1:0]      lit_start;
+    logic [3:0]           cursor;
+    logic                 long_match;
+    logic [PosW-1:0]      long_start;
+    logic [PosW-1:0]      long_next;
+    logic [OffW-1:0]      long_off;
+    logic [OffW-1:0]      back_pos;
+    logic [ChunkW-1:0]    back_next;
+  } walk_t;
+
+  localparam int unsigned Continued = WordBytes;
+  localparam int unsigned Plain = WordBytes + 1;
+  localparam int unsigned Walks = WordBytes + 2;
+
+  walk_t [Walks-1:0] walks;
 
   always_comb begin
-    logic        [3:0] cursor;
-    logic        [3:0] from;
-    logic              found;
-    logic        [2:0] stop_at;
-    logic        [3:0] pick;
-    logic              open;
-    int unsigned       count;
+    for (int v = 0; v < Walks; v++) begin
+      seq_t        [ChunkSeqs-1:0] seq;
+      logic        [     PosW-1:0] lit_start_n;
+      logic        [          3:0] cursor;
+      logic        [          3:0] pick;
+      logic                        stopped;
+      logic                        open;
+      int unsigned                 count;
 
-    seq            = '0;
-    count          = 0;
-    from           = '0;
-    found          = 1'b0;
-    stop_at        = '0;
-    lit_start_n    = lit_start;
-    long_n         = long_match;
-    long_start_n   = long_start;
-    long_off_n     = long_off;
-    back_pos_n     = back_pos_q + OffW'(WordBytes);
-    back_next_n    = back_next_q + 1'b1;
-    long_continues = 1'b0;
-    cursor         = '0;
+      seq                    = '0;
+      count                  = 0;
+      stopped                = (v < WordBytes);
+      lit_start_n            = lit_start;
+      walks[v].long_match    = long_match;
+      walks[v].long_start    = long_start;
+      walks[v].long_off      = long_off;
+      walks[v].back_pos      = back_pos_q + OffW'(WordBytes);
+      walks[v].back_next     = back_next_q + 1'b1;
+      cursor                 = '0;
 
-    if (long_match) begin
-      from    = 4'(long_next_q - base);
-      found   = 1'b0;
-      stop_at = '0;
-      for (int j = WordBytes - 1; j >= 0; j--) begin
-        if ((4'(j) >= from) &&
-            ((here_bytes[j] != back_bytes[j]) || (base + PosW'(j) >= PosW'(MatchEndMax)))) begin
-          found   = 1'b1;
-          stop_at = 3'(j);
+      if (stopped) begin
+        seq[0].valid         = 1'b1;
+        seq[0].has_match     = 1'b1;
+        seq[0].lit_start     = lit_start;
+        seq[0].lit_len       = long_start - lit_start;
+        seq[0].off           = long_off;
+        seq[0].match_len     = base + PosW'(v) - long_start;
+        count                = 1;
+        lit_start_n          = base + PosW'(v);
+        walks[v].long_match  = 1'b0;
+        cursor               = 4'(v);
+      end else if (v == Continued) begin
+        cursor = 4'(WordBytes);
+      end else if (covered > base) begin
+        cursor = 4'(covered - base);
+      end
+
+      // at most two new matches fit in a chunk, the second starting at position 4 or later
+      pick = (v == Continued) ? 4'(WordBytes) : first_from[cursor];
+      open = 1'b1;
+      for (int step = 0; step < 2; step++) begin
+        if (open && !pick[3]) begin
+          if (info_i.cand[pick[2:0]].len == 4'(KeyBytes)) begin
+            walks[v].long_match = 1'b1;
+            walks[v].long_start = base + PosW'(pick[2:0]);
+            walks[v].long_off   = info_i.cand[pick[2:0]].off;
+            walks[v].back_pos   = next_back[pick[2:0]];
+            walks[v].back_next  = next_back_next[pick[2:0]];
+            open                = 1'b0;
+          end else begin
+            seq[count].valid = 1'b1;
+            seq[count].has_match = 1'b1;
+            seq[count].lit_start = lit_start_n;
+            seq[count].lit_len   = ((step == 0) && !stopped) ? open_len[pick[2:0]] :
+                PosW'(pick[2:0] - cursor[2:0]);
+            seq[count].off = info_i.cand[pick[2:0]].off;
+            seq[count].match_len = PosW'(info_i.cand[pick[2:0]].len);
+            count = count + 1;
+            lit_start_n = base + PosW'(pick[2:0]) + PosW'(info_i.cand[pick[2:0]].len);
+            cursor = {1'b0, pick[2:0]} + info_i.cand[pick[2:0]].len;
+            pick = first_after[pick[2:0]];
+          end
         end
       end
-      if (found) begin
-        seq[0].valid     = 1'b1;
-        seq[0].has_match = 1'b1;
-        seq[0].lit_start = lit_start;
-        seq[0].lit_len   = long_start - lit_start;
-        seq[0].off       = long_off;
-        seq[0].match_len = base + PosW'(stop_at) - long_start;
-        count            = 1;
-        lit_start_n      = base + PosW'(stop_at);
-        long_n           = 1'b0;
-        cursor           = {1'b0, stop_at};
-      end else begin
-        long_continues = 1'b1;
-        cursor         = 4'(WordBytes);
+
+      // closing literals
+      if (last) begin
+        seq[count].valid     = 1'b1;
+        seq[count].has_match = 1'b0;
+        seq[count].lit_start = lit_start_n;
+        seq[count].lit_len   = PosW'(jg_pkg::GranuleBytes) - lit_start_n;
       end
-    end else if (covered > base) begin
-      cursor = 4'(covered - base);
-    end
 
-    // at most two new matches fit in a chunk, the second starting at position 4 or later
-    pick = long_continues ? 4'(WordBytes) : first_from[cursor];
-    open = 1'b1;
-    for (int step = 0; step < 2; step++) begin
-      if (open && !pick[3]) begin
-        if (info_i.cand[pick[2:0]].len == 4'(KeyBytes)) begin
-          long_n       = 1'b1;
-          long_start_n = base + PosW'(pick[2:0]);
-          long_off_n   = info_i.cand[pick[2:0]].off;
-          back_pos_n   = next_back[pick[2:0]];
-          back_next_n  = next_back_next[pick[2:0]];
-          open         = 1'b0;
-        end else begin
-          seq[count].valid = 1'b1;
-          seq[count].has_match = 1'b1;
-          seq[count].lit_start = lit_start_n;
-          seq[count].lit_len   = ((step == 0) && !found) ? open_len[pick[2:0]] :
-              PosW'(pick[2:0] - cursor[2:0]);
-          seq[count].off = info_i.cand[pick[2:0]].off;
-          seq[count].match_len = PosW'(info_i.cand[pick[2:0]].len);
-          count = count + 1;
-          lit_start_n = base + PosW'(pick[2:0]) + PosW'(info_i.cand[pick[2:0]].len);
-          cursor = {1'b0, pick[2:0]} + info_i.cand[pick[2:0]].len;
-          pick = first_after[pick[2:0]];
-        end
-      end
+      walks[v].seq       = seq;
+      walks[v].lit_start = lit_start_n;
+      walks[v].cursor    = cursor;
+      walks[v].long_next = (v == Continued) ? base + PosW'(WordBytes) :
+          walks[v].long_start + PosW'(KeyBytes);
     end
-
-    // closing literals
-    if (last) begin
-      seq[count].valid     = 1'b1;
-      seq[count].has_match = 1'b0;
-      seq[count].lit_start = lit_start_n;
-      seq[count].lit_len   = PosW'(jg_pkg::GranuleBytes) - lit_start_n;
-    end
-
-    covered_n = long_continues ? base + PosW'(WordBytes) : base + PosW'(cursor);
   end
 
-  logic [PosW-1:0] long_next_n;
-  assign long_next_n = long_continues ? base + PosW'(WordBytes) : long_start_n + PosW'(KeyBytes);
+  // the long match stops at the first byte that differs from the bytes at its offset, or at the
+  // block end
+  logic [3:0] from;
+  logic       found;
+  logic [2:0] stop_at;
+  walk_t      chosen;
+
+  assign from = 4'(long_next_q - base);
+
+  always_comb begin
+    found   = 1'b0;
+    stop_at = '0;
+    for (int j = WordBytes - 1; j >= 0; j--) begin
+      if ((4'(j) >= from) &&
+          ((here_bytes[j] != back_bytes[j]) || (base + PosW'(j) >= PosW'(MatchEndMax)))) begin
+        found   = 1'b1;
+        stop_at = 3'(j);
+      end
+    end
+  end
+
+  always_comb begin
+    if (!long_match) begin
+      chosen = walks[Plain];
+    end else if (found) begin
+      chosen = walks[stop_at];
+    end else begin
+      chosen = walks[Continued];
+    end
+  end
+
+  logic [PosW-1:0] covered_n;
+  assign covered_n = base + PosW'(chosen.cursor);
 
   // the chunk's sequences pass two skid registers, so that the ready of the parse comes from a
   // flop and the byte sums get a cycle of their own
@@ -256,10 +286,10 @@ module jg_cmp_sel
     parsed_in.slot       = info_i.slot;
     parsed_in.first      = first;
     parsed_in.last       = last;
-    parsed_in.seq        = seq;
-    parsed_in.lit        = lit_start_n;
-    parsed_in.long_match = long_n;
-    parsed_in.long_start = long_start_n;
+    parsed_in.seq        = chosen.seq;
+    parsed_in.lit        = chosen.lit_start;
+    parsed_in.long_match = chosen.long_match;
+    parsed_in.long_start = chosen.long_start;
     parsed_in.chunk_end  = chunk_end;
   end
 
@@ -418,14 +448,14 @@ module jg_cmp_sel
       aborted_q    <= 1'b0;
     end else begin
       if (take) begin
-        lit_start_q  <= lit_start_n;
+        lit_start_q  <= chosen.lit_start;
         covered_q    <= covered_n;
-        long_q       <= long_n;
-        long_start_q <= long_start_n;
-        long_next_q  <= long_next_n;
-        long_off_q   <= long_off_n;
-        back_pos_q   <= back_pos_n;
-        back_next_q  <= back_next_n;
+        long_q       <= chosen.long_match;
+        long_start_q <= chosen.long_start;
+        long_next_q  <= chosen.long_next;
+        long_off_q   <= chosen.long_off;
+        back_pos_q   <= chosen.back_pos;
+        back_next_q  <= chosen.back_next;
       end
       if (advance) begin
         bytes_q   <= bytes_n;
@@ -436,10 +466,10 @@ module jg_cmp_sel
 
 `ifndef SYNTHESIS
   a_no_long_at_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> !long_n);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> !chosen.long_match);
   a_lit_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take |-> lit_start_n <= PosW'(jg_pkg::GranuleBytes));
+    take |-> chosen.lit_start <= PosW'(jg_pkg::GranuleBytes));
   a_long_next_in_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take && long_match |-> (long_next >= base) && (long_next < chunk_end));
@@ -458,7 +488,7 @@ module jg_cmp_sel
   cp_raw_decision :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort_o);
   cp_long_match_to_end :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) take && last && long_match && !long_n);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take && last && long_match && !chosen.long_match);
 `endif
 
 endmodule
