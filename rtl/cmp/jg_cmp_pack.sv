@@ -93,6 +93,10 @@ module jg_cmp_pack
   logic [            2:0]      tail_len;
   logic [            4:0]      lit_take;
   logic                        lits_done;
+  logic                        split;
+  logic                        split_done;
+  logic [            4:0]      lit_take_split;
+  logic [            2:0]      tail_len_split;
   logic [       ExtMax:0][7:0] head;
   logic [     ExtMax+1:0][7:0] tail;
   logic [ PieceBytes-1:0][7:0] piece;
@@ -103,6 +107,12 @@ module jg_cmp_pack
   assign match_code = seq.match_len - PosW'(MinMatch);
   assign lit_take = (lit_len_eff > PosW'(LitPerCycle)) ? 5'(LitPerCycle) : lit_len_eff[4:0];
   assign lits_done = (lit_len_eff <= PosW'(LitPerCycle));
+
+  // a literal run longer than one lane also fills the second half of the piece, and the sequence
+  // ends there when the rest fits
+  assign split = !lits_done;
+  assign split_done = (lit_len_eff <= PosW'(2 * LitPerCycle));
+  assign lit_take_split = split_done ? 5'(lit_len_eff - PosW'(LitPerCycle)) : 5'(LitPerCycle);
 
   always_comb begin
     logic [3:0] lit_nibble;
@@ -118,6 +128,7 @@ module jg_cmp_pack
     tail[1]          = 8'(seq.off >> 8);
     tail[ExtMax+1:2] = ext_bytes(match_code);
     tail_len         = (lits_done && seq.has_match) ? 3'd2 + ext_count(match_code) : 3'd0;
+    tail_len_split   = (split_done && seq.has_match) ? 3'd2 + ext_count(match_code) : 3'd0;
   end
 
   // the next sequence of the record goes into the same cycle when its literals fit, and up to two
@@ -187,7 +198,8 @@ module jg_cmp_pack
   assign piece_len = PieceCountW'(head_len) + PieceCountW'(lit_take) + PieceCountW'(tail_len) +
       (take_b ? PieceCountW'(1) + PieceCountW'(lit_ext_b) + PieceCountW'(lit_take_b) +
       PieceCountW'(tail_len_b) : '0) + (take_c ? PieceCountW'(3) : '0) +
-      (take_d ? PieceCountW'(3) : '0);
+      (take_d ? PieceCountW'(3) : '0) +
+      (split ? PieceCountW'(lit_take_split) + PieceCountW'(tail_len_split) : '0);
 
   // everything the piece is built from is registered first, so that the sequence choice and the
   // byte placement fall into separate cycles
@@ -223,8 +235,8 @@ module jg_cmp_pack
     logic [4:0] take_b_lits;
     logic [2:0] take_b_tail;
 
-    take_b_lits = take_b ? lit_take_b : '0;
-    take_b_tail = take_b ? tail_len_b : '0;
+    take_b_lits = take_b ? lit_take_b : split ? lit_take_split : '0;
+    take_b_tail = take_b ? tail_len_b : split ? tail_len_split : '0;
 
     plan = '0;
     plan.head = head;
@@ -233,10 +245,11 @@ module jg_cmp_pack
     plan.tail = tail;
     plan.take_b = take_b;
     plan.token_b = {lit_nibble_b, match_nibble_b};
-    plan.lit_ext_b = lit_ext_b;
+    plan.lit_ext_b = take_b && lit_ext_b;
     plan.ext_b = 8'(seq_b.lit_len - PosW'(15));
-    plan.lit_word_b = seq_b.lit_start[PosW-2:3];
-    plan.tail_b = tail_b;
+    plan.lit_word_b = split ? lit_ptr_eff[PosW-2:3] + ChunkW'(LitPerCycle / WordBytes) :
+        seq_b.lit_start[PosW-2:3];
+    plan.tail_b = split ? tail : tail_b;
     plan.bare_c = {8'(seq_c.off >> 8), seq_c.off[7:0], 4'h0, 4'(seq_c.match_len - PosW'(MinMatch))};
     plan.bare_d = {8'(seq_d.off >> 8), seq_d.off[7:0], 4'h0, 4'(seq_d.match_len - PosW'(MinMatch))};
 
@@ -249,7 +262,8 @@ module jg_cmp_pack
     plan.b_c_at = plan.b_tail_at + 5'(take_b_tail);
     plan.b_d_at = plan.b_c_at + (take_c ? 5'd3 : 5'd0);
     plan.b_len = plan.b_d_at + (take_d ? 5'd3 : 5'd0);
-    plan.b_shift = 4'(seq_b.lit_start[2:0]) - 4'(plan.b_lit_at) + 4'd2;
+    plan.b_shift = split ? 4'(lit_ptr_eff[2:0]) + 4'd2 :
+        4'(seq_b.lit_start[2:0]) - 4'(plan.b_lit_at) + 4'd2;
   end
 
   // second stage: the literals are fetched and each of the two halves of the piece is built
@@ -406,7 +420,7 @@ module jg_cmp_pack
   logic seq_end;
   logic rec_end;
 
-  assign seq_end = lits_done;
+  assign seq_end = split_done;
   assign rec_end = seq_end && ((taken == 3'd4) || !follow_valid[taken[1:0]]);
 
   // raw copy of the input lines
@@ -495,7 +509,6 @@ module jg_cmp_pack
       lit_rem_q <= '0;
       lit_ptr_q <= '0;
       copy_q    <= '0;
-      total_q   <= '0;
       raw_q     <= 1'b0;
     end else begin
       case (state_q)
@@ -507,7 +520,6 @@ module jg_cmp_pack
             seq_idx_q <= '0;
             in_seq_q  <= 1'b0;
             copy_q    <= '0;
-            total_q   <= '0;
             raw_q     <= rec_i.raw;
           end
         end
@@ -520,7 +532,6 @@ module jg_cmp_pack
             in_seq_q  <= 1'b0;
             seq_idx_q <= '0;
           end else if (emit) begin
-            total_q <= total_q + TotalW'(piece_len);
             if (seq_end) begin
               in_seq_q  <= 1'b0;
               seq_idx_q <= rec_end ? '0 : seq_idx_q + taken[1:0];
@@ -529,8 +540,8 @@ module jg_cmp_pack
               end
             end else begin
               in_seq_q  <= 1'b1;
-              lit_rem_q <= lit_len_eff - PosW'(lit_take);
-              lit_ptr_q <= lit_ptr_eff + PosW'(lit_take);
+              lit_rem_q <= lit_len_eff - PosW'(2 * LitPerCycle);
+              lit_ptr_q <= lit_ptr_eff + PosW'(2 * LitPerCycle);
             end
           end
         end
@@ -557,18 +568,21 @@ module jg_cmp_pack
     end
   end
 
-  // staging bytes, cleared when a granule opens
+  // staging bytes and the block length, cleared when a granule opens
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_q  <= '0;
       fill_q  <= '0;
       stage_q <= '0;
+      total_q <= '0;
     end else if (open) begin
       word_q  <= '0;
       fill_q  <= '0;
       stage_q <= '0;
+      total_q <= '0;
     end else if (piece_valid_q) begin
-      fill_q <= fill_sum[FillW-1:0];
+      fill_q  <= fill_sum[FillW-1:0];
+      total_q <= total_q + TotalW'(piece_len_q);
       if (fill_sum[FillW]) begin
         stage_q <= {{jg_pkg::LineBytes{8'h00}}, stage_n[StageBytes-1:jg_pkg::LineBytes]};
         word_q  <= word_q + 1'b1;
