@@ -104,9 +104,13 @@ module jg_cmp_sel
   logic [WordBytes-1:0][  OffW-1:0] next_back;
   logic [WordBytes-1:0][ChunkW-1:0] next_back_next;
   logic [WordBytes-1:0][  PosW-1:0] open_len;
+  logic [WordBytes-1:0][       3:0] after;
+  logic [WordBytes-1:0][  PosW-1:0] end_pos;
 
   for (genvar j = 0; j < WordBytes; j++) begin : g_after
-    assign first_after[j] = first_from[4'(j)+info_i.cand[j].len];
+    assign after[j] = 4'(j) + info_i.cand[j].len;
+    assign end_pos[j] = base + PosW'(after[j]);
+    assign first_after[j] = first_from[after[j]];
     assign next_back[j] = chunk_end[OffW-1:0] - info_i.cand[j].off;
     assign next_back_next[j] = next_back[j][OffW-1:3] + 1'b1;
     assign open_len[j] = base + PosW'(j) - lit_start;
@@ -117,7 +121,7 @@ module jg_cmp_sel
   typedef struct packed {
     seq_t [ChunkSeqs-1:0] seq;
     logic [PosW-1:0]      lit_start;
-    logic [3:0]           cursor;
+    logic [PosW-1:0]      covered;
     logic                 long_match;
     logic [PosW-1:0]      long_start;
     logic [PosW-1:0]      long_next;
@@ -136,38 +140,53 @@ module jg_cmp_sel
     for (int v = 0; v < Walks; v++) begin
       seq_t        [ChunkSeqs-1:0] seq;
       logic        [     PosW-1:0] lit_start_n;
+      logic        [     PosW-1:0] covered_n;
       logic        [          3:0] cursor;
       logic        [          3:0] pick;
       logic                        stopped;
       logic                        open;
       int unsigned                 count;
 
-      seq                    = '0;
-      count                  = 0;
-      stopped                = (v < WordBytes);
-      lit_start_n            = lit_start;
-      walks[v].long_match    = long_match;
-      walks[v].long_start    = long_start;
-      walks[v].long_off      = long_off;
-      walks[v].back_pos      = back_pos_q + OffW'(WordBytes);
-      walks[v].back_next     = back_next_q + 1'b1;
-      cursor                 = '0;
+      seq                 = '0;
+      count               = 0;
+      stopped             = (v < WordBytes);
+      lit_start_n         = lit_start;
+      covered_n           = base;
+      walks[v].long_match = long_match;
+      walks[v].long_start = long_start;
+      walks[v].long_next  = long_start + PosW'(KeyBytes);
+      walks[v].long_off   = long_off;
+      walks[v].back_pos   = back_pos_q + OffW'(WordBytes);
+      walks[v].back_next  = back_next_q + 1'b1;
+      cursor              = '0;
 
       if (stopped) begin
-        seq[0].valid         = 1'b1;
-        seq[0].has_match     = 1'b1;
-        seq[0].lit_start     = lit_start;
-        seq[0].lit_len       = long_start - lit_start;
-        seq[0].off           = long_off;
-        seq[0].match_len     = base + PosW'(v) - long_start;
-        count                = 1;
-        lit_start_n          = base + PosW'(v);
-        walks[v].long_match  = 1'b0;
-        cursor               = 4'(v);
+        seq[0].valid        = 1'b1;
+        seq[0].has_match    = 1'b1;
+        seq[0].lit_start    = lit_start;
+        seq[0].lit_len      = long_start - lit_start;
+        seq[0].off          = long_off;
+        seq[0].match_len    = base + PosW'(v) - long_start;
+        count               = 1;
+        lit_start_n         = base + PosW'(v);
+        covered_n           = base + PosW'(v);
+        walks[v].long_match = 1'b0;
+        cursor              = 4'(v);
       end else if (v == Continued) begin
-        cursor = 4'(WordBytes);
+        covered_n          = chunk_end;
+        walks[v].long_next = chunk_end;
+        cursor             = 4'(WordBytes);
       end else if (covered > base) begin
-        cursor = 4'(covered - base);
+        covered_n = covered;
+        cursor    = 4'(covered - base);
+      end
+
+      // closing literals; no match starts in the last chunk, so nothing is added after them
+      if (last) begin
+        seq[count].valid     = 1'b1;
+        seq[count].has_match = 1'b0;
+        seq[count].lit_start = lit_start_n;
+        seq[count].lit_len   = PosW'(jg_pkg::GranuleBytes) - lit_start_n;
       end
 
       // at most two new matches fit in a chunk, the second starting at position 4 or later
@@ -178,6 +197,7 @@ module jg_cmp_sel
           if (info_i.cand[pick[2:0]].len == 4'(KeyBytes)) begin
             walks[v].long_match = 1'b1;
             walks[v].long_start = base + PosW'(pick[2:0]);
+            walks[v].long_next  = chunk_end + PosW'(pick[2:0]);
             walks[v].long_off   = info_i.cand[pick[2:0]].off;
             walks[v].back_pos   = next_back[pick[2:0]];
             walks[v].back_next  = next_back_next[pick[2:0]];
@@ -191,26 +211,17 @@ module jg_cmp_sel
             seq[count].off = info_i.cand[pick[2:0]].off;
             seq[count].match_len = PosW'(info_i.cand[pick[2:0]].len);
             count = count + 1;
-            lit_start_n = base + PosW'(pick[2:0]) + PosW'(info_i.cand[pick[2:0]].len);
-            cursor = {1'b0, pick[2:0]} + info_i.cand[pick[2:0]].len;
+            lit_start_n = end_pos[pick[2:0]];
+            covered_n = end_pos[pick[2:0]];
+            cursor = after[pick[2:0]];
             pick = first_after[pick[2:0]];
           end
         end
       end
 
-      // closing literals
-      if (last) begin
-        seq[count].valid     = 1'b1;
-        seq[count].has_match = 1'b0;
-        seq[count].lit_start = lit_start_n;
-        seq[count].lit_len   = PosW'(jg_pkg::GranuleBytes) - lit_start_n;
-      end
-
       walks[v].seq       = seq;
       walks[v].lit_start = lit_start_n;
-      walks[v].cursor    = cursor;
-      walks[v].long_next = (v == Continued) ? base + PosW'(WordBytes) :
-          walks[v].long_start + PosW'(KeyBytes);
+      walks[v].covered   = covered_n;
     end
   end
 
@@ -244,9 +255,6 @@ module jg_cmp_sel
       chosen = walks[Continued];
     end
   end
-
-  logic [PosW-1:0] covered_n;
-  assign covered_n = base + PosW'(chosen.cursor);
 
   // the chunk's sequences pass two skid registers, so that the ready of the parse comes from a
   // flop and the byte sums get a cycle of their own
@@ -449,7 +457,7 @@ module jg_cmp_sel
     end else begin
       if (take) begin
         lit_start_q  <= chosen.lit_start;
-        covered_q    <= covered_n;
+        covered_q    <= chosen.covered;
         long_q       <= chosen.long_match;
         long_start_q <= chosen.long_start;
         long_next_q  <= chosen.long_next;
@@ -465,6 +473,8 @@ module jg_cmp_sel
   end
 
 `ifndef SYNTHESIS
+  a_no_match_in_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> first_from[0] == 4'(WordBytes));
   a_no_long_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> !chosen.long_match);
   a_lit_order :
