@@ -62,13 +62,15 @@ cycle. The pipeline has the following stages.
    (the nearest on a tie). The comparisons within the chunk and the room left
    before the block end are worked out while the banks read.
 6. Select. Matches are taken greedily in position order, at most two new
-   matches per chunk. The landing point of the walk from each start is worked
-   out from the candidates alone, so the state-dependent part is two lookups. A
+   matches per chunk. Where a match from each position ends, and where the
+   next match after it starts, are worked out from the candidates alone. A
    match of 8 bytes or more stays open and is extended 8 bytes per cycle by
    comparing the input with the bytes at its offset. The position of those
-   bytes for the next chunk is kept in a register. The hash stage marks the
-   first chunk of a granule and the chunk after a skip, where the parse starts
-   afresh.
+   bytes for the next chunk is kept in a register. The walk is worked out in
+   parallel for each byte at which the open match can stop, for an open match
+   that goes on and for no open match, and the compare only selects one of
+   these results. The hash stage marks the first chunk of a granule and the
+   chunk after a skip, where the parse starts afresh.
 7. Count. The bytes that the chunk's sequences add and the literals still
    pending are summed in a cycle of their own. The next cycle adds them to the
    block size and takes the raw decision (below).
@@ -79,17 +81,21 @@ cycle. The pipeline has the following stages.
 9. Pack. Each cycle one sequence with up to 16 literals is packed, followed by
    the next sequence of the record when its literals fit in 16, and by up to
    two more that are bare matches of three bytes (no literals, no length bytes).
-   The choice is registered, then the literals are fetched and the two halves
-   of the piece are built, then the halves are joined. The piece is appended
-   to a staging register, which writes the output buffer one 64-byte word at a
-   time.
+   A sequence with more than 16 literals fills both halves of the piece
+   instead, 32 literals per cycle, and its offset and match length follow the
+   last literals in the same cycle. The choice is registered, then the literals
+   are fetched and the two halves of the piece are built, then the halves are
+   joined. The piece is appended to a staging register, which writes the output
+   buffer one 64-byte word at a time.
 10. Hold. A finished granule waits in a two-entry queue until 48 cycles
     (``HoldCycles``) have passed since its last chunk was issued. The packer
     then already works on the next granule. The hold evens out the packer's
     tail, so granules leave the engine at the pace of the hash stage as long
-    as the tail is shorter than the hold. A hold that covers every tail
-    delays write-backs so much that the compressed-cache hit of ``dr05``
-    exceeds 110 cycles.
+    as the tail is shorter than the hold. The longest tails come from a
+    closing literal run of several hundred bytes, which the two literal lanes
+    of the packer finish within the hold. The hold is not made longer, because
+    it delays every write-back and with it the compressed-cache hit of
+    ``dr05`` (110 cycles at most).
 
 The end-of-block rules of the LZ4 block format are applied in the select stage.
 A match starts at byte 1,012 or earlier and ends at byte 1,018 or earlier, so
@@ -249,8 +255,8 @@ Seed 1, in the simulator (``make sim SUITE=cmp_e2`` and ``SUITE=cmp_e1``):
      - Two engines
    * - Cycles per granule per engine, worst granule
      - 128 or less
-     - 145 (34 of 919 granules over 128)
-     - 145 (44 of 906 granules over 128)
+     - 128 (none of 919 granules over 128)
+     - 128 (none of 906 granules over 128)
    * - Stored bytes over the library's (corpus and the testbench's cases)
      - 1.10 or less
      - 1.019
@@ -291,21 +297,12 @@ impractical.
 Known limitations
 -----------------
 
-* ``cmp_rate`` fails. A granule whose packer tail is longer than the hold
-  reaches the insert port late, and the gap to the previous insert of its
-  engine then exceeds 128 cycles. The long tails come from literal runs that
-  are packed only after the last chunk: a closing run of several hundred
-  bytes, or a run in front of a match that lasts to the end of the block
-  (``edge`` and ``shape`` granules of the testbench, and a few ``limit``,
-  ``pointer`` and ``trivial`` ones). Emitting such a run when its match
-  starts, and copying a long closing run at 64 bytes per cycle, would shorten
-  the tails enough for a hold that ``dr05`` allows.
 * A granule that is not cut short by the raw decision needs exactly 128 cycles
   in the hash stage, so an engine has no margin on such granules.
 * The packer handles two sequences per cycle, or four when the last two are
-  bare matches. A granule of more than about 250 sequences, few of them bare,
-  would need more than 128 packer cycles. None of the corpus or testbench
-  granules comes near.
+  bare matches, and 32 literals per cycle. A granule of more than about 250
+  sequences, few of them bare, would need more than 128 packer cycles. None of
+  the corpus or testbench granules comes near.
 * The insert hold adds up to 48 cycles to the write-back of a granule whose
   packer finished early.
 * The input buffers are flops (16,384 per engine) because the hash, select and

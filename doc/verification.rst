@@ -737,8 +737,6 @@ Failing tests, each listed as a known issue in the README, from ``make test``:
      - The test's scenario check fails in both configurations: no write of the table line failed, so the failed victim write is not reached with the present timing of the table cache.
    * - ``stt_fill_err_parked``
      - In both configurations the image check after FLUSH fails on the granule whose table update was parked on the failing fill (an LZ4 block of 579 or 580 bytes that does not decode). The update is kept on chip and poisoned, but FLUSH skips the line until a refetch succeeds, so DRAM keeps the older entry, whose sectors were freed and reused.
-   * - ``cmp_rate`` (both encoder suites)
-     - The worst granule takes 145 cycles per engine with jobs waiting, and 44 of 906 granules (34 of 919 with one engine) take more than 128.
 
 ``stt_wr_err_clean_evict`` passes in both configurations: the line stays in the table cache while its write is in flight, and the failed B makes it dirty again.
 
