@@ -277,22 +277,47 @@ Synthesis of the two-engine unit at the slow corner (``make synth SYN_TOP=jg_cmp
    * - Figure
      - Value
    * - Cells
-     - 470,593
+     - 481,496
    * - Registers
-     - 61,477
+     - 62,591
    * - Register-file macros
      - 152
    * - Area
-     - 76,366 µm²
-   * - Worst setup slack at 2.5 ns
-     - 0 ps (enable of an engine clock gate, from ``obuf_rd_valid_i``)
-   * - Worst setup slack between registers
-     - 28 ps (parse stage, from the back-reference word to the parse skid register)
+     - 77,759 µm²
+   * - Worst setup slack at 2.5 ns, ideal clock
+     - −184 ps (parse stage, from the candidates to the back-reference position)
    * - Slack on the synthesis estimate of the layout
-     - 41 ps
+     - 3 ps
 
-The unit has not been laid out, because at this size the layout flow is
-impractical.
+Synthesis trades the time that a path has to spare for area until its own
+estimate of the layout just meets the clock, so the slacks above do not show
+the depth of the logic. A build for speed would have about 1,100 ps to spare
+by the estimate of synthesis (about 680 ps before the parse was split into
+parallel walks).
+
+The unit is laid out with one engine through the wrapper ``jg_cmp_layout``
+(``make pnr-jg_cmp_layout``), from the same layout settings and constraints as
+the other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells after synthesis
+     - 230,287
+   * - Design area, utilization
+     - 50,360 µm², 51 %
+   * - Worst setup slack, slow and fast corner
+     - 114.1 ps (enable of the engine clock gate, from ``obuf_rd_valid_i``) and 317.1 ps
+   * - Worst setup slack between registers, slow corner
+     - 220.6 ps
+   * - Worst hold slack, slow and fast corner
+     - 35.4 ps and 14.5 ps
+   * - Nets without wires, router DRC violations
+     - 0, 0
+   * - Routed netlist equal to the RTL
+     - yes
 
 Known limitations
 -----------------
@@ -307,3 +332,7 @@ Known limitations
   packer finished early.
 * The input buffers are flops (16,384 per engine) because the hash, select and
   pack stages read them at unaligned offsets in the same cycle.
+* Before repair, synthesis of the unit misses the 2.5 ns clock by 184 ps in
+  the parse stage (see Measured results), although its estimate of the layout
+  meets it. The layout with one engine meets it with 220.6 ps between
+  registers. Two engines are not laid out.

@@ -164,7 +164,7 @@ The layout settings are in ``syn/layout``: the flow variables in ``config.mk``, 
 Size of the layout
 ~~~~~~~~~~~~~~~~~~
 
-The full block synthesizes to about 2.2 million cells (``make synth``), far above the limit of 40,000 cells for laying out a block whole, so layout is run unit by unit from the same ``config.mk`` and the same constraints. ``make pnr`` lays out each unit in ``PNR_UNITS``. Units whose size does not depend on the tag store, the table cache or the sub-block array are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at ``JgCfgLayout`` (256 tags, 256 table-cache lines, 1,024 sub-blocks) through the wrappers ``jg_tag_layout``, ``jg_stt_layout`` and ``jg_sba_layout`` in ``rtl/top``. ``jg_dcmp_layout`` holds the decoder unit with one engine.
+The full block synthesizes to about 2.2 million cells (``make synth``), far above the limit of 40,000 cells for laying out a block whole, so layout is run unit by unit from the same ``config.mk`` and the same constraints. ``make pnr`` lays out each unit in ``PNR_UNITS``. Units whose size does not depend on the tag store, the table cache or the sub-block array are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at ``JgCfgLayout`` (256 tags, 256 table-cache lines, 1,024 sub-blocks) through the wrappers ``jg_tag_layout``, ``jg_stt_layout`` and ``jg_sba_layout`` in ``rtl/top``. ``jg_dcmp_layout`` holds the decoder unit and ``jg_cmp_layout`` the encoder unit, each with one engine.
 
 For each unit, ``make pnr`` synthesizes it, runs the flow to the final layout, runs ``signoff.tcl`` and then checks the routed netlist against the RTL. ``signoff.tcl`` fails on negative setup or hold slack at either corner, on a negative recovery or removal slack of the reset, on a signal net without wires, and on any violation in the router's DRC report.
 
@@ -298,6 +298,19 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+   * - ``jg_cmp_layout``
+     - one engine
+     - 230,287
+     - 50,360
+     - 51 %
+     - 114.1 / 317.1
+     - 35.4 / 14.5
+     - 447.4 / 120.6
+     - 0
+     - 0
+     - yes
+
+The worst setup path of the encoder at ``WC`` runs from ``obuf_rd_valid_i`` to the enable of the engine clock gate. Between registers the worst slack is 220.6 ps.
 
 Hold buffers are still a large share of each layout, although hold now has its own uncertainty of 20 ps. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
 
@@ -309,7 +322,7 @@ The routed netlist of each unit is proved equal to the RTL of the same unit, wit
 Not run
 -------
 
-* The layout of the encoder unit ``jg_cmp``, which synthesizes to 470,593 cells with two engines and has no reduced build.
+* The layout of the encoder with two engines (about 481,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
 * The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
 * A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.
