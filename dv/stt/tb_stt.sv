@@ -260,6 +260,15 @@ module tb;
     end
   end
 
+  // fills served without taking a way
+  int unsigned bypasses;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lookup.bypass_start) begin
+      bypasses++;
+    end
+  end
+
   function automatic jg_stt_entry_t poisoned(jg_stt_entry_t e);
     e.poison = 1'b1;
     return e;
@@ -764,6 +773,137 @@ module tb;
       errors++;
     end
     report("stt_write_give_up", start_errors);
+
+    // UnitDrop keeps the lines whose updates DRAM refused, poisoned or not
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(25);
+    lost_entry = random_entry();
+    send(SttWrite, g, lost_entry, 1'b0);
+    bad_writes[granule_line_addr(g)] = 1000;
+    maintenance(UnitFlush, '0);
+    maintenance(UnitFlush, '0);
+    ref_table[g] = poisoned(lost_entry);
+    send(SttWrite, jg_granule_t'(30), random_entry(), 1'b0);
+    bad_writes[granule_line_addr(jg_granule_t'(30))] = 1000;
+    maintenance(UnitFlush, '0);
+    maintenance(UnitDrop, '0);
+    for (int e = 24; e < 32; e++) begin
+      send(SttRead, jg_granule_t'(e), '0, 1'b0);
+    end
+    wait_reads();
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_drop_keeps_dirty");
+    maintenance(UnitDrop, '0);
+    for (int e = 24; e < 32; e++) begin
+      send(SttRead, jg_granule_t'(e), '0, 1'b0);
+    end
+    wait_reads();
+    if ((err_events != 1) || (last_err.code != ErrDramWrite)) begin
+      $error("FAIL stt_drop_keeps_dirty %0d error events, last code %0d", err_events,
+             last_err.code);
+      errors++;
+    end
+    report("stt_drop_keeps_dirty", start_errors);
+
+    // a set whose four lines DRAM refuses to write still answers every request
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    for (int k = 0; k < 4; k++) begin
+      g = jg_granule_t'(4 * (5 + 8 * k) + 1);
+      send(SttWrite, g, random_entry(), 1'b0);
+      bad_writes[granule_line_addr(g)] = 1000;
+    end
+    line_writes.delete();
+    bypasses = 0;
+    begin
+      int unsigned start_cycle;
+      start_cycle = cycle;
+      for (int k = 4; k < 8; k++) begin
+        for (int e = 0; e < 4; e++) begin
+          send(SttRead, jg_granule_t'(4 * (5 + 8 * k) + e), '0, 1'b0);
+        end
+      end
+      g = jg_granule_t'(4 * (5 + 8 * 4) + 3);
+      send(SttWrite, g, random_entry(), 1'b0);
+      send(SttRead, g, '0, 1'b0);
+      send(SttWrite, g - 2, random_entry(), 1'b0);
+      send(SttRead, g - 1, '0, 1'b0);
+      send(SttRead, g - 2, '0, 1'b0);
+      for (int k = 0; k < 4; k++) begin
+        send(SttRead, jg_granule_t'(4 * (5 + 8 * k) + 1), '0, 1'b0);
+      end
+      wait_reads();
+      if (cycle - start_cycle > 4000) begin
+        $error("FAIL stt_stuck_set requests took %0d cycles", cycle - start_cycle);
+        errors++;
+      end
+    end
+    if (bypasses == 0) begin
+      $error("FAIL stt_stuck_set no fill was served without a way");
+      errors++;
+    end
+    for (int k = 0; k < 4; k++) begin
+      jg_granule_t refused;
+      refused = jg_granule_t'(4 * (5 + 8 * k) + 1);
+      if (line_writes[granule_line_addr(refused)] > 2) begin
+        $error("FAIL stt_stuck_set refused line of granule %0d written %0d times", refused,
+               line_writes[granule_line_addr(refused)]);
+        errors++;
+      end
+    end
+    if (dram_line(granule_line_addr(g)) != {ref_table[g], ref_table[g-1], ref_table[g-2],
+                                            ref_table[g-3]}) begin
+      $error("FAIL stt_stuck_set updates of granule %0d not written through", g);
+      errors++;
+    end
+    if (err_events != 0) begin
+      $error("FAIL stt_stuck_set %0d error events", err_events);
+      errors++;
+    end
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_stuck_set");
+    report("stt_stuck_set", start_errors);
+
+    // UnitFlush reads a line again to complete the entries beside a poisoned update
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(101);
+    bad_reads[granule_line_addr(g)] = 2;
+    lost_entry = random_entry();
+    send(SttWrite, g, lost_entry, 1'b0);
+    send(SttRead, g + 1, '0, 1'b1);
+    wait_reads();
+    ref_table[g] = poisoned(lost_entry);
+    bad_line[granule_line_addr(g)] = 1'b1;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (line_writes.exists(granule_line_addr(g))) begin
+      $error("FAIL stt_flush_refill line written while it could not be read");
+      errors++;
+    end
+    bad_line.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_flush_refill");
+    if (line_writes[granule_line_addr(g)] != 1) begin
+      $error("FAIL stt_flush_refill line written %0d times", line_writes[granule_line_addr(g)]);
+      errors++;
+    end
+    maintenance(UnitDrop, '0);
+    for (int e = 100; e < 104; e++) begin
+      send(SttRead, jg_granule_t'(e), '0, 1'b0);
+    end
+    wait_reads();
+    if ((err_events < 2) || (last_err.code != ErrSttRead)) begin
+      $error("FAIL stt_flush_refill %0d error events, last code %0d", err_events, last_err.code);
+      errors++;
+    end
+    report("stt_flush_refill", start_errors);
 
     // a reset in the middle of traffic leaves the unit idle and working
     start_errors = errors;

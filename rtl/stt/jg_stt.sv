@@ -221,6 +221,12 @@ module jg_stt
   logic                               replay_failed;
   logic                               replay_pop;
   logic                               replay_done;
+  logic                               replay_last;
+  logic                               drop_init;
+  logic                               refill_alloc;
+  mshr_t                              refill_idx;
+  logic                               refill_pending;
+  jg_data_t                           bypass_line;
   logic                               fill_done;
   logic                               fill_failed;
   logic    [                WayW-1:0] fill_way;
@@ -297,6 +303,7 @@ module jg_stt
       .replay_pop_i(replay_pop),
       .replay_done_i(replay_done),
       .replay_done_idx_i(s3_mshr),
+      .replay_last_o(replay_last),
       .fill_i(fill_done),
       .fill_idx_i(s3_mshr),
       .fill_failed_i(fill_failed),
@@ -432,6 +439,7 @@ module jg_stt
       .replay_idx_i(replay_idx),
       .replay_data_i(replay_data),
       .replay_failed_i(replay_failed),
+      .replay_last_i(replay_last),
       .replay_line_i(replay_line),
       .replay_pop_o(replay_pop),
       .replay_done_o(replay_done),
@@ -445,6 +453,7 @@ module jg_stt
       .s3_line_o(s3_line),
       .flush_scan_i(flush_scan),
       .drop_scan_i(drop_scan),
+      .drop_init_i(drop_init),
       .zero_issue_i(zero_issue),
       .hold_requests_i(hold_requests),
       .scan_busy_i(scan_busy),
@@ -457,6 +466,9 @@ module jg_stt
       .pick_zero_o(pick_zero),
       .s3_flush_o(s3_flush),
       .s3_scan_done_o(s3_scan_done),
+      .refill_alloc_o(refill_alloc),
+      .refill_idx_o(refill_idx),
+      .refill_pending_o(refill_pending),
       .s0_valid_o(s0_valid),
       .s1_valid_o(s1_valid),
       .s2_valid_o(s2_valid),
@@ -472,6 +484,7 @@ module jg_stt
       .s4_next_valid_o(s4_next_valid),
       .s4_next_o(s4_next),
       .s3_idx_o(s3_idx),
+      .bypass_line_o(bypass_line),
       .rd_issue_o(rd_issue),
       .rsp_release_o(rsp_release),
       .miss_o(miss),
@@ -493,6 +506,7 @@ module jg_stt
       .s4_next_i(s4_next),
       .s3_idx_i(s3_idx),
       .data_rdata_i(data_rdata),
+      .bypass_line_i(bypass_line),
       .s4_valid_o(s4_valid),
       .s5_valid_o(s5_valid),
       .rsp_push_o(rsp_push),
@@ -549,8 +563,12 @@ module jg_stt
       .writes_idle_i(writes_idle),
       .write_err_i(mb_valid_i && mb_err_i),
       .bresp_idle_i(!bresp_valid),
+      .refill_alloc_i(refill_alloc),
+      .refill_idx_i(refill_idx),
+      .refill_pending_i(refill_pending),
       .flush_scan_o(flush_scan),
       .drop_scan_o(drop_scan),
+      .drop_init_o(drop_init),
       .zero_issue_o(zero_issue),
       .hold_requests_o(hold_requests),
       .scan_busy_o(scan_busy),
@@ -580,7 +598,7 @@ module jg_stt
       busy_o <= in_req_valid || mq_push_q || s0_valid || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
                 install_wr || (mshr_active != '0) || out_mreq_valid || mreq_valid_o ||
                 out_mw_valid || mw_valid_o || out_rsp_valid || rsp_valid_o || in_mr_valid ||
-                fill_valid || writes_out || bresp_valid || step_next;
+                fill_valid || writes_out || bresp_valid || step_next || refill_pending;
     end
   end
 

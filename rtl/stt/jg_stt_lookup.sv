@@ -44,6 +44,7 @@ module jg_stt_lookup
     input  logic          [         MshrW-1:0] replay_idx_i,
     input  park_t                              replay_data_i,
     input  logic                               replay_failed_i,
+    input  logic                               replay_last_i,
     input  logic          [         LineW-1:0] replay_line_i,
     output logic                               replay_pop_o,
     output logic                               replay_done_o,
@@ -58,6 +59,7 @@ module jg_stt_lookup
     // maintenance
     input  logic                               flush_scan_i,
     input  logic                               drop_scan_i,
+    input  logic                               drop_init_i,
     input  logic                               zero_issue_i,
     input  logic                               hold_requests_i,
     input  logic                               scan_busy_i,
@@ -71,6 +73,9 @@ module jg_stt_lookup
     output logic                               pick_zero_o,
     output logic                               s3_flush_o,
     output logic                               s3_scan_done_o,
+    output logic                               refill_alloc_o,
+    output logic          [         MshrW-1:0] refill_idx_o,
+    output logic                               refill_pending_o,
     // pipeline state
     output logic                               s0_valid_o,
     output logic                               s1_valid_o,
@@ -90,6 +95,7 @@ module jg_stt_lookup
     output logic                               s4_next_valid_o,
     output out_t                               s4_next_o,
     output logic          [               1:0] s3_idx_o,
+    output jg_data_t                           bypass_line_o,
     // credits and events
     output logic                               rd_issue_o,
     output logic                               rsp_release_o,
@@ -125,14 +131,15 @@ module jg_stt_lookup
 
   typedef way_t [Ways-1:0] row_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OpRead,
     OpWrite,
     OpInstall,
     OpFlush,
     OpDrop,
     OpZero,
-    OpBresp
+    OpBresp,
+    OpRefill
   } op_kind_e;
 
   typedef struct packed {
@@ -174,7 +181,7 @@ module jg_stt_lookup
       .Width($bits(row_t))
   ) u_tags (
       .clk_i(clk_i),
-      .re_i(s1_valid_q && (s1_op_q.kind != OpDrop)),
+      .re_i(s1_valid_q && !((s1_op_q.kind == OpDrop) && s1_op_q.failed)),
       .raddr_i(s1_op_q.granule[SetW+1:2]),
       .rdata_o(tag_rdata),
       .we_i(tag_we),
@@ -197,7 +204,16 @@ module jg_stt_lookup
   logic pick_install;
   logic pick_replay;
   logic pick_req;
+  logic pick_refill;
   logic req_is_read;
+
+  // bypass of a fill that finds no way, and the flush's line read for unknown entries
+  logic          bypass_active_q;
+  mshr_t         bypass_mshr_q;
+  logic          bypass_replay;
+  logic          bypass_write_ahead;
+  logic          refill_valid_q;
+  jg_granule_t   refill_granule_q;
 
   assign req_is_read = (req_i.op == SttRead);
 
@@ -208,13 +224,19 @@ module jg_stt_lookup
     pick_scan_o  = 1'b0;
     pick_zero_o  = 1'b0;
     pick_req     = 1'b0;
+    pick_refill  = 1'b0;
     if (!bubble_q) begin
       if (bresp_valid_i) begin
         pick_bresp = 1'b1;
-      end else if (fill_valid_i && order_valid_i && !install_busy_q && mq_room_i && mw_room_i) begin
+      end else if (fill_valid_i && order_valid_i && !install_busy_q && !bypass_active_q &&
+                   mq_room_i && mw_room_i) begin
         pick_install = 1'b1;
-      end else if (replay_valid_i && (replay_data_i.write || rsp_room_i)) begin
+      end else if (replay_valid_i && (replay_data_i.write || rsp_room_i) &&
+                   (!bypass_replay || !replay_data_i.write ||
+                    (mq_room_i && mw_room_i && !bypass_write_ahead))) begin
         pick_replay = 1'b1;
+      end else if (refill_valid_q && mq_room_i && (mshr_free_i >= (MshrW + 1)'(InFlight))) begin
+        pick_refill = 1'b1;
       end else if (flush_scan_i && !scan_busy_i && mq_room_i && mw_room_i) begin
         pick_scan_o = 1'b1;
       end else if (drop_scan_i) begin
@@ -233,7 +255,14 @@ module jg_stt_lookup
   assign req_ready_o = pick_req;
   assign replay_pop_o = pick_replay;
   assign bresp_pop_o = pick_bresp;
-  assign s0_valid_o    = pick_bresp || pick_install || pick_replay || pick_scan_o || pick_zero_o || (pick_req && req_valid_i);
+  assign s0_valid_o    = pick_bresp || pick_install || pick_replay || pick_refill || pick_scan_o ||
+                         pick_zero_o || (pick_req && req_valid_i);
+  assign bypass_replay = bypass_active_q && (replay_idx_i == bypass_mshr_q);
+
+  // one bypass line write at a time in stages 1 to 3, so the line write count holds
+  assign bypass_write_ahead = (s1_valid_q && s1_op_q.replay && (s1_op_q.kind == OpWrite)) ||
+                              (s2_valid_q && s2_op_q.replay && (s2_op_q.kind == OpWrite)) ||
+                              (s3_valid_q && s3_op_q.replay && (s3_op_q.kind == OpWrite));
 
   always_comb begin
     s0_op         = '0;
@@ -258,8 +287,12 @@ module jg_stt_lookup
       s0_op.id      = replay_data_i.id;
       s0_op.granule = {replay_line_i, replay_data_i.idx};
       s0_op.entry   = replay_data_i.entry;
+    end else if (pick_refill) begin
+      s0_op.kind    = OpRefill;
+      s0_op.granule = refill_granule_q;
     end else if (pick_scan_o) begin
       s0_op.kind    = drop_scan_i ? OpDrop : OpFlush;
+      s0_op.failed  = drop_scan_i && drop_init_i;
       s0_op.granule = jg_granule_t'({scan_set_i, 2'b00});
     end else if (pick_zero_o) begin
       s0_op.kind    = OpZero;
@@ -309,6 +342,11 @@ module jg_stt_lookup
   logic [          WayW-1:0] clean_way;
   logic                      clean_found;
   logic [          WayW-1:0] victim_ptr_q;
+  logic [          Ways-1:0] retry_vec;
+  logic                      install_waits;
+  logic                      install_stuck;
+  logic [          Ways-1:0] incomplete_vec;
+  jg_granule_t               incomplete_granule;
 
   assign s3_idx = s3_op_q.granule[1:0];
 
@@ -366,6 +404,25 @@ module jg_stt_lookup
     dirty_more    = ((dirty_vec & ~(Ways'(1) << dirty_way)) != '0) || (wait_vec != '0);
   end
 
+  // lines that hold updates beside unknown entries, and the first unknown entry of the first one
+  always_comb begin
+    incomplete_granule = '0;
+    for (int w = 0; w < Ways; w++) begin
+      incomplete_vec[w] = s3_row[w].valid && !s3_row[w].writing && (s3_row[w].dirty != '0) &&
+                          ((s3_row[w].lost & ~s3_row[w].dirty) != '0);
+    end
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (incomplete_vec[w]) begin
+        incomplete_granule[GranuleW-1:2] = {s3_row[w].tag, s3_set};
+        for (int e = EntriesPerLine - 1; e >= 0; e--) begin
+          if (s3_row[w].lost[e] && !s3_row[w].dirty[e]) begin
+            incomplete_granule[1:0] = 2'(e);
+          end
+        end
+      end
+    end
+  end
+
   // Victim: a free way first, else a clean way in round-robin order. A dirty way is written
   // back in place and the install retried, so its data stays here until the B response. Ways
   // with requests still to replay or a write in flight are never taken.
@@ -377,6 +434,7 @@ module jg_stt_lookup
     clean_cand   = '0;
     for (int w = 0; w < Ways; w++) begin
       install_cand[w] = !pin_ways_i[w] && !s3_row[w].writing;
+      retry_vec[w]    = install_cand[w] && writable[w] && (s3_row[w].fails < 2'(WriteTries - 1));
       free_cand[w]    = install_cand[w] && !s3_row[w].valid;
       clean_cand[w]   = install_cand[w] && s3_row[w].valid && (s3_row[w].dirty == '0);
     end
@@ -397,20 +455,22 @@ module jg_stt_lookup
     end
     install_found = (free_cand != '0) || (clean_cand != '0);
     for (int k = Ways - 1; k >= 0; k--) begin
-      if (install_cand[victim_ptr_q+WayW'(k)] && writable[victim_ptr_q+WayW'(k)]) begin
+      if (retry_vec[victim_ptr_q+WayW'(k)]) begin
         clean_way = victim_ptr_q + WayW'(k);
       end
     end
     // one write-back at a time per set, so a waiting install does not clean every way
-    clean_found = 1'b0;
-    for (int w = 0; w < Ways; w++) begin
-      clean_found |= install_cand[w] && writable[w];
-    end
+    clean_found   = retry_vec != '0;
+    install_waits = pin_ways_i != '0;
     for (int w = 0; w < Ways; w++) begin
       if (s3_row[w].valid && s3_row[w].writing) begin
-        clean_found = 1'b0;
+        clean_found   = 1'b0;
+        install_waits = 1'b1;
       end
     end
+    // Every way holds updates that DRAM refused or that wait for unknown entries, and nothing
+    // will free one soon. The fill then serves its requests without taking a way.
+    install_stuck = !install_found && !clean_found && !install_waits;
   end
 
   // stage 3 actions
@@ -427,8 +487,29 @@ module jg_stt_lookup
   logic                               install_pop;
   logic          [      2**MshrW-1:0] retried_q;
   logic          [EntriesPerLine-1:0] bresp_mask;
+  logic                               s3_bypass;
+  logic                               bypass_start;
+  logic                               bypass_write;
+  logic                               bypass_last_q;
+  logic          [               2:0] bypass_line_q;
+  logic                               bypass_pop;
+  logic          [EntriesPerLine-1:0] bypass_written_q;
+  jg_stt_entry_t                      bypass_entry_q   [EntriesPerLine];
+  jg_stt_entry_t                      bypass_entry;
+  logic                               refill_post;
 
   assign bresp_mask = s3_op_q.entry[EntriesPerLine-1:0];
+  assign s3_bypass = s3_valid_q && s3_op_q.replay && bypass_active_q &&
+                     (s3_op_q.mshr == bypass_mshr_q);
+  assign bypass_entry = bypass_written_q[s3_idx] ? bypass_entry_q[s3_idx] :
+                        jg_stt_entry_t'(fill_head_i.data[EntryW*s3_idx+:EntryW]);
+
+  always_comb begin
+    for (int e = 0; e < EntriesPerLine; e++) begin
+      bypass_line_o[EntryW*e+:EntryW] = bypass_written_q[e] ? bypass_entry_q[e] :
+                                        fill_head_i.data[EntryW*e+:EntryW];
+    end
+  end
 
   always_comb begin
     tag_we = 1'b0;
@@ -468,8 +549,15 @@ module jg_stt_lookup
         id: s3_op_q.id,
         granule: s3_op_q.granule,
         err: 1'b0,
-        poison: '0
+        poison: '0,
+        bypass: 1'b0,
+        entry: bypass_entry
     };
+    bypass_start = 1'b0;
+    bypass_write = 1'b0;
+    refill_alloc_o = 1'b0;
+    refill_idx_o = mshr_alloc_idx_i;
+    refill_post = 1'b0;
 
     if (s3_valid_q) begin
       case (s3_op_q.kind)
@@ -477,7 +565,21 @@ module jg_stt_lookup
           if (s3_op_q.replay) begin
             replay_done_o = 1'b1;
           end
-          if (!s3_op_q.replay && mshr_match_i) begin
+          if (s3_bypass) begin
+            // each update goes to DRAM in a write of the whole line, fill and updates merged
+            s4_next_valid_o  = 1'b1;
+            s4_next_o.bypass = 1'b1;
+            if (s3_op_q.kind == OpRead) begin
+              s4_next_o.kind = OutRsp;
+            end else begin
+              bypass_write    = 1'b1;
+              s4_next_o.kind  = OutLine;
+              mq_push_o       = 1'b1;
+              mq_data_o.we    = 1'b1;
+              mq_data_o.addr  = line_addr(stt_base_i, s3_line);
+              mq_mask_o       = bypass_written_q | (EntriesPerLine'(1) << s3_idx);
+            end
+          end else if (!s3_op_q.replay && mshr_match_i) begin
             park_o        = 1'b1;
             rsp_release_o = (s3_op_q.kind == OpRead);
           end else if (hit && (s3_op_q.replay || !entry_unknown)) begin
@@ -512,7 +614,7 @@ module jg_stt_lookup
         end
 
         OpInstall: begin
-          if (fill_head_i.err && !retried_q[s3_op_q.mshr]) begin
+          if (fill_head_i.err && (!retried_q[s3_op_q.mshr] || (!hit && install_stuck))) begin
             fill_retry_o   = 1'b1;
             install_pop    = 1'b1;
             mq_push_o      = 1'b1;
@@ -545,6 +647,9 @@ module jg_stt_lookup
             end else begin
               install_write = 1'b1;
             end
+          end else if (install_stuck) begin
+            fill_done_o  = 1'b1;
+            bypass_start = 1'b1;
           end else if (clean_found) begin
             data_req_d                   = '1;
             data_addr_d                  = {s3_set, clean_way};
@@ -562,7 +667,9 @@ module jg_stt_lookup
         end
 
         OpFlush: begin
-          s3_scan_done_o = !dirty_more;
+          // a line with updates beside unknown entries is read again, and the next pass writes it
+          refill_post    = (incomplete_vec != '0) && !refill_valid_q;
+          s3_scan_done_o = !dirty_more && !((incomplete_vec != '0) && refill_valid_q);
           if (dirty_vec != '0) begin
             data_req_d = '1;
             data_addr_d = {s3_set, dirty_way};
@@ -579,9 +686,28 @@ module jg_stt_lookup
           end
         end
 
+        // lines with updates that DRAM has not taken stay, except in the pass after reset
         OpDrop: begin
-          tag_we    = 1'b1;
-          tag_wdata = '0;
+          tag_we = 1'b1;
+          for (int w = 0; w < Ways; w++) begin
+            if (s3_op_q.failed || !s3_row[w].valid ||
+                ((s3_row[w].dirty == '0) && !s3_row[w].writing)) begin
+              tag_wdata[w] = '0;
+            end
+          end
+        end
+
+        OpRefill: begin
+          if (mshr_match_i) begin
+            refill_alloc_o = 1'b1;
+            refill_idx_o   = mshr_match_idx_i;
+          end else if (hit && entry_unknown) begin
+            refill_alloc_o = 1'b1;
+            mshr_alloc_o   = 1'b1;
+            mq_push_o      = 1'b1;
+            mq_data_o.we   = 1'b0;
+            mq_data_o.addr = line_addr(stt_base_i, s3_line);
+          end
         end
 
         OpZero: begin
@@ -614,6 +740,9 @@ module jg_stt_lookup
                 tag_wdata[hit_way].fails = hit_fails + 1'b1;
               end
             end
+          end else if (s3_op_q.failed && (bresp_mask != '0)) begin
+            // a line written from a bypass has no way to keep it, so its updates are lost
+            give_up_o = 1'b1;
           end
         end
 
@@ -641,7 +770,53 @@ module jg_stt_lookup
     end
   end
 
-  assign fill_pop_o = install_wr_q || (s3_valid_q && (s3_op_q.kind == OpInstall) && install_pop);
+  assign fill_pop_o = install_wr_q || (s3_valid_q && (s3_op_q.kind == OpInstall) && install_pop) ||
+                      bypass_pop;
+
+  // bypass: the fill stays at the queue head until the last replay and its line writes are out
+  assign bypass_pop = bypass_active_q && bypass_last_q && (bypass_line_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_active_q  <= 1'b0;
+      bypass_last_q    <= 1'b0;
+      bypass_line_q    <= '0;
+      bypass_written_q <= '0;
+      bypass_mshr_q    <= '0;
+      refill_valid_q   <= 1'b0;
+      refill_granule_q <= '0;
+    end else begin
+      bypass_line_q <= {bypass_line_q[1:0], bypass_write};
+      if (bypass_start) begin
+        bypass_active_q  <= 1'b1;
+        bypass_last_q    <= 1'b0;
+        bypass_written_q <= '0;
+        bypass_mshr_q    <= s3_op_q.mshr;
+      end else if (bypass_pop) begin
+        bypass_active_q <= 1'b0;
+      end
+      if (s3_bypass && replay_last_i) begin
+        bypass_last_q <= 1'b1;
+      end
+      if (bypass_write) begin
+        bypass_written_q[s3_idx] <= 1'b1;
+      end
+      if (refill_post) begin
+        refill_valid_q   <= 1'b1;
+        refill_granule_q <= incomplete_granule;
+      end else if (pick_refill) begin
+        refill_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bypass_write) begin
+      bypass_entry_q[s3_idx] <= s3_op_q.entry;
+    end
+  end
+
+  assign refill_pending_o = refill_valid_q;
 
   // a failed line read is retried once before its requests see the error
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -709,7 +884,13 @@ module jg_stt_lookup
 
 `ifndef SYNTHESIS
   a_replay_hits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && s3_op_q.replay |-> hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && s3_op_q.replay && !s3_bypass |-> hit);
+  a_bypass_fill_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bypass_active_q |-> fill_valid_i && !fill_head_i.err);
+  a_bypass_not_cached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_bypass |-> !hit);
   a_one_way_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(hit_vec));
   a_install_slot_free :
@@ -746,6 +927,23 @@ module jg_stt_lookup
     s3_valid_q && (s3_op_q.kind == OpBresp) && s3_op_q.failed && hit && hit_writing);
   cp_write_give_up :
   cover property (@(posedge clk_i) disable iff (!rst_ni) give_up_o);
+  cp_drop_keeps_line :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && (s3_op_q.kind == OpDrop) && !s3_op_q.failed && (tag_wdata != '0));
+  cp_install_bypass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bypass_start);
+  cp_bypass_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s3_bypass && (s3_op_q.kind == OpRead));
+  cp_bypass_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bypass_write);
+  cp_install_stuck_fill_retry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && (s3_op_q.kind == OpInstall) && fill_retry_o && retried_q[s3_op_q.mshr]);
+  cp_flush_refill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) refill_post);
+  cp_refill_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && (s3_op_q.kind == OpRefill) && mshr_alloc_o);
   cp_fill_give_up_write_kept :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q && (s3_op_q.kind == OpWrite) && s3_op_q.replay && s3_op_q.failed);

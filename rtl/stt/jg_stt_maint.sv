@@ -34,9 +34,14 @@ module jg_stt_maint
     input  logic                      writes_idle_i,
     input  logic                      write_err_i,
     input  logic                      bresp_idle_i,
+    // line reads that complete unknown entries for the flush
+    input  logic                      refill_alloc_i,
+    input  logic        [  MshrW-1:0] refill_idx_i,
+    input  logic                      refill_pending_i,
     // steps for stage 0
     output logic                      flush_scan_o,
     output logic                      drop_scan_o,
+    output logic                      drop_init_o,
     output logic                      zero_issue_o,
     output logic                      hold_requests_o,
     output logic                      scan_busy_o,
@@ -71,6 +76,8 @@ module jg_stt_maint
   logic                      flush_q;
   logic                      flush_err_q;
   logic                      flush_again_q;
+  logic                      refill_seen_q;
+  logic        [NumMshr-1:0] refill_wait_q;
   logic                      init_q;
   logic                      drain_exit;
   logic                      flush_again;
@@ -83,8 +90,9 @@ module jg_stt_maint
   assign alloc_mask = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
   assign scan_advance = s3_flush_i && s3_scan_done_i;
   assign drain_exit = (mnt_state_q == MntDrain) && !s0_valid_i && !s1_valid_i && !s2_valid_i &&
-                      !s3_valid_i && !s4_valid_i && !s5_valid_i && writes_idle_i && bresp_idle_i;
-  assign flush_again = flush_q && flush_err_q && !flush_again_q;
+                      !s3_valid_i && !s4_valid_i && !s5_valid_i && writes_idle_i && bresp_idle_i &&
+                      !refill_pending_i && ((refill_wait_q & mshr_active_i) == '0);
+  assign flush_again = flush_q && (flush_err_q || refill_seen_q) && !flush_again_q;
   assign step_known = (mnt_i.op == UnitFlush) || (mnt_i.op == UnitDrop) || (mnt_i.op == UnitZero);
 
   assign ready_d = ((mnt_state_q == MntIdle) && !mnt_valid_i) || (mnt_state_q == MntDone) ||
@@ -116,10 +124,17 @@ module jg_stt_maint
       flush_q        <= 1'b0;
       flush_err_q    <= 1'b0;
       flush_again_q  <= 1'b0;
+      refill_seen_q  <= 1'b0;
+      refill_wait_q  <= '0;
     end else begin
       if (write_err_i) begin
         flush_err_q <= 1'b1;
       end
+      if (refill_alloc_i) begin
+        refill_seen_q <= 1'b1;
+      end
+      refill_wait_q <= (refill_wait_q & mshr_active_i) |
+                       (refill_alloc_i ? NumMshr'(1) << refill_idx_i : '0);
 
       if (pick_scan_i && (mnt_state_q == MntFlushScan)) begin
         scan_busy_q <= 1'b1;
@@ -135,6 +150,7 @@ module jg_stt_maint
                 flush_q        <= 1'b1;
                 flush_err_q    <= 1'b0;
                 flush_again_q  <= 1'b0;
+                refill_seen_q  <= 1'b0;
                 flush_wait_q   <= mshr_active_i | alloc_mask;
                 flush_settle_q <= 3'd4;
                 mnt_state_q    <= MntFlushWait;
@@ -194,6 +210,7 @@ module jg_stt_maint
           if (drain_exit) begin
             if (flush_again) begin
               flush_err_q   <= 1'b0;
+              refill_seen_q <= 1'b0;
               flush_again_q <= 1'b1;
               scan_set_q    <= '0;
               mnt_state_q   <= MntFlushScan;
@@ -216,6 +233,7 @@ module jg_stt_maint
   assign mnt_done_o      = done_q;
   assign flush_scan_o    = (mnt_state_q == MntFlushScan);
   assign drop_scan_o     = (mnt_state_q == MntDropScan);
+  assign drop_init_o     = init_q;
   assign zero_issue_o    = (mnt_state_q == MntZeroIssue);
   assign hold_requests_o = (mnt_state_q == MntDropWait) || (mnt_state_q == MntDropScan);
   assign scan_busy_o     = scan_busy_q;
@@ -234,6 +252,9 @@ module jg_stt_maint
   cp_scan_waits_pipeline :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (mnt_state_q == MntFlushScan) && !scan_busy_q && !pick_scan_i);
+  cp_flush_second_pass_refill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drain_exit && flush_again && refill_seen_q && !flush_err_q);
   cp_unit_spill :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (mnt_state_q == MntIdle) && mnt_valid_i && (mnt_i.op == UnitSpill));

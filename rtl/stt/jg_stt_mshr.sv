@@ -34,6 +34,7 @@ module jg_stt_mshr #(
     input  logic                replay_pop_i,
     input  logic                replay_done_i,
     input  logic  [  MshrW-1:0] replay_done_idx_i,
+    output logic                replay_last_o,
     // fill result
     input  logic                fill_i,
     input  logic  [  MshrW-1:0] fill_idx_i,
@@ -175,6 +176,17 @@ module jg_stt_mshr #(
 
   assign active_o = active_q;
 
+  // the replay in stage 3 is the last of its list unless a park lands beside it
+  always_comb begin
+    replay_last_o = 1'b0;
+    for (int m = 0; m < NumMshr; m++) begin
+      if (replay_done_idx_i == MshrW'(m)) begin
+        replay_last_o = (pending_q[m] == (ParkW + 1)'(1)) &&
+                        !(park_pend_valid && (park_pend_idx == MshrW'(m)));
+      end
+    end
+  end
+
   // table and lists
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,6 +239,11 @@ module jg_stt_mshr #(
 
         // the last replay leaves the pipeline, so later requests to the line go straight in
         if (done_here && !park_here && (pending_q[m] == (ParkW + 1)'(1)) && filled_q[m]) begin
+          active_q[m] <= 1'b0;
+        end
+
+        // a refill has no requests parked, so its fill ends it
+        if (fill_i && (fill_idx_i == MshrW'(m)) && !park_here && (pending_q[m] == '0)) begin
           active_q[m] <= 1'b0;
         end
       end

@@ -18,6 +18,7 @@ module jg_stt_out
     input  out_t                           s4_next_i,
     input  logic          [           1:0] s3_idx_i,
     input  jg_stt_entry_t                  data_rdata_i   [EntriesPerLine],
+    input  jg_data_t                       bypass_line_i,
     output logic                           s4_valid_o,
     output logic                           s5_valid_o,
     // responses and line data
@@ -100,14 +101,19 @@ module jg_stt_out
     rsp_data_o.id      = s6_out_q.id;
     rsp_data_o.granule = s6_out_q.granule;
     rsp_data_o.err     = s6_out_q.err;
-    rsp_data_o.entry   = s6_out_q.err ? '0 : data_rdata_i[s6_idx_q];
+    rsp_data_o.entry   = s6_out_q.bypass ? s6_out_q.entry : data_rdata_i[s6_idx_q];
+    if (s6_out_q.err) begin
+      rsp_data_o.entry = '0;
+    end
     if (s6_out_q.poison[s6_idx_q]) begin
       rsp_data_o.entry.poison = 1'b1;
     end
     mw_push_o      = s6_valid_q && ((s6_out_q.kind == OutLine) || (s6_out_q.kind == OutZero));
     mw_data_o.last = 1'b1;
     mw_data_o.data = '0;
-    if (s6_out_q.kind == OutLine) begin
+    if ((s6_out_q.kind == OutLine) && s6_out_q.bypass) begin
+      mw_data_o.data = bypass_line_i;
+    end else if (s6_out_q.kind == OutLine) begin
       for (int e = 0; e < EntriesPerLine; e++) begin
         mw_data_o.data[EntryW*e+:EntryW] = data_rdata_i[e];
         if (s6_out_q.poison[e]) begin

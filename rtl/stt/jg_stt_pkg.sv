@@ -21,6 +21,8 @@ package jg_stt_pkg;
     jg_granule_t          granule;
     logic                 err;
     logic [3:0]           poison;
+    logic                 bypass;
+    jg_stt_entry_t        entry;
   } out_t;
 
   // line write waiting for its B response, with the entries it cleaned
