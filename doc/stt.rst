@@ -51,6 +51,8 @@ The park entry, the stage 4 output type and the queue entries are in
    * - write lines
      - the line and cleaned entries of each of up to 16 line writes waiting for
        their B response, in flops
+   * - bypass line
+     - the four entries updated during a bypass and their valid bits, in flops
 
 .. list-table:: Tag row fields of one way
    :header-rows: 1
@@ -105,7 +107,8 @@ and a park entry for a request, a response slot for a read, and room in the
 DRAM request queue and write-data queue for anything that may write a line.
 
 Stage 0 takes, in this order: a B response of a line write, a fill ready to
-install, a parked request to replay, a maintenance step, and a new request. An
+install, a parked request to replay, a refill of UnitFlush, a maintenance step,
+and a new request. An
 install is followed by an empty slot. The installed line is written into the
 entry arrays in the cycle after its stage 3, from the head of the fill queue.
 
@@ -132,14 +135,38 @@ in the cache writes only its unknown entries into the way of the line.
 Otherwise the install takes a free way, or else a clean way in round-robin
 order. If every candidate way is dirty and no way of the set has a write in
 flight, the install writes one of them back in place, clears its dirty bits and
-is retried later, so the line stays in the cache until its B response. A way
-whose line still has parked requests or a write in flight is never chosen, so
-every replay hits. When no way can be taken
-or written back, the install is retried later. Once the line is in, the parked
-requests of that MSHR are replayed in order, and the MSHR is freed when its
-last replay passes stage 3. Requests to the line that arrive before then are
-parked too, so every operation on one line takes effect in arrival order and a
-read sees every earlier write.
+is retried later, so the line stays in the cache until its B response. Only a
+way with fewer than two failed writes since its last good one is written back
+for an install. A way whose line still has parked requests or a write in flight
+is never chosen, so every replay hits. While such a way exists, the install is
+retried later. Once the line is in, the parked requests of that MSHR are
+replayed in order, and the MSHR is freed when its last replay passes stage 3.
+Requests to the line that arrive before then are parked too, so every operation
+on one line takes effect in arrival order and a read sees every earlier write.
+
+Bypass
+------
+
+A set can hold four lines that DRAM keeps refusing to write, or lines whose
+updates wait beside unknown entries. An install into such a set finds no free or
+clean way, no way that may be written back, and no way that a replay or a B
+response will release. The fill is then served without a way (a bypass). It
+stays at the head of the fill queue, installs wait, and the parked requests of
+its MSHR are replayed against it in order:
+
+* A read returns the entry from the fill, or from an earlier update of the same
+  pass.
+* An update is placed in a line buffer of four entries, and the whole line, the
+  fill merged with every update of the pass, is written to DRAM at once as a line
+  write with the updated entries as its mask. Only one such write is in stages 1
+  to 3 at a time.
+
+Requests that arrive during the pass park on the MSHR and are replayed in the
+same pass. After the last replay and its line write have left stage 6 the fill
+is popped. The DRAM request queue keeps the line write ahead of any later read
+of the line. A bypass write has no way to fall back on, so its B error is
+reported at once (see DRAM errors). A fill that failed is never bypassed. It is
+read again under the same MSHR until it succeeds or a way can be taken.
 
 Line writes
 -----------
@@ -151,18 +178,20 @@ an operation on the tag row of its line, which clears ``writing``. On an error
 the entries of that write are marked dirty again, and the next eviction or
 UnitFlush writes the line again. A good write clears ``fails``. Stage 0 starts
 an operation that may write a line only while at most 13 line writes are
-waiting. At most one install and one maintenance operation are in stages 0 to 3
-at once, so with the request register no more than three writes are still to be
-counted, and the queue of 16 cannot overflow. The same bound keeps the
+waiting. At most one install or bypass write and one maintenance
+operation are in stages 0 to 3 at once, so with the request register no more
+than three writes are still to be counted, and the queue of 16 cannot
+overflow. The same bound keeps the
 write-data queue of 4 from overflowing. A line write sets the poison bit of
 every entry whose ``lost`` and ``dirty`` bits are set.
 
 DRAM errors
 -----------
 
-Apart from UnitDrop and reset, a table update is never dropped on a DRAM
-error. Either it stays in the cache until it reaches DRAM, or it is given up and
-read as poisoned. Reads never return an older entry without an error.
+Apart from reset and a failed bypass write, a table update is never dropped on
+a DRAM error. Either it stays in the cache until it reaches DRAM, or it is given
+up and read as poisoned, and reads never return an older entry without an
+error.
 
 .. list-table::
    :header-rows: 1
@@ -190,13 +219,22 @@ read as poisoned. Reads never return an older entry without an error.
        entries are newly poisoned. Reads of those entries return the poison bit.
        Later writes of the line carry the poison bit to DRAM. A new write of an
        entry clears its ``lost`` bit.
+   * - failed write of a line from a bypass
+     - ``err_o`` reports ErrDramWrite with the DRAM address of the line. The
+       updates of that write are lost, and later reads of those granules return
+       the older entries that DRAM keeps.
+   * - failed read of a line that a bypass would serve
+     - The line is read again under the same MSHR, without a limit, and its
+       parked requests wait.
 
 A poisoned entry keeps the body of the update that DRAM refused. The tag unit
 takes the sectors of an entry from its body, so a later write-back or ZERO of
 the granule reuses or frees the sectors of that update. The sectors named only
 by the older entry in DRAM were returned to the free list when the update was
 made and are not named again. A line with unknown entries and dirty entries is
-neither written nor evicted until a fill has completed it.
+neither written nor evicted until a fill has completed it. UnitFlush reads such
+a line again, so that the poisoned update reaches DRAM beside the entries that
+DRAM holds, and UnitDrop keeps it.
 
 Maintenance
 -----------
@@ -216,10 +254,17 @@ Maintenance
        of an earlier write is visited again until it can be written. If a line
        write failed during the step, every set is visited once more. After that
        second pass the step ends even if a write failed again, and the failed
-       lines stay dirty. Lines with unknown entries are skipped
+       lines stay dirty. A line with dirty and unknown entries is not written.
+       Instead the visit posts a read of it (a refill), one at a time, which
+       completes the unknown entries through a normal MSHR with no parked
+       request, and a second pass is made once the refills and writes of the
+       first have ended. A refill that fails twice is reported with ErrSttRead
+       and leaves the line as it was
    * - UnitDrop
      - holds new requests, waits until no miss is outstanding, and clears every
-       tag row without writing anything
+       tag row without writing anything, except the ways that hold dirty entries
+       or wait for a B response. Those stay, poison and unknown entries
+       included, so no update is lost. The drop after reset clears every row
    * - UnitZero
      - writes a zero line at the line address of the given granule without
        reading it, invalidates a cached copy and waits for the B response
@@ -232,14 +277,17 @@ those held by UnitDrop continue during every step.
 Limits
 ------
 
-* A set whose four lines all hold dirty entries that DRAM keeps refusing, or
-  unknown and dirty entries, takes no new line until one of them is written or
-  completed. Installs into that set wait, and so do the requests parked on
-  them.
-* UnitDrop clears every row, so lines that UnitFlush could not write are
-  discarded with their poison.
+* A set whose four lines all hold updates that DRAM keeps refusing takes no new
+  line. Its other lines are served by bypass, and an update to one of them is
+  lost if its own line write fails as well. It is then reported with
+  ErrDramWrite.
+* When a bypass would serve a line whose reads keep failing, the requests to
+  that line wait until a read succeeds or a way of the set is freed.
+* UnitDrop keeps the lines that UnitFlush could not write. In FORMAT, which
+  has no UnitFlush before the drop, every dirty line survives the drop, and only
+  those in the range are then cleared by UnitZero.
 * UnitFlush takes about three cycles per set plus one pass per dirty line, and
-  twice that after a write error.
+  twice that after a write error or a refill.
 
 Timing and layout
 -----------------
@@ -353,6 +401,18 @@ chosen lines that fail reads or writes a given number of times.
    * - stt_write_give_up
      - a line whose every write fails is written exactly twice by UnitFlush,
        which then ends, and the next UnitFlush writes it
+   * - stt_drop_keeps_dirty
+     - a poisoned line and a line whose two writes failed survive UnitDrop,
+       read back their updates, and reach DRAM once it takes writes again
+   * - stt_stuck_set
+     - four lines of one set refuse every write. Reads of four other lines of
+       the set, two updates of one of them and reads of the refused lines all
+       complete within 4,000 cycles, the refused lines are written at most
+       twice, the updated line is written through, and no error event is seen
+   * - stt_flush_refill
+     - a write parked on a line whose fill fails twice is written by UnitFlush
+       beside the entries that DRAM holds, once the line can be read. While it
+       cannot, UnitFlush ends without writing the line
    * - stt_reset_traffic
      - reset in the middle of traffic, then a read
 
@@ -390,3 +450,18 @@ chosen lines that fail reads or writes a given number of times.
    * - ``cp_fill_give_up_write_kept``
      - ``jg_stt_lookup``
      - write parked on a line whose fill fails twice
+   * - ``cp_drop_keeps_line``
+     - ``jg_stt_lookup``
+     - UnitDrop keeping a line that DRAM has not taken
+   * - ``cp_install_bypass``, ``cp_bypass_read``, ``cp_bypass_write``
+     - ``jg_stt_lookup``
+     - fill of a set with no way to take, served by bypass
+   * - ``cp_install_stuck_fill_retry``
+     - ``jg_stt_lookup``
+     - failed fill of a set with no way to take, read again
+   * - ``cp_flush_refill``, ``cp_refill_read``
+     - ``jg_stt_lookup``
+     - UnitFlush reading a line with updates beside unknown entries
+   * - ``cp_flush_second_pass_refill``
+     - ``jg_stt_maint``
+     - second UnitFlush pass after a refill
