@@ -208,6 +208,11 @@ module tb;
     rsp_ready  <= ($urandom_range(0, 4) != 0);
   end
 
+  function automatic jg_stt_entry_t poisoned(jg_stt_entry_t e);
+    e.poison = 1'b1;
+    return e;
+  endfunction
+
   // reference table and outstanding reads
   jg_stt_entry_t ref_table  [NumGranules];
   bit            id_busy    [     NumIds];
@@ -215,6 +220,8 @@ module tb;
   jg_stt_entry_t id_expect  [     NumIds];
   bit            id_err     [     NumIds];
   int unsigned   reads_done;
+  bit            err_allowed;
+  int unsigned   err_answers;
 
   always @(posedge clk) begin
     if (rst_n && rsp_valid && rsp_ready) begin
@@ -225,6 +232,9 @@ module tb;
         $error("FAIL stt response id %0d granule %0d, expected %0d", rsp.id, rsp.granule,
                id_granule[rsp.id]);
         errors++;
+      end else if (err_allowed && rsp.err) begin
+        err_answers++;
+      end else if (err_allowed && (rsp.entry === poisoned(id_expect[rsp.id]))) begin
       end else if (rsp.err != id_err[rsp.id]) begin
         $error("FAIL stt response granule %0d err %0b, expected %0b", rsp.granule, rsp.err,
                id_err[rsp.id]);
@@ -269,10 +279,6 @@ module tb;
     end
   end
 
-  function automatic jg_stt_entry_t poisoned(jg_stt_entry_t e);
-    e.poison = 1'b1;
-    return e;
-  endfunction
 
   function automatic jg_stt_entry_t random_entry();
     jg_stt_entry_t e;
@@ -387,6 +393,8 @@ module tb;
     jg_stt_entry_t lost_entry;
 
     errors        = 0;
+    err_allowed   = 1'b0;
+    err_answers   = 0;
     b_extra       = 0;
     misses        = 0;
     err_events    = 0;
@@ -904,6 +912,65 @@ module tb;
       errors++;
     end
     report("stt_flush_refill", start_errors);
+
+    // random traffic on two sets while four lines of one refuse every write and lines fail reads
+    start_errors = errors;
+    maintenance(UnitDrop, '0);
+    for (int k = 0; k < 4; k++) begin
+      bad_writes[granule_line_addr(jg_granule_t'(4 * (2 + 8 * k)))] = 1000;
+    end
+    err_allowed = 1'b1;
+    err_answers = 0;
+    bypasses    = 0;
+    begin
+      int unsigned start_cycle;
+      start_cycle = cycle;
+      for (int i = 0; i < 3000; i++) begin
+        int unsigned line;
+        line = 8 * $urandom_range(0, 7) + (($urandom_range(0, 1) == 0) ? 2 : 3);
+        g = jg_granule_t'(4 * line + $urandom_range(0, 3));
+        if ($urandom_range(0, 49) == 0) begin
+          bad_reads[granule_line_addr(g)] = $urandom_range(1, 2);
+        end
+        if ($urandom_range(0, 9) < 6) begin
+          send(SttRead, g, '0, 1'b0);
+        end else begin
+          send(SttWrite, g, random_entry(), 1'b0);
+        end
+        if ($urandom_range(0, 199) == 0) begin
+          maintenance(UnitFlush, '0);
+        end
+      end
+      wait_reads();
+      $display("stt_error_stress: %0d cycles, %0d bypasses, %0d error answers, %0d error events",
+               cycle - start_cycle, bypasses, err_answers, err_events);
+    end
+    if (bypasses == 0) begin
+      $error("FAIL stt_error_stress no fill was served without a way");
+      errors++;
+    end
+    err_allowed = 1'b0;
+    bad_reads.delete();
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    for (int l = 0; l < NumLines; l++) begin
+      jg_data_t line;
+      line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
+      for (int e = 0; e < 4; e++) begin
+        if ((line[128*e+:128] !== ref_table[4*l+e]) &&
+            (line[128*e+:128] !== poisoned(ref_table[4*l+e]))) begin
+          $error("FAIL stt_error_stress granule %0d holds %h, expected %h", 4 * l + e,
+                 line[128*e+:128], ref_table[4*l+e]);
+          errors++;
+        end
+      end
+    end
+    maintenance(UnitDrop, '0);
+    if (busy) begin
+      $error("FAIL stt_error_stress busy after UnitFlush and UnitDrop");
+      errors++;
+    end
+    report("stt_error_stress", start_errors);
 
     // a reset in the middle of traffic leaves the unit idle and working
     start_errors = errors;
