@@ -56,6 +56,7 @@ module jg_tb_dram (
   int w_ready_pct = 100;
   bit [1:0] rd_err[bit [27:0]];
   bit [1:0] wr_err[bit [27:0]];
+  bit [1:0] wr_err_table = 0;
   bit [27:0] data_first = 0;
   bit [27:0] data_last = 0;
   bit [4:0] stt_base = 0;
@@ -70,6 +71,7 @@ module jg_tb_dram (
   int unsigned rd_errs_sent = 0;
   int unsigned wr_errs_sent = 0;
   int unsigned wr_errs_answered = 0;
+  int unsigned wr_errs_table = 0;
   int unsigned wr_to_sector[bit [27:0]];
   int protocol_errors = 0;
   string protocol_msg = "";
@@ -175,6 +177,8 @@ module jg_tb_dram (
     addr = aw_q[k].addr + 36'(64 * aw_q[k].beats_done);
     if (wr_err.exists(addr[35:8])) begin
       aw_q[k].resp = wr_err[addr[35:8]];
+    end else if (wr_err_table != 0 && in_table(addr)) begin
+      aw_q[k].resp = wr_err_table;
     end else begin
       beat = read_beat(addr);
       for (int b = 0; b < 64; b++) if (strb[b]) beat[8*b+:8] = data[8*b+:8];
@@ -307,6 +311,7 @@ module jg_tb_dram (
       // write responses
       if (bvalid && bready) begin
         if (bresp != 0) wr_errs_answered++;
+        if (bresp != 0 && in_table(b_q[0].addr)) wr_errs_table++;
         void'(b_q.pop_front());
       end
       if (!(bvalid && !bready)) begin

@@ -1756,36 +1756,62 @@
     end
   end
 
-  // a dirty table line is evicted and its DRAM write fails
+  function automatic int unsigned sector_writes(bit [27:0] sector);
+    return u_dram.wr_to_sector.exists(sector) ? u_dram.wr_to_sector[sector] : 0;
+  endfunction
+
+  // a dirty table line is written back in place from a set of dirty lines and its DRAM write fails
   task automatic test_stt_wr_err_victim();
     bit [26:0] g;
     bit [26:0] grans[$];
+    bit [27:0] sector;
     int unsigned errors;
+    int unsigned written;
+    int zeroed;
+    longint start;
     g = 27'd20;
+    sector = table_sector(g);
     grans.push_back(g);
+    for (int k = 1; k <= TableConflicts; k++) grans.push_back(table_conflict(g, k));
     table_setup(g);
     store_in_dram(grans, KindText);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    errors = u_dram.wr_errs_answered;
+    written = sector_writes(sector);
+    u_dram.wr_err[sector] = RespSlverr;
 
     // ZERO leaves the zero entry dirty in the table cache
     zero_range(g, 1);
     model_zero(g);
     table_update_at_risk(g);
-    reg_wr(RegErrStatus, 32'h8000_000f);
-    errors = u_dram.wr_errs_answered;
-    u_dram.wr_err[table_sector(g)] = RespSlverr;
 
-    // reads of competing lines push the dirty line out, then the granule is read from the table
+    // An install takes a clean way whenever there is one, so reads alone never evict a dirty
+    // line. Each ZERO of a competing granule dirties one more line of the set, and from the
+    // fourth on the install finds every way dirty and writes one of them back in place.
+    zeroed = 0;
+    for (int k = 1; k <= TableConflicts && sector_writes(sector) == written; k++) begin
+      zero_range(table_conflict(g, k), 1);
+      model_zero(table_conflict(g, k));
+      zeroed++;
+    end
+    if (sector_writes(sector) == written)
+      fail($sformatf("no write of the table line after %0d competing lines were made dirty", zeroed));
+    start = cycle;
+    while (u_dram.wr_errs_answered == errors && cycle - start < 20000) @(posedge clk);
+    if (u_dram.wr_errs_answered == errors) fail("no write of the table line failed");
+
+    // the line must still be in the table cache, so the granule reads as zero or SLVERR
     for (int round = 0; round < 3; round++) begin
-      push_table_line(g, 8'(round));
-      drain(100000, "reads of competing table lines");
       evict_buffer();
       rd_granule(g, 8'h40);
       drain(100000, "reads after the failed victim write");
+      push_table_line(g, 8'(round));
+      drain(100000, "reads of competing table lines");
     end
-    if (u_dram.wr_errs_answered == errors) fail("no write of the table line failed");
     check_table_err(4'd4, g, "victim write error");
     table_final_check(grans, "after the victim write error");
-    pass($sformatf("%0d table line writes failed", u_dram.wr_errs_answered - errors));
+    pass($sformatf("%0d competing lines made dirty, %0d table line writes failed", zeroed,
+                   u_dram.wr_errs_answered - errors));
   endtask
 
   // a table line written by FLUSH is evicted clean before its failing B response
@@ -1857,7 +1883,6 @@
     wr_granule(g, gen_granule(KindText));
     drain();
     table_update_at_risk(g);
-    table_update_at_risk(other);
     reg_wr(RegErrStatus, 32'h8000_000f);
 
     // FLUSH writes the granule back with slow B responses. While they are out, the table line
@@ -1880,9 +1905,13 @@
         drain(2000, "reads of competing table lines");
         u_dram.rd_err[sector] = RespSlverr;
         u_dram.rd_latency = 1500;
+
+        // the read of the other granule waits on the failing fill, so it must get SLVERR
+        poisoned[other] = 1;
         rd_line(other, 0, 8'h61);
         @(posedge clk iff (m_arvalid && m_arready && m_araddr[35:8] == sector));
         fill_at = cycle;
+        poisoned.delete(other);
         drain(20000, "read of the failing table line");
       end
     join
@@ -1896,9 +1925,168 @@
       fail($sformatf("last B of the write-back at cycle %0d, outside the fill from %0d to %0d", written_at,
                      fill_at, table_read_errs[1]));
     check_table_err(4'd5, g, "table line read error");
+
+    // the parked update is poisoned, so the granule reads SLVERR from DRAM and is stored poisoned
+    resp_any_g.delete(g);
+    poison_any.delete(g);
+    poisoned[g] = 1;
     table_final_check(grans, "after the parked write");
     pass($sformatf("write-back from %0d, B at %0d, fill from %0d failed at %0d and %0d", scatter_at,
                    written_at, fill_at, table_read_errs[0], table_read_errs[1]));
+  endtask
+
+  // FLUSH and INVALIDATE while DRAM refuses every write to the table region
+  task automatic test_stt_flush_err_invalidate();
+    bit [26:0] grans[$];
+    int unsigned errors;
+    setup(64);
+    for (int i = 0; i < 8; i++) grans.push_back(27'd48 + 27'(i));
+    store_in_dram(grans, KindText);
+
+    // new contents of another length or format, so that the old entry cannot pass for them
+    foreach (grans[i]) begin
+      case (i % 4)
+        0: wr_granule(grans[i], gen_granule(KindTrivial));
+        1: wr_granule(grans[i], '0);
+        2: wr_granule(grans[i], gen_granule(KindPointer));
+        default: wr_granule(grans[i], gen_granule(KindRandom));
+      endcase
+      table_update_at_risk(grans[i]);
+    end
+    drain(100000, "writes of new contents");
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    errors = u_dram.wr_errs_table;
+    u_dram.wr_err_table = RespSlverr;
+
+    run_cmd(OpFlush, 400000, 1);
+    if (u_dram.wr_errs_table == errors) fail("no table line write failed during FLUSH");
+    check_table_err(4'd4, grans[0], "FLUSH with table writes refused");
+
+    // INVALIDATE drops every copy that DRAM holds, so the reads after it reach the table
+    run_cmd(OpInvalidate, 400000, 1);
+    foreach (grans[i]) rd_granule(grans[i], 8'(i));
+    drain(100000, "reads after INVALIDATE");
+
+    u_dram.wr_err_table = 0;
+    evict_buffer();
+    foreach (grans[i]) rd_granule(grans[i], 8'(i));
+    drain(100000, "reads after DRAM recovered");
+    table_final_check(grans, "after INVALIDATE with table writes refused");
+    pass($sformatf("%0d table line writes failed", u_dram.wr_errs_table - errors));
+  endtask
+
+  // The bound of one request whose table line misses: the compressed-cache hit budget of 110
+  // cycles for the on-chip path, two table line reads and two table line writes (one already in
+  // flight in the set and one written back in place), each at the DRAM model's latency and
+  // jitter, and twice that for arbitration.
+  function automatic int table_miss_bound();
+    return 2 * (110 + 2 * (u_dram.rd_latency + u_dram.jitter) + 2 * (u_dram.wr_latency + u_dram.jitter));
+  endfunction
+
+  task automatic timed_drain(int bound, string what, inout longint worst);
+    longint start;
+    start = cycle;
+    drain(bound, what);
+    if (cycle - start > worst) worst = cycle - start;
+  endtask
+
+  // every way of one table-cache set holds a line whose DRAM writes fail
+  task automatic test_stt_wr_err_full_set();
+    bit [26:0] g;
+    bit [26:0] spare;
+    bit [26:0] grans[$];
+    bit [26:0] member;
+    int unsigned errors;
+    int unsigned written[4];
+    int bound;
+    longint spare_worst;
+    longint worst;
+    line_t data;
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit found;
+    g = 27'd24;
+    spare = 27'd40;
+    bound = table_miss_bound();
+    setup(64);
+    for (int k = 1; k <= TableConflicts; k++) begin
+      format_range(table_conflict(g, k) & ~27'h3, 4);
+      format_range(table_conflict(spare, k) & ~27'h3, 4);
+    end
+    for (int k = 0; k < 4; k++) begin
+      grans.push_back(table_conflict(g, k));
+      grans.push_back(table_conflict(spare, k));
+    end
+    store_in_dram(grans, KindText);
+
+    // the same accesses on a set of four dirty lines that DRAM takes, which the bound must cover
+    spare_worst = 0;
+    for (int k = 0; k < 4; k++) begin
+      zero_range(table_conflict(spare, k), 1);
+      model_zero(table_conflict(spare, k));
+    end
+    for (int k = 4; k < 8; k++) begin
+      rd_line(table_conflict(spare, k), k, 8'(k));
+      timed_drain(bound, "read in a set of dirty lines", spare_worst);
+    end
+    run_cmd(OpFlush);
+
+    // the four lines of g's set are made dirty, and two FLUSH steps fail on each of them
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    errors = u_dram.wr_errs_answered;
+    for (int k = 0; k < 4; k++) begin
+      member = table_conflict(g, k);
+      written[k] = sector_writes(table_sector(member));
+      u_dram.wr_err[table_sector(member)] = RespSlverr;
+      zero_range(member, 1);
+      model_zero(member);
+      table_update_at_risk(member);
+    end
+    run_cmd(OpFlush, 400000, 1);
+    run_cmd(OpFlush, 400000, 1);
+    for (int k = 0; k < 4; k++)
+      if (sector_writes(table_sector(table_conflict(g, k))) == written[k])
+        fail($sformatf("no write of the table line of granule %h", table_conflict(g, k)));
+    if (u_dram.wr_errs_answered == errors) fail("no table line write failed");
+    reg_rd(RegErrStatus, status);
+    reg_rd(RegErrAddrLo, low);
+    reg_rd(RegErrAddrHi, high);
+    if (status[3:0] != 4'd4) fail($sformatf("ERR_STATUS.CODE %0d, expected 4", status[3:0]));
+    found = 0;
+    for (int k = 0; k < 4; k++) if ({high[3:0], low[31:8]} == table_sector(table_conflict(g, k))) found = 1;
+    if (!found) fail($sformatf("ERR_ADDR %h is in none of the four table lines", {high[3:0], low}));
+    reg_wr(RegErrStatus, 32'h8000_000f);
+
+    // one request at a time on the set whose ways cannot be written
+    worst = 0;
+    for (int k = 0; k < 4; k++) begin
+      rd_line(table_conflict(g, k), k, 8'(k));
+      timed_drain(bound, "read of a granule held in the set", worst);
+    end
+    for (int k = 4; k < 8; k++) begin
+      member = table_conflict(g, k);
+      resp_any_g[member] = 1;
+      rd_line(member, k, 8'(k));
+      timed_drain(bound, $sformatf("read of granule %h", member), worst);
+    end
+    for (int k = 8; k <= TableConflicts; k++) begin
+      member = table_conflict(g, k);
+      grans.push_back(member);
+      table_update_at_risk(member);
+      data = gen_line(3);
+      wr_line(member, 2, data, '1, 8'(k));
+      timed_drain(bound, $sformatf("write of granule %h", member), worst);
+      rd_line(member, 2, 8'(k));
+      timed_drain(bound, $sformatf("read of the written line of granule %h", member), worst);
+      rd_line(member, 9, 8'(k));
+      timed_drain(bound, $sformatf("read of another line of granule %h", member), worst);
+    end
+
+    u_dram.wr_err.delete();
+    table_final_check(grans, "after write errors on a full set");
+    pass($sformatf("bound %0d cycles, worst %0d with DRAM writes failing and %0d without, %0d table line writes failed",
+                   bound, worst, spare_worst, u_dram.wr_errs_answered - errors));
   endtask
 
   task automatic run_test(string name);
@@ -1950,6 +2138,8 @@
       "stt_wr_err_victim": test_stt_wr_err_victim();
       "stt_wr_err_clean_evict": test_stt_wr_err_clean_evict();
       "stt_fill_err_parked": test_stt_fill_err_parked();
+      "stt_flush_err_invalidate": test_stt_flush_err_invalidate();
+      "stt_wr_err_full_set": test_stt_wr_err_full_set();
       default: fail({"unknown test ", name});
     endcase
     if (!passed) fail("test returned without a verdict");
