@@ -50,7 +50,7 @@ The model also records every granule that was written, and the sector accounting
 DRAM model
 ~~~~~~~~~~
 
-The DRAM model stores 64-byte beats in an associative array. Its read and write latencies, a random jitter and the readiness of AR, AW and W are programmable. Responses are returned in order per ID and out of order across IDs. A chosen sector can answer reads or writes with SLVERR or DECERR, and a write with an error response is not stored. Write errors are counted when the last W beat is taken and again when the B is taken, which tells a test whether the block has seen the error yet. The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR, beat-aligned, inside one sector, ``wlast``) and the limits of 32 reads and 16 writes outstanding. It counts read beats in the data region and in the table region, and write beats in the data region. Tests read and write it by backdoor.
+The DRAM model stores 64-byte beats in an associative array. Its read and write latencies, a random jitter and the readiness of AR, AW and W are programmable. Responses are returned in order per ID and out of order across IDs. A chosen sector can answer reads or writes with SLVERR or DECERR, every write to the table region can be answered the same way, and a write with an error response is not stored. Write errors are counted when the last W beat is taken and again when the B is taken, which tells a test whether the block has seen the error yet, and the errors taken in the table region are also counted on their own. The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR, beat-aligned, inside one sector, ``wlast``) and the limits of 32 reads and 16 writes outstanding. It counts read beats in the data region and in the table region, and write beats in the data region. Tests read and write it by backdoor.
 
 DRAM image checker
 ~~~~~~~~~~~~~~~~~~
@@ -79,7 +79,9 @@ Tests
 
 Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data region from sector 0x100_0000), runs FORMAT over the granules it uses and sets ``CTRL.ENABLE``, unless it says otherwise. Figures are printed on the PASS or FAIL line.
 
-The three table-cache error tests check one rule: a table-entry update that meets a DRAM error stays on chip, so no read of the granule returns the old entry's data with OKAY. A read returns the latest data or SLVERR, the error is recorded in ``ERR_STATUS`` and ``ERR_ADDR``, and after FLUSH with the error removed the image checker accounts for every sector. The granule's poison bit may be either value. The lines that compete with a line in the table cache are those of granules ``g + 4 * k * SttSets``, which are formatted with the test's range.
+The table-cache error tests check one rule: a table-entry update that meets a DRAM error stays on chip, so no read of the granule returns the old entry's data with OKAY. A read returns the latest data or SLVERR, the error is recorded in ``ERR_STATUS`` and ``ERR_ADDR``, and after FLUSH with the error removed the image checker accounts for every sector. The granule's poison bit may be either value, except in ``stt_fill_err_parked``, where the interface specification fixes it. The lines that compete with a line in the table cache are those of granules ``g + 4 * k * SttSets``, which are formatted with the test's range. An install never evicts a dirty line while the set has a clean one, so reads alone cannot push a dirty line out. The tests make every way of the set dirty by zeroing stored granules of the competing lines instead.
+
+A request whose table line misses must be answered within twice the sum of the compressed-cache hit budget (110 cycles), two table-line reads and two table-line writes (one already in flight in the set and one written back in place), each at the DRAM model's latency and jitter. With the default latencies (reads 24, writes 12, jitter 8 cycles) the bound is 428 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -254,7 +256,7 @@ The three table-cache error tests check one rule: a table-entry update that meet
      - merge of back-to-back partial writes
      - rule P-24
    * - ``stt_wr_err_victim``
-     - a stored granule is zeroed, so its zero entry is dirty in the table cache, and every write to its table sector fails. Reads of ten granules whose lines share its table-cache set push the line out, and the granule is then read three times from outside the buffer. At least one table-line write must fail, ``ERR_STATUS`` must hold code 4 with an address in the table sector. Once the error is removed, FLUSH, INVALIDATE, reads and the image check
+     - a stored granule is zeroed, so its zero entry is dirty in the table cache, and every write to its table sector fails. Stored granules of the competing lines are zeroed one at a time, so that each install after the third finds every way dirty and writes one back in place, until the granule's line is written. That write must fail, and ``ERR_STATUS`` must hold code 4 with an address in the table sector. The granule is then read three times from outside the buffer, each time followed by reads of the competing granules. Once the error is removed, FLUSH, INVALIDATE, reads and the image check
      - write error on a dirty victim
      - table-cache error paths
    * - ``stt_wr_err_clean_evict``
@@ -262,9 +264,17 @@ The three table-cache error tests check one rule: a table-entry update that meet
      - clean eviction between a failed write and its B
      - table-cache error paths
    * - ``stt_fill_err_parked``
-     - a dirty granule is written back by FLUSH with B responses 2,500 cycles late. Meanwhile its table line is pushed out and a read of the other granule of the line starts a fill with 1,500 cycles of latency that fails twice. The last B of the write-back must fall inside that fill, so the new entry waits on it. Code 5 with the table address, then the final checks as above
+     - a dirty granule is written back by FLUSH with B responses 2,500 cycles late. Meanwhile its table line is pushed out and a read of the other granule of the line starts a fill with 1,500 cycles of latency that fails twice. The last B of the write-back must fall inside that fill, so the new entry waits on it. The read of the other granule gets SLVERR, and ``ERR_STATUS`` holds code 5 with the table address. After the final FLUSH and INVALIDATE the granule reads SLVERR and is stored with the poison bit set, and the other granule reads back and is stored without it
      - entry write parked on a fill that fails twice
      - table-cache error paths
+   * - ``stt_flush_err_invalidate``
+     - eight stored granules are rewritten with contents of another length or format, and DRAM answers every write to the table region with SLVERR. FLUSH must fail a table-line write and record code 4 with the address of their table sector. After INVALIDATE, and again once DRAM takes writes and the buffer has been emptied, every read of the granules returns the new data or SLVERR. Final checks as above. FORMAT is not run under the error, because the interface specification requires its range to cover every granule in use
+     - FLUSH and INVALIDATE with table writes refused
+     - table-cache error paths
+   * - ``stt_wr_err_full_set``
+     - four stored granules whose lines share one table-cache set are zeroed while every write of those lines fails, and two FLUSH steps must write each line. Code 4 names one of the four lines. Then, one request at a time, reads of the four granules and of four formatted granules of the set, and a write and two reads on each of three more, must each be answered within the bound above with the latest data or SLVERR. The same reads on another set of four dirty lines, which DRAM takes, must meet the bound too. Final checks as above
+     - set whose four ways cannot be written
+     - table-cache error paths, progress bound
 
 Results
 -------
@@ -576,6 +586,12 @@ The table lists the port cover properties first, then the unit cover properties 
    * - ``cp_fill_give_up_write_kept``
      - entry write parked on a fill that fails twice
      - ``jg_stt_lookup``
+   * - none
+     - FLUSH and INVALIDATE with table writes refused
+     - checked by test ``stt_flush_err_invalidate`` only
+   * - none
+     - set whose four ways cannot be written
+     - checked by test ``stt_wr_err_full_set`` only
    * - ``cp_raw_decision``
      - RAW above 768 bytes
      - ``jg_cmp_sel``
@@ -733,14 +749,16 @@ Failing tests, each listed as a known issue in the README, from ``make test``:
      - Not in the list. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25 beats per cycle, so the target applies to the full configuration only.
    * - ``uc5_idle_power``
      - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, until about 290 cycles after the last B. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
-   * - ``stt_wr_err_victim``
-     - The test's scenario check fails in both configurations: no write of the table line failed, so the failed victim write is not reached with the present timing of the table cache.
    * - ``stt_fill_err_parked``
-     - In both configurations the image check after FLUSH fails on the granule whose table update was parked on the failing fill (an LZ4 block of 579 or 580 bytes that does not decode). The update is kept on chip and poisoned, but FLUSH skips the line until a refetch succeeds, so DRAM keeps the older entry, whose sectors were freed and reused.
+     - In both configurations the reads of the granule after the final FLUSH and INVALIDATE return OKAY where SLVERR is required (lines 0 to 12 in the full configuration, from the older entry, whose sectors the write-back reused), and with that check relaxed the image check fails on the granule (an LZ4 block of 580 bytes that does not decode). The update is kept on chip and poisoned, but FLUSH skips the line until a refetch succeeds, and INVALIDATE drops it, so DRAM keeps the older entry.
+   * - ``stt_flush_err_invalidate``
+     - In both configurations the first reads after INVALIDATE return the old contents with OKAY (granule 49, written as zeros, reads the old text in the full configuration). The table cache drops the lines that FLUSH could not write.
+   * - ``stt_wr_err_full_set``
+     - In both configurations the first read of a granule of the set whose line is not cached is not answered within 428 cycles, nor within 100,428 in a run of ``make sim`` with the bound raised to that value. The install waits for a way that can never be written.
    * - ``cmp_rate`` (both encoder suites)
      - The worst granule takes 145 cycles per engine with jobs waiting, and 44 of 906 granules (34 of 919 with one engine) take more than 128.
 
-``stt_wr_err_clean_evict`` passes in both configurations: the line stays in the table cache while its write is in flight, and the failed B makes it dirty again.
+``stt_wr_err_victim`` and ``stt_wr_err_clean_evict`` pass in both configurations. A table line whose write fails, whether it was written back in place from a full set or by FLUSH, stays in the table cache until its B, and the failed B makes it dirty again.
 
 Specification questions:
 
