@@ -1764,38 +1764,42 @@
   task automatic test_stt_wr_err_victim();
     bit [26:0] g;
     bit [26:0] grans[$];
+    bit [26:0] member;
     bit [27:0] sector;
     int unsigned errors;
     int unsigned written;
-    int zeroed;
     longint start;
     g = 27'd20;
     sector = table_sector(g);
     grans.push_back(g);
-    for (int k = 1; k <= TableConflicts; k++) grans.push_back(table_conflict(g, k));
+    for (int k = 1; k <= 4; k++) grans.push_back(table_conflict(g, k));
     table_setup(g);
     store_in_dram(grans, KindText);
     reg_wr(RegErrStatus, 32'h8000_000f);
-    errors = u_dram.wr_errs_answered;
-    written = sector_writes(sector);
-    u_dram.wr_err[sector] = RespSlverr;
 
-    // ZERO leaves the zero entry dirty in the table cache
+    // An install writes back in place only a dirty way with fewer than two failed writes. Three
+    // lines of the set are zeroed and fail both writes of one FLUSH, so that the line of g,
+    // zeroed next into the fourth way, is the only one an install can write back.
+    for (int k = 1; k <= 3; k++) begin
+      member = table_conflict(g, k);
+      u_dram.wr_err[table_sector(member)] = RespSlverr;
+      zero_range(member, 1);
+      model_zero(member);
+    end
+    run_cmd(OpFlush, 400000, 1);
+    for (int k = 1; k <= 3; k++) u_dram.wr_err.delete(table_sector(table_conflict(g, k)));
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    errors = u_dram.wr_errs_answered;
+    u_dram.wr_err[sector] = RespSlverr;
     zero_range(g, 1);
     model_zero(g);
     table_update_at_risk(g);
 
-    // An install takes a clean way whenever there is one, so reads alone never evict a dirty
-    // line. Each ZERO of a competing granule dirties one more line of the set, and from the
-    // fourth on the install finds every way dirty and writes one of them back in place.
-    zeroed = 0;
-    for (int k = 1; k <= TableConflicts && sector_writes(sector) == written; k++) begin
-      zero_range(table_conflict(g, k), 1);
-      model_zero(table_conflict(g, k));
-      zeroed++;
-    end
-    if (sector_writes(sector) == written)
-      fail($sformatf("no write of the table line after %0d competing lines were made dirty", zeroed));
+    // the install for the ZERO of a fifth line of the set writes back the line of g
+    written = sector_writes(sector);
+    zero_range(table_conflict(g, 4), 1);
+    model_zero(table_conflict(g, 4));
+    if (sector_writes(sector) == written) fail("no write of the table line for the install");
     start = cycle;
     while (u_dram.wr_errs_answered == errors && cycle - start < 20000) @(posedge clk);
     if (u_dram.wr_errs_answered == errors) fail("no write of the table line failed");
@@ -1810,7 +1814,7 @@
     end
     check_table_err(4'd4, g, "victim write error");
     table_final_check(grans, "after the victim write error");
-    pass($sformatf("%0d competing lines made dirty, %0d table line writes failed", zeroed,
+    pass($sformatf("%0d writes of the line, %0d failed", sector_writes(sector) - written,
                    u_dram.wr_errs_answered - errors));
   endtask
 
@@ -1990,6 +1994,41 @@
     if (cycle - start > worst) worst = cycle - start;
   endtask
 
+  // the four lines of the table-cache set of g are made dirty, and two FLUSH steps fail on each
+  task automatic refuse_set(bit [26:0] g);
+    bit [26:0] member;
+    int unsigned errors;
+    int unsigned written[4];
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit found;
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    errors = u_dram.wr_errs_answered;
+    for (int k = 0; k < 4; k++) begin
+      member = table_conflict(g, k);
+      written[k] = sector_writes(table_sector(member));
+      u_dram.wr_err[table_sector(member)] = RespSlverr;
+      zero_range(member, 1);
+      model_zero(member);
+      table_update_at_risk(member);
+    end
+    run_cmd(OpFlush, 400000, 1);
+    run_cmd(OpFlush, 400000, 1);
+    for (int k = 0; k < 4; k++)
+      if (sector_writes(table_sector(table_conflict(g, k))) == written[k])
+        fail($sformatf("no write of the table line of granule %h", table_conflict(g, k)));
+    if (u_dram.wr_errs_answered == errors) fail("no table line write failed");
+    reg_rd(RegErrStatus, status);
+    reg_rd(RegErrAddrLo, low);
+    reg_rd(RegErrAddrHi, high);
+    if (status[3:0] != 4'd4) fail($sformatf("ERR_STATUS.CODE %0d, expected 4", status[3:0]));
+    found = 0;
+    for (int k = 0; k < 4; k++) if ({high[3:0], low[31:8]} == table_sector(table_conflict(g, k))) found = 1;
+    if (!found) fail($sformatf("ERR_ADDR %h is in none of the four table lines", {high[3:0], low}));
+    reg_wr(RegErrStatus, 32'h8000_000f);
+  endtask
+
   // every way of one table-cache set holds a line whose DRAM writes fail
   task automatic test_stt_wr_err_full_set();
     bit [26:0] g;
@@ -1997,15 +2036,10 @@
     bit [26:0] grans[$];
     bit [26:0] member;
     int unsigned errors;
-    int unsigned written[4];
     int bound;
     longint spare_worst;
     longint worst;
     line_t data;
-    bit [31:0] status;
-    bit [31:0] low;
-    bit [31:0] high;
-    bit found;
     g = 27'd24;
     spare = 27'd40;
     bound = table_miss_bound();
@@ -2031,32 +2065,8 @@
       timed_drain(bound, "read in a set of dirty lines", spare_worst);
     end
     run_cmd(OpFlush);
-
-    // the four lines of g's set are made dirty, and two FLUSH steps fail on each of them
-    reg_wr(RegErrStatus, 32'h8000_000f);
     errors = u_dram.wr_errs_answered;
-    for (int k = 0; k < 4; k++) begin
-      member = table_conflict(g, k);
-      written[k] = sector_writes(table_sector(member));
-      u_dram.wr_err[table_sector(member)] = RespSlverr;
-      zero_range(member, 1);
-      model_zero(member);
-      table_update_at_risk(member);
-    end
-    run_cmd(OpFlush, 400000, 1);
-    run_cmd(OpFlush, 400000, 1);
-    for (int k = 0; k < 4; k++)
-      if (sector_writes(table_sector(table_conflict(g, k))) == written[k])
-        fail($sformatf("no write of the table line of granule %h", table_conflict(g, k)));
-    if (u_dram.wr_errs_answered == errors) fail("no table line write failed");
-    reg_rd(RegErrStatus, status);
-    reg_rd(RegErrAddrLo, low);
-    reg_rd(RegErrAddrHi, high);
-    if (status[3:0] != 4'd4) fail($sformatf("ERR_STATUS.CODE %0d, expected 4", status[3:0]));
-    found = 0;
-    for (int k = 0; k < 4; k++) if ({high[3:0], low[31:8]} == table_sector(table_conflict(g, k))) found = 1;
-    if (!found) fail($sformatf("ERR_ADDR %h is in none of the four table lines", {high[3:0], low}));
-    reg_wr(RegErrStatus, 32'h8000_000f);
+    refuse_set(g);
 
     // one request at a time on the set whose ways cannot be written
     worst = 0;
@@ -2087,6 +2097,73 @@
     table_final_check(grans, "after write errors on a full set");
     pass($sformatf("bound %0d cycles, worst %0d with DRAM writes failing and %0d without, %0d table line writes failed",
                    bound, worst, spare_worst, u_dram.wr_errs_answered - errors));
+  endtask
+
+  // an update of a line that the table cache serves without a way, while DRAM refuses every
+  // write to the table region
+  task automatic test_stt_wr_err_bypass();
+    bit [26:0] g;
+    bit [26:0] grans[$];
+    bit [26:0] member;
+    int unsigned errors;
+    g = 27'd24;
+    table_setup(g);
+    for (int k = 0; k < 4; k++) grans.push_back(table_conflict(g, k));
+    store_in_dram(grans, KindText);
+    refuse_set(g);
+
+    // the update reaches the table cache in the write-back of FLUSH
+    member = table_conflict(g, 5);
+    grans.push_back(member);
+    table_update_at_risk(member);
+    errors = u_dram.wr_errs_table;
+    u_dram.wr_err_table = RespSlverr;
+    wr_granule(member, gen_granule(KindTrivial), 8'h50);
+    drain(100000, "writes of a granule of the set");
+    run_cmd(OpFlush, 400000, 1);
+    run_cmd(OpInvalidate, 400000, 1);
+    rd_granule(member, 8'h51);
+    drain(100000, "reads after INVALIDATE");
+
+    u_dram.wr_err_table = 0;
+    u_dram.wr_err.delete();
+    evict_buffer();
+    rd_granule(member, 8'h52);
+    drain(100000, "reads after DRAM recovered");
+    table_final_check(grans, "after a refused update of a line outside the cache");
+    pass($sformatf("%0d table line writes failed with the region refused", u_dram.wr_errs_table - errors));
+  endtask
+
+  // a read of a line that the table cache would serve without a way, while DRAM fails its reads
+  task automatic test_stt_rd_err_bypass();
+    bit [26:0] g;
+    bit [26:0] grans[$];
+    bit [26:0] member;
+    int bound;
+    longint worst;
+    g = 27'd24;
+    bound = table_miss_bound();
+    table_setup(g);
+    for (int k = 0; k < 4; k++) grans.push_back(table_conflict(g, k));
+    store_in_dram(grans, KindText);
+    refuse_set(g);
+
+    // the table line cannot be read, so the read fails after two attempts
+    member = table_conflict(g, 6);
+    u_dram.rd_err[table_sector(member)] = RespSlverr;
+    poisoned[member] = 1;
+    worst = 0;
+    rd_line(member, 3, 8'h60);
+    timed_drain(bound, $sformatf("read of granule %h, whose table line fails", member), worst);
+    poisoned.delete(member);
+    check_table_err(4'd5, member, "table line read error in a full set");
+
+    u_dram.rd_err.delete();
+    u_dram.wr_err.delete();
+    rd_line(member, 3, 8'h61);
+    drain(100000, "read after DRAM recovered");
+    table_final_check(grans, "after a read error on a line outside the cache");
+    pass($sformatf("bound %0d cycles, SLVERR after %0d", bound, worst));
   endtask
 
   task automatic run_test(string name);
@@ -2140,6 +2217,8 @@
       "stt_fill_err_parked": test_stt_fill_err_parked();
       "stt_flush_err_invalidate": test_stt_flush_err_invalidate();
       "stt_wr_err_full_set": test_stt_wr_err_full_set();
+      "stt_wr_err_bypass": test_stt_wr_err_bypass();
+      "stt_rd_err_bypass": test_stt_rd_err_bypass();
       default: fail({"unknown test ", name});
     endcase
     if (!passed) fail("test returned without a verdict");
