@@ -79,7 +79,7 @@ Tests
 
 Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data region from sector 0x100_0000), runs FORMAT over the granules it uses and sets ``CTRL.ENABLE``, unless it says otherwise. Figures are printed on the PASS or FAIL line.
 
-The table-cache error tests check one rule: a table-entry update that meets a DRAM error stays on chip, so no read of the granule returns the old entry's data with OKAY. A read returns the latest data or SLVERR, the error is recorded in ``ERR_STATUS`` and ``ERR_ADDR``, and after FLUSH with the error removed the image checker accounts for every sector. The granule's poison bit may be either value, except in ``stt_fill_err_parked``, where the interface specification fixes it. The lines that compete with a line in the table cache are those of granules ``g + 4 * k * SttSets``, which are formatted with the test's range. An install never evicts a dirty line while the set has a clean one, so reads alone cannot push a dirty line out. The tests make every way of the set dirty by zeroing stored granules of the competing lines instead.
+The table-cache error tests check one rule: a table-entry update that meets a DRAM error stays on chip, so no read of the granule returns the old entry's data with OKAY. A read returns the latest data or SLVERR, the error is recorded in ``ERR_STATUS`` and ``ERR_ADDR``, and after FLUSH with the error removed the image checker accounts for every sector. The granule's poison bit may be either value, except in ``stt_fill_err_parked``, where the interface specification fixes it. The lines that compete with a line in the table cache are those of granules ``g + 4 * k * SttSets``, which are formatted with the test's range. An install never evicts a dirty line while the set has a clean one, so reads alone cannot push a dirty line out. The tests make every way of the set dirty by zeroing stored granules of the competing lines instead. A set whose four lines all hold updates that DRAM refuses is called a refused set below. It is made by zeroing four stored granules of one set while the writes of their lines fail, followed by two FLUSH steps.
 
 A request whose table line misses must be answered within twice the sum of the compressed-cache hit budget (110 cycles), two table-line reads and two table-line writes (one already in flight in the set and one written back in place), each at the DRAM model's latency and jitter. With the default latencies (reads 24, writes 12, jitter 8 cycles) the bound is 428 cycles.
 
@@ -256,7 +256,7 @@ A request whose table line misses must be answered within twice the sum of the c
      - merge of back-to-back partial writes
      - rule P-24
    * - ``stt_wr_err_victim``
-     - a stored granule is zeroed, so its zero entry is dirty in the table cache, and every write to its table sector fails. Stored granules of the competing lines are zeroed one at a time, so that each install after the third finds every way dirty and writes one back in place, until the granule's line is written. That write must fail, and ``ERR_STATUS`` must hold code 4 with an address in the table sector. The granule is then read three times from outside the buffer, each time followed by reads of the competing granules. Once the error is removed, FLUSH, INVALIDATE, reads and the image check
+     - three stored granules whose lines share a table-cache set are zeroed, and FLUSH fails both writes of each line, so an install no longer writes them back. Then a fourth granule of the set is zeroed with every write to its table sector failing, and the ZERO of a fifth makes the install write that line back in place. The write must fail, and ``ERR_STATUS`` must hold code 4 with an address in the table sector. The granule is then read three times from outside the buffer, each time followed by reads of the competing granules. Once the error is removed, FLUSH, INVALIDATE, reads and the image check
      - write error on a dirty victim
      - table-cache error paths
    * - ``stt_wr_err_clean_evict``
@@ -272,8 +272,16 @@ A request whose table line misses must be answered within twice the sum of the c
      - FLUSH and INVALIDATE with table writes refused
      - table-cache error paths
    * - ``stt_wr_err_full_set``
-     - four stored granules whose lines share one table-cache set are zeroed while every write of those lines fails, and two FLUSH steps must write each line. Code 4 names one of the four lines. Then, one request at a time, reads of the four granules and of four formatted granules of the set, and a write and two reads on each of three more, must each be answered within the bound above with the latest data or SLVERR. The same reads on another set of four dirty lines, which DRAM takes, must meet the bound too. Final checks as above
+     - in a refused set, where two FLUSH steps must have written each line and code 4 names one of the four lines, one request at a time: reads of the four granules and of four formatted granules of the set, and a write and two reads on each of three more. Each must be answered within the bound above, with the latest data or SLVERR. The same reads on another set of four dirty lines, which DRAM takes, must meet the bound too. Final checks as above
      - set whose four ways cannot be written
+     - table-cache error paths, progress bound
+   * - ``stt_wr_err_bypass``
+     - in a refused set, with every write to the table region refused, a formatted granule of the set is written with TRIVIAL contents and written back by FLUSH, and INVALIDATE follows. Every read of the granule, after INVALIDATE and again once DRAM takes writes, returns the TRIVIAL contents or SLVERR. Final checks as above
+     - update of a line outside a refused set, refused as well
+     - table-cache error paths
+   * - ``stt_rd_err_bypass``
+     - in a refused set, every read of the table line of a formatted granule of the set fails. One read of the granule must get SLVERR within the bound above, and ``ERR_STATUS`` must hold code 5 with the line address. Once the error is removed the granule reads zero. Final checks as above
+     - read of a line outside a refused set whose reads fail
      - table-cache error paths, progress bound
 
 Results
@@ -586,12 +594,18 @@ The table lists the port cover properties first, then the unit cover properties 
    * - ``cp_fill_give_up_write_kept``
      - entry write parked on a fill that fails twice
      - ``jg_stt_lookup``
-   * - none
+   * - ``cp_drop_keeps_line``
      - FLUSH and INVALIDATE with table writes refused
-     - checked by test ``stt_flush_err_invalidate`` only
-   * - none
+     - ``jg_stt_lookup``
+   * - ``cp_install_bypass``, ``cp_bypass_read``
      - set whose four ways cannot be written
-     - checked by test ``stt_wr_err_full_set`` only
+     - ``jg_stt_lookup``
+   * - ``cp_bypass_write``
+     - update of a line outside a refused set, refused as well
+     - ``jg_stt_lookup``
+   * - ``cp_install_stuck_fill_retry``
+     - read of a line outside a refused set whose reads fail
+     - ``jg_stt_lookup``
    * - ``cp_raw_decision``
      - RAW above 768 bytes
      - ``jg_cmp_sel``
@@ -749,16 +763,14 @@ Failing tests, each listed as a known issue in the README, from ``make test``:
      - Not in the list. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25 beats per cycle, so the target applies to the full configuration only.
    * - ``uc5_idle_power``
      - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, until about 290 cycles after the last B. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
-   * - ``stt_fill_err_parked``
-     - In both configurations the reads of the granule after the final FLUSH and INVALIDATE return OKAY where SLVERR is required (lines 0 to 12 in the full configuration, from the older entry, whose sectors the write-back reused), and with that check relaxed the image check fails on the granule (an LZ4 block of 580 bytes that does not decode). The update is kept on chip and poisoned, but FLUSH skips the line until a refetch succeeds, and INVALIDATE drops it, so DRAM keeps the older entry.
-   * - ``stt_flush_err_invalidate``
-     - In both configurations the first reads after INVALIDATE return the old contents with OKAY (granule 49, written as zeros, reads the old text in the full configuration). The table cache drops the lines that FLUSH could not write.
-   * - ``stt_wr_err_full_set``
-     - In both configurations the first read of a granule of the set whose line is not cached is not answered within 428 cycles, nor within 100,428 in a run of ``make sim`` with the bound raised to that value. The install waits for a way that can never be written.
+   * - ``stt_wr_err_bypass``
+     - In both configurations the first read after INVALIDATE returns the older ZERO entry with OKAY. The line write of the bypassed update fails, and the table cache then drops the update and records code 4, which the table-cache specification lists under Limits.
+   * - ``stt_rd_err_bypass``
+     - In both configurations the read is not answered within 428 cycles. A fill that a bypass would serve is read again without limit while DRAM fails it, which the table-cache specification lists under Limits.
    * - ``cmp_rate`` (both encoder suites)
      - The worst granule takes 145 cycles per engine with jobs waiting, and 44 of 906 granules (34 of 919 with one engine) take more than 128.
 
-``stt_wr_err_victim`` and ``stt_wr_err_clean_evict`` pass in both configurations. A table line whose write fails, whether it was written back in place from a full set or by FLUSH, stays in the table cache until its B, and the failed B makes it dirty again.
+``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations. In ``stt_wr_err_full_set`` the worst request takes 86 cycles in the refused set and 112 in the set that DRAM takes (87 and 113 in the small configuration).
 
 Specification questions:
 

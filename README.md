@@ -73,7 +73,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 
 ## Known issues
 
-These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared: the full-size design misses 400 MHz, the encoder is not laid out, and the table cache has a stale-data path and a hang under persistent DRAM write errors (below).
+These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared: the full-size design misses 400 MHz, the encoder is not laid out, and the table cache has a stale-data path and a hang under persistent DRAM errors on the table region (below).
 
 | item | reason |
 | --- | --- |
@@ -85,9 +85,8 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Encoder rate: granules with long literal tails take up to 145 cycles per engine with jobs waiting, 44 of 906 over 128 (`cmp_rate` fails) | The packer emits a closing literal run only after the last chunk. An insert hold that covers every tail meets 128 cycles but pushes the dirty-limit read latency (dr05) past 110 cycles. Second attempt at this target. |
 | Encoder layout, and the decoder laid out with one engine | The encoder unit synthesizes to 470,593 cells and has no reduced build, so it is not laid out. The four-engine decoder is about 1.08 million cells, so the decoder is laid out with one engine through `jg_dcmp_layout` (275,357 cells after synthesis), which passes. |
 | Idle power after forced write-backs (`uc5_idle_power` fails) | A write that pushes a granule past DIRTY_MAX starts a write-back and is answered once the write-back has started, so the encoders, the replacement engine and the encoder hash RAMs run on for up to about 290 cycles after the last response. Every other idle stretch of the test passes. |
-| Table cache: INVALIDATE or FORMAT after a FLUSH that could not write a table line (`stt_flush_err_invalidate` fails in both builds) | The table cache drops every line, poisoned or dirty ones included, so DRAM keeps the older entry and later reads of those granules return stale data with OKAY. This happens only under persistent DRAM write errors on the table region. |
-| Table cache: a set whose four ways hold lines that DRAM keeps refusing to write (`stt_wr_err_full_set` fails in both builds) | Installs into that set wait until a write succeeds, so the first read of another granule of that set is not answered within the bound of 428 cycles, nor within 100,428 cycles in a run with the bound raised (`make sim`). This happens only under persistent DRAM write errors on the table region. |
-| Table cache: a table update parked on a line whose fill fails twice (`stt_fill_err_parked` fails in both builds) | Until the line is read again successfully FLUSH skips it, and INVALIDATE then drops it with the poisoned update. The granule then reads from the older entry in DRAM with OKAY where SLVERR is required, and the image check fails on that entry, whose sectors were reused. |
+| Table cache: an update of a line that a set of four refused lines cannot take, whose own line write fails as well (`stt_wr_err_bypass` fails in both builds) | The update is dropped with code 4, so later reads of the granule return the older entry with OKAY. This happens only under persistent DRAM write errors on the table region. |
+| Table cache: a read of a line that a set of four refused lines cannot take, whose own line reads fail (`stt_rd_err_bypass` fails in both builds) | The line is read again without limit, so the read is not answered within the bound of 428 cycles while DRAM fails it. This happens only under persistent DRAM errors on the table region. |
 | Formal proofs are bounded | The sub-block pool is proved for all depths at 4 sub-blocks. The sector manager with its list engine is checked to 19 cycles, which covers a spill but not a refill (a cover trace reaches the refill at 24), with no list errors and no claim-completion property. The tracker is checked to 10 cycles for order and to 37 cycles for its 32-cycle progress bounds, which covers only requests accepted in the first two accepting cycles (doc/formal.rst). |
 | Decoder single-job latency 74 to 75 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (102). |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
