@@ -770,7 +770,7 @@ Failing tests, each listed as a known issue in the README, from ``make test``:
    * - ``cmp_rate`` (both encoder suites)
      - The worst granule takes 145 cycles per engine with jobs waiting, and 44 of 906 granules (34 of 919 with one engine) take more than 128.
 
-``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations. In ``stt_wr_err_full_set`` the worst request takes 86 cycles in the refused set and 112 in the set that DRAM takes (87 and 113 in the small configuration).
+``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations with seeds 1 and 2 (``make sim``). In ``stt_wr_err_full_set`` with seed 1 the worst request takes 86 cycles in the refused set and 112 in the set that DRAM takes (87 and 113 in the small configuration).
 
 Specification questions:
 
