@@ -304,11 +304,11 @@ and tap cells, and slacks are taken on the extracted parasitics.
    * - figure
      - value
    * - worst setup slack
-     - +96.2 ps
+     - +178.0 ps
    * - cells, macros included
-     - 45,240
+     - 52,397
    * - registers
-     - 12,605
+     - 14,849
 
 .. list-table:: Layout (``make pnr-jg_stt_layout``)
    :header-rows: 1
