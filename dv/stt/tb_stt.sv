@@ -270,12 +270,16 @@ module tb;
     end
   end
 
-  // fills served without taking a way
+  // fills served without taking a way, and lines taken by the spare line
   int unsigned bypasses;
+  int unsigned spare_takes;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_lookup.bypass_start) begin
       bypasses++;
+    end
+    if (rst_n && dut.u_lookup.spare_take) begin
+      spare_takes++;
     end
   end
 
@@ -816,7 +820,8 @@ module tb;
     end
     report("stt_drop_keeps_dirty", start_errors);
 
-    // a set whose four lines DRAM refuses to write still answers every request
+    // a set whose four lines DRAM refuses to write still answers every request, from the spare
+    // line and then, once the spare line is refused too, by bypass
     start_errors = errors;
     err_events   = 0;
     maintenance(UnitDrop, '0);
@@ -826,7 +831,7 @@ module tb;
       bad_writes[granule_line_addr(g)] = 1000;
     end
     line_writes.delete();
-    bypasses = 0;
+    spare_takes = 0;
     begin
       int unsigned start_cycle;
       start_cycle = cycle;
@@ -850,8 +855,9 @@ module tb;
         errors++;
       end
     end
-    if (bypasses == 0) begin
-      $error("FAIL stt_stuck_set no fill was served without a way");
+    if (spare_takes < 4) begin
+      $error("FAIL stt_stuck_set %0d lines taken by the spare line, expected 4 or more",
+             spare_takes);
       errors++;
     end
     for (int k = 0; k < 4; k++) begin
@@ -863,13 +869,52 @@ module tb;
         errors++;
       end
     end
-    if (dram_line(granule_line_addr(g)) != {ref_table[g], ref_table[g-1], ref_table[g-2],
-                                            ref_table[g-3]}) begin
-      $error("FAIL stt_stuck_set updates of granule %0d not written through", g);
-      errors++;
-    end
     if (err_events != 0) begin
       $error("FAIL stt_stuck_set %0d error events", err_events);
+      errors++;
+    end
+
+    // the spare line is refused as well: the four lines give up, the spare line fails twice
+    bad_writes[granule_line_addr(g)] = 1000;
+    maintenance(UnitFlush, '0);
+    for (int k = 0; k < 4; k++) begin
+      jg_granule_t refused;
+      refused = jg_granule_t'(4 * (5 + 8 * k) + 1);
+      ref_table[refused] = poisoned(ref_table[refused]);
+    end
+    bypasses = 0;
+    begin
+      int unsigned start_cycle;
+      start_cycle = cycle;
+      for (int e = 0; e < 4; e++) begin
+        send(SttRead, jg_granule_t'(4 * (5 + 8 * 5) + e), '0, 1'b0);
+      end
+      g = jg_granule_t'(4 * (5 + 8 * 6) + 2);
+      send(SttWrite, g, random_entry(), 1'b0);
+      send(SttRead, g, '0, 1'b0);
+      send(SttRead, g + 1, '0, 1'b0);
+      for (int e = 0; e < 4; e++) begin
+        send(SttRead, jg_granule_t'(4 * (5 + 8 * 4) + e), '0, 1'b0);
+      end
+      wait_reads();
+      if (cycle - start_cycle > 4000) begin
+        $error("FAIL stt_stuck_set requests beside a refused spare line took %0d cycles",
+               cycle - start_cycle);
+        errors++;
+      end
+    end
+    if (bypasses == 0) begin
+      $error("FAIL stt_stuck_set no fill was served without a way");
+      errors++;
+    end
+    if (dram_line(granule_line_addr(g)) != {ref_table[g+1], ref_table[g], ref_table[g-1],
+                                            ref_table[g-2]}) begin
+      $error("FAIL stt_stuck_set update of granule %0d not written with its line", g);
+      errors++;
+    end
+    if ((err_events != 4) || (last_err.code != ErrDramWrite)) begin
+      $error("FAIL stt_stuck_set %0d error events, last code %0d, expected 4 give-ups",
+             err_events, last_err.code);
       errors++;
     end
     bad_writes.delete();
@@ -922,6 +967,7 @@ module tb;
     err_allowed = 1'b1;
     err_answers = 0;
     bypasses    = 0;
+    spare_takes = 0;
     begin
       int unsigned start_cycle;
       start_cycle = cycle;
@@ -942,11 +988,11 @@ module tb;
         end
       end
       wait_reads();
-      $display("stt_error_stress: %0d cycles, %0d bypasses, %0d error answers, %0d error events",
-               cycle - start_cycle, bypasses, err_answers, err_events);
+      $display("stt_error_stress: %0d cycles, %0d spare takes, %0d bypasses, %0d error answers",
+               cycle - start_cycle, spare_takes, bypasses, err_answers);
     end
-    if (bypasses == 0) begin
-      $error("FAIL stt_error_stress no fill was served without a way");
+    if (spare_takes == 0) begin
+      $error("FAIL stt_error_stress no line was taken by the spare line");
       errors++;
     end
     err_allowed = 1'b0;
@@ -957,8 +1003,9 @@ module tb;
       jg_data_t line;
       line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
       for (int e = 0; e < 4; e++) begin
-        if ((line[128*e+:128] !== ref_table[4*l+e]) &&
-            (line[128*e+:128] !== poisoned(ref_table[4*l+e]))) begin
+        if (line[128*e+:128] === poisoned(ref_table[4*l+e])) begin
+          ref_table[4*l+e] = line[128*e+:128];
+        end else if (line[128*e+:128] !== ref_table[4*l+e]) begin
           $error("FAIL stt_error_stress granule %0d holds %h, expected %h", 4 * l + e,
                  line[128*e+:128], ref_table[4*l+e]);
           errors++;

@@ -227,6 +227,7 @@ module jg_stt
   mshr_t                              refill_idx;
   logic                               refill_pending;
   jg_data_t                           bypass_line;
+  jg_data_t                           spare_line;
   logic                               fill_done;
   logic                               fill_failed;
   logic    [                WayW-1:0] fill_way;
@@ -485,6 +486,7 @@ module jg_stt
       .s4_next_o(s4_next),
       .s3_idx_o(s3_idx),
       .bypass_line_o(bypass_line),
+      .spare_line_o(spare_line),
       .rd_issue_o(rd_issue),
       .rsp_release_o(rsp_release),
       .miss_o(miss),
@@ -507,6 +509,7 @@ module jg_stt
       .s3_idx_i(s3_idx),
       .data_rdata_i(data_rdata),
       .bypass_line_i(bypass_line),
+      .spare_line_i(spare_line),
       .s4_valid_o(s4_valid),
       .s5_valid_o(s5_valid),
       .rsp_push_o(rsp_push),

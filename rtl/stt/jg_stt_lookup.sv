@@ -96,6 +96,7 @@ module jg_stt_lookup
     output out_t                               s4_next_o,
     output logic          [               1:0] s3_idx_o,
     output jg_data_t                           bypass_line_o,
+    output jg_data_t                           spare_line_o,
     // credits and events
     output logic                               rd_issue_o,
     output logic                               rsp_release_o,
@@ -404,12 +405,58 @@ module jg_stt_lookup
     dirty_more    = ((dirty_vec & ~(Ways'(1) << dirty_way)) != '0) || (wait_vec != '0);
   end
 
+  // A spare line in flops serves as a fifth way for a set whose four ways DRAM refuses to write.
+  // It takes the same fields as a way, and is pinned while the MSHR that installed it replays.
+  logic                               spare_valid_q;
+  line_t                              spare_line_q;
+  jg_stt_entry_t                      spare_entry_q    [EntriesPerLine];
+  logic          [EntriesPerLine-1:0] spare_dirty_q;
+  logic          [EntriesPerLine-1:0] spare_lost_q;
+  logic                               spare_writing_q;
+  logic          [               1:0] spare_fails_q;
+  logic                               spare_pinned_q;
+  mshr_t                              spare_mshr_q;
+  logic                               spare_hit;
+  logic                               spare_in_set;
+  logic          [EntriesPerLine-1:0] spare_unknown;
+  logic                               spare_writable;
+  logic                               spare_incomplete;
+  logic                               spare_free;
+  logic                               spare_retry;
+  logic                               spare_waits;
+
+  assign spare_hit        = spare_valid_q && (spare_line_q == s3_line);
+  assign spare_in_set     = spare_valid_q && (spare_line_q[SetW-1:0] == s3_set);
+  assign spare_unknown    = spare_lost_q & ~spare_dirty_q;
+  assign spare_writable   = spare_valid_q && (spare_dirty_q != '0) && !spare_writing_q &&
+                            (spare_unknown == '0);
+  assign spare_incomplete = spare_valid_q && (spare_dirty_q != '0) && !spare_writing_q &&
+                            (spare_unknown != '0);
+  assign spare_waits      = spare_valid_q && (spare_pinned_q || spare_writing_q);
+  assign spare_free       = !spare_valid_q || (!spare_waits && (spare_dirty_q == '0));
+  assign spare_retry      = !spare_waits && spare_writable &&
+                            (spare_fails_q < 2'(WriteTries - 1));
+
+  always_comb begin
+    for (int e = 0; e < EntriesPerLine; e++) begin
+      spare_line_o[EntryW*e+:EntryW] = spare_entry_q[e];
+    end
+  end
+
   // lines that hold updates beside unknown entries, and the first unknown entry of the first one
   always_comb begin
     incomplete_granule = '0;
     for (int w = 0; w < Ways; w++) begin
       incomplete_vec[w] = s3_row[w].valid && !s3_row[w].writing && (s3_row[w].dirty != '0) &&
                           ((s3_row[w].lost & ~s3_row[w].dirty) != '0);
+    end
+    if (spare_in_set && spare_incomplete) begin
+      incomplete_granule[GranuleW-1:2] = spare_line_q;
+      for (int e = EntriesPerLine - 1; e >= 0; e--) begin
+        if (spare_unknown[e]) begin
+          incomplete_granule[1:0] = 2'(e);
+        end
+      end
     end
     for (int w = Ways - 1; w >= 0; w--) begin
       if (incomplete_vec[w]) begin
@@ -497,6 +544,20 @@ module jg_stt_lookup
   jg_stt_entry_t                      bypass_entry_q   [EntriesPerLine];
   jg_stt_entry_t                      bypass_entry;
   logic                               refill_post;
+  logic                               spare_take;
+  logic                               spare_write;
+  logic          [EntriesPerLine-1:0] spare_fill_mask;
+  logic                               spare_valid_d;
+  logic          [EntriesPerLine-1:0] spare_dirty_d;
+  logic          [EntriesPerLine-1:0] spare_lost_d;
+  logic                               spare_writing_d;
+  logic          [               1:0] spare_fails_d;
+  logic                               spare_refusing;
+  logic                               spare_more;
+
+  assign spare_refusing = spare_valid_q && !spare_free && !spare_retry && !spare_waits;
+  assign spare_more = spare_in_set && ((spare_writing_q && (spare_dirty_q != '0)) ||
+                                       (spare_writable && (dirty_vec != '0)));
 
   assign bresp_mask = s3_op_q.entry[EntriesPerLine-1:0];
   assign s3_bypass = s3_valid_q && s3_op_q.replay && bypass_active_q &&
@@ -551,10 +612,19 @@ module jg_stt_lookup
         err: 1'b0,
         poison: '0,
         bypass: 1'b0,
+        spare: 1'b0,
         entry: bypass_entry
     };
     bypass_start = 1'b0;
     bypass_write = 1'b0;
+    spare_take = 1'b0;
+    spare_write = 1'b0;
+    spare_fill_mask = '0;
+    spare_valid_d = spare_valid_q;
+    spare_dirty_d = spare_dirty_q;
+    spare_lost_d = spare_lost_q;
+    spare_writing_d = spare_writing_q;
+    spare_fails_d = spare_fails_q;
     refill_alloc_o = 1'b0;
     refill_idx_o = mshr_alloc_idx_i;
     refill_post = 1'b0;
@@ -582,6 +652,19 @@ module jg_stt_lookup
           end else if (!s3_op_q.replay && mshr_match_i) begin
             park_o        = 1'b1;
             rsp_release_o = (s3_op_q.kind == OpRead);
+          end else if (spare_hit && (s3_op_q.replay || !spare_unknown[s3_idx])) begin
+            if (s3_op_q.kind == OpRead) begin
+              s4_next_valid_o  = 1'b1;
+              s4_next_o.kind   = OutRsp;
+              s4_next_o.bypass = 1'b1;
+              s4_next_o.entry  = spare_entry_q[s3_idx];
+              s4_next_o.err    = spare_unknown[s3_idx];
+              s4_next_o.poison = spare_lost_q & spare_dirty_q;
+            end else begin
+              spare_write                 = 1'b1;
+              spare_dirty_d[s3_idx]       = 1'b1;
+              spare_lost_d[s3_idx]        = s3_op_q.replay && s3_op_q.failed;
+            end
           end else if (hit && (s3_op_q.replay || !entry_unknown)) begin
             // replays of a line whose fill failed twice find unknown entries: reads get an error
             // and writes stay here as poisoned updates
@@ -614,7 +697,8 @@ module jg_stt_lookup
         end
 
         OpInstall: begin
-          if (fill_head_i.err && (!retried_q[s3_op_q.mshr] || (!hit && install_stuck))) begin
+          if (fill_head_i.err && (!retried_q[s3_op_q.mshr] ||
+                                  (!hit && !spare_hit && install_stuck && spare_refusing))) begin
             fill_retry_o   = 1'b1;
             install_pop    = 1'b1;
             mq_push_o      = 1'b1;
@@ -634,6 +718,16 @@ module jg_stt_lookup
               tag_we = 1'b1;
               tag_wdata[hit_way].lost = hit_lost & hit_dirty;
             end
+          end else if (spare_hit) begin
+            fill_done_o = 1'b1;
+            install_pop = 1'b1;
+            if (fill_head_i.err) begin
+              fill_failed_o = 1'b1;
+              install_err_o = 1'b1;
+            end else begin
+              spare_fill_mask = spare_unknown;
+              spare_lost_d    = spare_lost_q & spare_dirty_q;
+            end
           end else if (install_found) begin
             // a line read that failed twice is installed with every entry unknown
             fill_done_o            = 1'b1;
@@ -647,7 +741,34 @@ module jg_stt_lookup
             end else begin
               install_write = 1'b1;
             end
-          end else if (install_stuck) begin
+          end else if (install_stuck && spare_free) begin
+            fill_done_o     = 1'b1;
+            install_pop     = 1'b1;
+            spare_take      = 1'b1;
+            spare_valid_d   = 1'b1;
+            spare_dirty_d   = '0;
+            spare_lost_d    = '0;
+            spare_writing_d = 1'b0;
+            spare_fails_d   = '0;
+            if (fill_head_i.err) begin
+              fill_failed_o = 1'b1;
+              install_err_o = 1'b1;
+              spare_lost_d  = '1;
+            end else begin
+              spare_fill_mask = '1;
+            end
+          end else if (install_stuck && spare_retry) begin
+            spare_writing_d  = 1'b1;
+            spare_dirty_d    = '0;
+            mq_push_o        = 1'b1;
+            mq_data_o.we     = 1'b1;
+            mq_data_o.addr   = line_addr(stt_base_i, spare_line_q);
+            mq_mask_o        = spare_dirty_q;
+            s4_next_valid_o  = 1'b1;
+            s4_next_o.kind   = OutLine;
+            s4_next_o.spare  = 1'b1;
+            s4_next_o.poison = spare_lost_q & spare_dirty_q;
+          end else if (install_stuck && !spare_waits) begin
             fill_done_o  = 1'b1;
             bypass_start = 1'b1;
           end else if (clean_found) begin
@@ -668,8 +789,23 @@ module jg_stt_lookup
 
         OpFlush: begin
           // a line with updates beside unknown entries is read again, and the next pass writes it
-          refill_post    = (incomplete_vec != '0) && !refill_valid_q;
-          s3_scan_done_o = !dirty_more && !((incomplete_vec != '0) && refill_valid_q);
+          refill_post    = ((incomplete_vec != '0) || (spare_in_set && spare_incomplete)) &&
+                           !refill_valid_q;
+          s3_scan_done_o = !dirty_more && !spare_more &&
+                           !(((incomplete_vec != '0) || (spare_in_set && spare_incomplete)) &&
+                             refill_valid_q);
+          if ((dirty_vec == '0) && spare_in_set && spare_writable) begin
+            spare_writing_d  = 1'b1;
+            spare_dirty_d    = '0;
+            mq_push_o        = 1'b1;
+            mq_data_o.we     = 1'b1;
+            mq_data_o.addr   = line_addr(stt_base_i, spare_line_q);
+            mq_mask_o        = spare_dirty_q;
+            s4_next_valid_o  = 1'b1;
+            s4_next_o.kind   = OutLine;
+            s4_next_o.spare  = 1'b1;
+            s4_next_o.poison = spare_lost_q & spare_dirty_q;
+          end
           if (dirty_vec != '0) begin
             data_req_d = '1;
             data_addr_d = {s3_set, dirty_way};
@@ -695,13 +831,16 @@ module jg_stt_lookup
               tag_wdata[w] = '0;
             end
           end
+          if (s3_op_q.failed || ((spare_dirty_q == '0) && !spare_writing_q)) begin
+            spare_valid_d = 1'b0;
+          end
         end
 
         OpRefill: begin
           if (mshr_match_i) begin
             refill_alloc_o = 1'b1;
             refill_idx_o   = mshr_match_idx_i;
-          end else if (hit && entry_unknown) begin
+          end else if ((hit && entry_unknown) || (spare_hit && spare_unknown[s3_idx])) begin
             refill_alloc_o = 1'b1;
             mshr_alloc_o   = 1'b1;
             mq_push_o      = 1'b1;
@@ -714,6 +853,9 @@ module jg_stt_lookup
           if (hit) begin
             tag_we             = 1'b1;
             tag_wdata[hit_way] = '0;
+          end
+          if (spare_hit) begin
+            spare_valid_d = 1'b0;
           end
           mq_push_o       = 1'b1;
           mq_data_o.we    = 1'b1;
@@ -738,6 +880,19 @@ module jg_stt_lookup
                 give_up_o                = (bresp_mask & ~hit_lost) != '0;
               end else begin
                 tag_wdata[hit_way].fails = hit_fails + 1'b1;
+              end
+            end
+          end else if (spare_hit && spare_writing_q) begin
+            spare_writing_d = 1'b0;
+            spare_fails_d   = '0;
+            if (s3_op_q.failed) begin
+              spare_dirty_d = spare_dirty_q | bresp_mask;
+              if (spare_fails_q >= 2'(WriteTries - 1)) begin
+                spare_fails_d = 2'(WriteTries - 1);
+                spare_lost_d  = spare_lost_q | bresp_mask;
+                give_up_o     = (bresp_mask & ~spare_lost_q) != '0;
+              end else begin
+                spare_fails_d = spare_fails_q + 1'b1;
               end
             end
           end else if (s3_op_q.failed && (bresp_mask != '0)) begin
@@ -785,7 +940,27 @@ module jg_stt_lookup
       bypass_mshr_q    <= '0;
       refill_valid_q   <= 1'b0;
       refill_granule_q <= '0;
+      spare_valid_q    <= 1'b0;
+      spare_line_q     <= '0;
+      spare_dirty_q    <= '0;
+      spare_lost_q     <= '0;
+      spare_writing_q  <= 1'b0;
+      spare_fails_q    <= '0;
+      spare_pinned_q   <= 1'b0;
+      spare_mshr_q     <= '0;
     end else begin
+      spare_valid_q   <= spare_valid_d;
+      spare_dirty_q   <= spare_dirty_d;
+      spare_lost_q    <= spare_lost_d;
+      spare_writing_q <= spare_writing_d;
+      spare_fails_q   <= spare_fails_d;
+      if (spare_take) begin
+        spare_line_q   <= s3_line;
+        spare_pinned_q <= 1'b1;
+        spare_mshr_q   <= s3_op_q.mshr;
+      end else if (s3_valid_q && s3_op_q.replay && (s3_op_q.mshr == spare_mshr_q) && replay_last_i) begin
+        spare_pinned_q <= 1'b0;
+      end
       bypass_line_q <= {bypass_line_q[1:0], bypass_write};
       if (bypass_start) begin
         bypass_active_q  <= 1'b1;
@@ -813,6 +988,14 @@ module jg_stt_lookup
   always_ff @(posedge clk_i) begin
     if (bypass_write) begin
       bypass_entry_q[s3_idx] <= s3_op_q.entry;
+    end
+    for (int e = 0; e < EntriesPerLine; e++) begin
+      if (spare_fill_mask[e]) begin
+        spare_entry_q[e] <= jg_stt_entry_t'(fill_head_i.data[EntryW*e+:EntryW]);
+      end
+    end
+    if (spare_write) begin
+      spare_entry_q[s3_idx] <= s3_op_q.entry;
     end
   end
 
@@ -885,12 +1068,14 @@ module jg_stt_lookup
 `ifndef SYNTHESIS
   a_replay_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && s3_op_q.replay && !s3_bypass |-> hit);
+    s3_valid_q && s3_op_q.replay && !s3_bypass |-> hit || spare_hit);
+  a_spare_not_in_ways :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && spare_hit |-> !hit);
   a_bypass_fill_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bypass_active_q |-> fill_valid_i && !fill_head_i.err);
   a_bypass_not_cached :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_bypass |-> !hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_bypass |-> !hit && !spare_hit);
   a_one_way_per_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> $onehot0(hit_vec));
   a_install_slot_free :
@@ -930,6 +1115,15 @@ module jg_stt_lookup
   cp_drop_keeps_line :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q && (s3_op_q.kind == OpDrop) && !s3_op_q.failed && (tag_wdata != '0));
+  cp_install_spare :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) spare_take);
+  cp_spare_written_in_place :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && (s3_op_q.kind == OpInstall) && install_stuck && spare_retry && !spare_hit &&
+    !hit && !install_found);
+  cp_spare_write_error_kept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && (s3_op_q.kind == OpBresp) && s3_op_q.failed && spare_hit && spare_writing_q);
   cp_install_bypass :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bypass_start);
   cp_bypass_read :

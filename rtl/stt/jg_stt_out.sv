@@ -19,6 +19,7 @@ module jg_stt_out
     input  logic          [           1:0] s3_idx_i,
     input  jg_stt_entry_t                  data_rdata_i   [EntriesPerLine],
     input  jg_data_t                       bypass_line_i,
+    input  jg_data_t                       spare_line_i,
     output logic                           s4_valid_o,
     output logic                           s5_valid_o,
     // responses and line data
@@ -115,7 +116,8 @@ module jg_stt_out
       mw_data_o.data = bypass_line_i;
     end else if (s6_out_q.kind == OutLine) begin
       for (int e = 0; e < EntriesPerLine; e++) begin
-        mw_data_o.data[EntryW*e+:EntryW] = data_rdata_i[e];
+        mw_data_o.data[EntryW*e+:EntryW] = s6_out_q.spare ? spare_line_i[EntryW*e+:EntryW] :
+                                                            data_rdata_i[e];
         if (s6_out_q.poison[e]) begin
           mw_data_o.data[EntryW*e+PoisonBit] = 1'b1;
         end

@@ -22,6 +22,7 @@ package jg_stt_pkg;
     logic                 err;
     logic [3:0]           poison;
     logic                 bypass;
+    logic                 spare;
     jg_stt_entry_t        entry;
   } out_t;
 
