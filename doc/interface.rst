@@ -125,7 +125,7 @@ While ``rst_ni`` is low, no port accepts a transfer: every ready and valid outpu
 DRAM port
 ---------
 
-The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line. FLUSH reads such a line again and writes the poisoned update beside the entries that DRAM holds, once the line can be read. Dirty table lines, those that FLUSH could not write included, stay in the table cache through INVALIDATE and FORMAT, and FORMAT then replaces those of its range with zero entries. When the four lines of a table-cache set all hold updates that DRAM refuses, requests to other lines of that set are served from the line read without caching it, and an update to such a line is written to DRAM with its line at once. If that write fails too, the update is lost, and code 4 is recorded with the DRAM address of the line.
+The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line. FLUSH reads such a line again and writes the poisoned update beside the entries that DRAM holds, once the line can be read. Dirty table lines, those that FLUSH could not write included, stay in the table cache through INVALIDATE and FORMAT, and FORMAT then replaces those of its range with zero entries. When the four lines of a table-cache set all hold updates that DRAM refuses, another line of that set is held in one spare table line on chip. Once the spare line holds refused updates too, requests to the other lines of such sets are served from the line read without caching it, and an update to such a line is written to DRAM with its line at once. If that write fails too, the update is lost, and code 4 is recorded with the DRAM address of the line.
 
 Storage formats
 ---------------

@@ -23,7 +23,8 @@ write-back with a dirty bit per entry.
        response queues, status
    * - ``jg_stt_lookup``
      - stage 0 pick, stages 1 to 3, the tag array with its write forwarding,
-       victim choice, the stage 3 decisions and the entry-array port
+       victim choice, the stage 3 decisions, the spare line, the bypass
+       buffer, the refill register and the entry-array port
    * - ``jg_stt_out``
      - stages 4 to 6, queue credits, the write line queue and the B response
        queue
@@ -51,7 +52,10 @@ The park entry, the stage 4 output type and the queue entries are in
    * - write lines
      - the line and cleaned entries of each of up to 16 line writes waiting for
        their B response, in flops
-   * - bypass line
+   * - spare line
+     - one line of four entries with the tag fields of a way, the line number
+       and the MSHR that installed it, in flops
+   * - bypass buffer
      - the four entries updated during a bypass and their valid bits, in flops
 
 .. list-table:: Tag row fields of one way
@@ -144,29 +148,37 @@ replayed in order, and the MSHR is freed when its last replay passes stage 3.
 Requests to the line that arrive before then are parked too, so every operation
 on one line takes effect in arrival order and a read sees every earlier write.
 
-Bypass
-------
+Spare line and bypass
+---------------------
 
 A set can hold four lines that DRAM keeps refusing to write, or lines whose
 updates wait beside unknown entries. An install into such a set finds no free or
 clean way, no way that may be written back, and no way that a replay or a B
-response will release. The fill is then served without a way (a bypass). It
-stays at the head of the fill queue, installs wait, and the parked requests of
-its MSHR are replayed against it in order:
+response will release. It then takes the spare line, a fifth line in flops that
+any set can use. The spare line has the fields of a way and is treated as one
+by reads, updates, installs, line writes, B responses, UnitFlush, UnitDrop and
+UnitZero. Reads of it return the entry from flops through stages 4 to 6. The
+install takes the spare line if it is free or clean and the MSHR that last
+installed it has finished its replays. If the spare line holds dirty entries
+with fewer than two failed writes, the install writes it back and is retried
+later. While it is pinned or being written, the install is retried later.
+
+When the spare line itself is refused, the fill is served without a line (a
+bypass). It stays at the head of the fill queue, installs wait, and the parked
+requests of its MSHR are replayed against it in order:
 
 * A read returns the entry from the fill, or from an earlier update of the same
   pass.
-* An update is placed in a line buffer of four entries, and the whole line, the
-  fill merged with every update of the pass, is written to DRAM at once as a line
-  write with the updated entries as its mask. Only one such write is in stages 1
-  to 3 at a time.
+* An update is placed in a bypass buffer of four entries, and the whole line,
+  the fill merged with every update of the pass, is written to DRAM at once as
+  a line write with the updated entries as its mask. Only one such write is in
+  stages 1 to 3 at a time.
 
 Requests that arrive during the pass park on the MSHR and are replayed in the
 same pass. After the last replay and its line write have left stage 6 the fill
 is popped. The DRAM request queue keeps the line write ahead of any later read
-of the line. A bypass write has no way to fall back on, so its B error is
-reported at once (see DRAM errors). A fill that failed is never bypassed. It is
-read again under the same MSHR until it succeeds or a way can be taken.
+of the line. A failed fill is never bypassed. It is read again under the same
+MSHR until it succeeds or a way or the spare line can be taken.
 
 Line writes
 -----------
@@ -225,7 +237,8 @@ error.
        the older entries that DRAM keeps.
    * - failed read of a line that a bypass would serve
      - The line is read again under the same MSHR, without a limit, and its
-       parked requests wait.
+       parked requests wait. A second failed read of a line that takes the
+       spare line installs it with every entry unknown, as for a way.
 
 A poisoned entry keeps the body of the update that DRAM refused. The tag unit
 takes the sectors of an entry from its body, so a later write-back or ZERO of
@@ -277,12 +290,13 @@ those held by UnitDrop continue during every step.
 Limits
 ------
 
-* A set whose four lines all hold updates that DRAM keeps refusing takes no new
-  line. Its other lines are served by bypass, and an update to one of them is
-  lost if its own line write fails as well. It is then reported with
-  ErrDramWrite.
+* There is one spare line. Once it holds updates that DRAM keeps refusing, the
+  lines of every set whose four ways are refused as well are served by bypass,
+  and an update to one of them is lost if its own line write fails too. It is
+  then reported with ErrDramWrite.
 * When a bypass would serve a line whose reads keep failing, the requests to
-  that line wait until a read succeeds or a way of the set is freed.
+  that line wait until a read succeeds or a way of the set or the spare line is
+  freed.
 * UnitDrop keeps the lines that UnitFlush could not write. In FORMAT, which
   has no UnitFlush before the drop, every dirty line survives the drop, and only
   those in the range are then cleared by UnitZero.
@@ -304,11 +318,11 @@ and tap cells, and slacks are taken on the extracted parasitics.
    * - figure
      - value
    * - worst setup slack
-     - +178.0 ps
+     - +5.1 ps
    * - cells, macros included
-     - 52,397
+     - 55,501
    * - registers
-     - 14,849
+     - 15,407
 
 .. list-table:: Layout (``make pnr-jg_stt_layout``)
    :header-rows: 1
@@ -407,8 +421,18 @@ chosen lines that fail reads or writes a given number of times.
    * - stt_stuck_set
      - four lines of one set refuse every write. Reads of four other lines of
        the set, two updates of one of them and reads of the refused lines all
-       complete within 4,000 cycles, the refused lines are written at most
-       twice, the updated line is written through, and no error event is seen
+       complete within 4,000 cycles through the spare line, the refused lines
+       are written at most twice, and no error event is seen. Then the spare
+       line is refused too, and reads and an update of other lines of the set
+       complete within 4,000 cycles by bypass, the update is written with its
+       line, and after UnitFlush DRAM holds every update, the given-up ones
+       poisoned
+   * - stt_error_stress
+     - 3,000 random reads and writes over two sets, with UnitFlush now and then,
+       while four lines of one set refuse every write and random lines fail one
+       or two reads. Every answer is the model's entry, its poisoned form or an
+       error, and after recovery DRAM holds the model's entry or its poisoned
+       form
    * - stt_flush_refill
      - a write parked on a line whose fill fails twice is written by UnitFlush
        beside the entries that DRAM holds, once the line can be read. While it
@@ -453,12 +477,16 @@ chosen lines that fail reads or writes a given number of times.
    * - ``cp_drop_keeps_line``
      - ``jg_stt_lookup``
      - UnitDrop keeping a line that DRAM has not taken
+   * - ``cp_install_spare``, ``cp_spare_written_in_place``,
+       ``cp_spare_write_error_kept``
+     - ``jg_stt_lookup``
+     - fill of a set with no way to take, installed in the spare line
    * - ``cp_install_bypass``, ``cp_bypass_read``, ``cp_bypass_write``
      - ``jg_stt_lookup``
-     - fill of a set with no way to take, served by bypass
+     - fill of a set with no way and a refused spare line, served by bypass
    * - ``cp_install_stuck_fill_retry``
      - ``jg_stt_lookup``
-     - failed fill of a set with no way to take, read again
+     - failed fill of a set with no way and a refused spare line, read again
    * - ``cp_flush_refill``, ``cp_refill_read``
      - ``jg_stt_lookup``
      - UnitFlush reading a line with updates beside unknown entries
