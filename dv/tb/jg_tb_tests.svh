@@ -2166,6 +2166,86 @@
     pass($sformatf("bound %0d cycles, SLVERR after %0d", bound, worst));
   endtask
 
+  // two updates of lines outside a refused set while DRAM refuses every write to the table
+  // region, so that the second finds the spare line refused as well
+  task automatic test_stt_wr_err_spare();
+    bit [26:0] g;
+    bit [26:0] grans[$];
+    bit [26:0] member;
+    int unsigned errors;
+    g = 27'd24;
+    table_setup(g);
+    for (int k = 0; k < 4; k++) grans.push_back(table_conflict(g, k));
+    store_in_dram(grans, KindText);
+    refuse_set(g);
+
+    errors = u_dram.wr_errs_table;
+    u_dram.wr_err_table = RespSlverr;
+    for (int k = 5; k <= 6; k++) begin
+      member = table_conflict(g, k);
+      grans.push_back(member);
+      table_update_at_risk(member);
+      wr_granule(member, gen_granule(KindTrivial), 8'(k));
+      drain(100000, "writes of a granule of the set");
+      run_cmd(OpFlush, 400000, 1);
+      run_cmd(OpFlush, 400000, 1);
+    end
+    run_cmd(OpInvalidate, 400000, 1);
+    for (int k = 5; k <= 6; k++) rd_granule(table_conflict(g, k), 8'h50);
+    drain(100000, "reads after INVALIDATE");
+
+    u_dram.wr_err_table = 0;
+    u_dram.wr_err.delete();
+    evict_buffer();
+    for (int k = 5; k <= 6; k++) rd_granule(table_conflict(g, k), 8'h51);
+    drain(100000, "reads after DRAM recovered");
+    table_final_check(grans, "after refused updates beside a refused spare line");
+    pass($sformatf("%0d table line writes failed with the region refused", u_dram.wr_errs_table - errors));
+  endtask
+
+  // a read of a line of a refused set whose reads fail, once the spare line is refused as well
+  task automatic test_stt_rd_err_spare();
+    bit [26:0] g;
+    bit [26:0] grans[$];
+    bit [26:0] member;
+    int bound;
+    longint worst;
+    g = 27'd24;
+    bound = table_miss_bound();
+    table_setup(g);
+    for (int k = 0; k < 4; k++) grans.push_back(table_conflict(g, k));
+    store_in_dram(grans, KindText);
+    refuse_set(g);
+
+    // the update of a fifth line of the set fills the spare line, and two FLUSH steps fail on it
+    member = table_conflict(g, 5);
+    grans.push_back(member);
+    table_update_at_risk(member);
+    u_dram.wr_err[table_sector(member)] = RespSlverr;
+    wr_granule(member, gen_granule(KindTrivial), 8'h55);
+    drain(100000, "writes of a granule of the set");
+    run_cmd(OpFlush, 400000, 1);
+    run_cmd(OpFlush, 400000, 1);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+
+    // the table line of a sixth line cannot be read, so the read fails after two attempts
+    member = table_conflict(g, 6);
+    u_dram.rd_err[table_sector(member)] = RespSlverr;
+    poisoned[member] = 1;
+    worst = 0;
+    rd_line(member, 3, 8'h60);
+    timed_drain(bound, $sformatf("read of granule %h, whose table line fails", member), worst);
+    poisoned.delete(member);
+    check_table_err(4'd5, member, "table line read error beside a refused spare line");
+
+    u_dram.rd_err.delete();
+    u_dram.wr_err.delete();
+    rd_line(member, 3, 8'h61);
+    drain(100000, "read after DRAM recovered");
+    table_final_check(grans, "after a read error beside a refused spare line");
+    pass($sformatf("bound %0d cycles, SLVERR after %0d", bound, worst));
+  endtask
+
   task automatic run_test(string name);
     string bare;
     bare = name.substr(0, 4) == "test_" ? name.substr(5, name.len() - 1) : name;
@@ -2219,6 +2299,8 @@
       "stt_wr_err_full_set": test_stt_wr_err_full_set();
       "stt_wr_err_bypass": test_stt_wr_err_bypass();
       "stt_rd_err_bypass": test_stt_rd_err_bypass();
+      "stt_wr_err_spare": test_stt_wr_err_spare();
+      "stt_rd_err_spare": test_stt_rd_err_spare();
       default: fail({"unknown test ", name});
     endcase
     if (!passed) fail("test returned without a verdict");
