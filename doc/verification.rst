@@ -283,6 +283,14 @@ A request whose table line misses must be answered within twice the sum of the c
      - in a refused set, every read of the table line of a formatted granule of the set fails. One read of the granule must get SLVERR within the bound above, and ``ERR_STATUS`` must hold code 5 with the line address. Once the error is removed the granule reads zero. Final checks as above
      - read of a line outside a refused set whose reads fail
      - table-cache error paths, progress bound
+   * - ``stt_wr_err_spare``
+     - as ``stt_wr_err_bypass``, but two granules of two more lines of the set are written and each written back by two FLUSH steps, so that the second update meets a spare line that DRAM refuses as well. Every read of both granules returns the TRIVIAL contents or SLVERR
+     - update of a line outside a refused set and a refused spare line
+     - table-cache error paths
+   * - ``stt_rd_err_spare``
+     - as ``stt_rd_err_bypass``, but the update of a fifth line of the set, refused by DRAM through two FLUSH steps, first fills the spare line
+     - read of a line outside a refused set and a refused spare line whose reads fail
+     - table-cache error paths, progress bound
 
 Results
 -------
@@ -606,6 +614,12 @@ The table lists the port cover properties first, then the unit cover properties 
    * - ``cp_install_stuck_fill_retry``
      - read of a line outside a refused set whose reads fail
      - ``jg_stt_lookup``
+   * - none
+     - update of a line outside a refused set and a refused spare line
+     - checked by test ``stt_wr_err_spare`` only
+   * - none
+     - read of a line outside a refused set and a refused spare line whose reads fail
+     - checked by test ``stt_rd_err_spare`` only
    * - ``cp_raw_decision``
      - RAW above 768 bytes
      - ``jg_cmp_sel``
@@ -763,14 +777,14 @@ Failing tests, each listed as a known issue in the README, from ``make test``:
      - Not in the list. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25 beats per cycle, so the target applies to the full configuration only.
    * - ``uc5_idle_power``
      - After 1,200 random requests over 64 granules (half of them writes, seed 1) both encoder clock enables and the replacement engine's are still high 64 cycles after the last B, and the encoders' hash RAMs are enabled, until about 290 cycles after the last B. The write-backs of granules beyond ``DIRTY_MAX`` run on after the B that made them dirty, which the interface specification (Power) does not allow. Every other idle stretch of the test passes: after FORMAT, FLUSH, INVALIDATE, ZERO, a decode and reads of ZERO and TRIVIAL granules.
-   * - ``stt_wr_err_bypass``
-     - In both configurations the first read after INVALIDATE returns the older ZERO entry with OKAY. The line write of the bypassed update fails, and the table cache then drops the update and records code 4, which the table-cache specification lists under Limits.
-   * - ``stt_rd_err_bypass``
-     - In both configurations the read is not answered within 428 cycles. A fill that a bypass would serve is read again without limit while DRAM fails it, which the table-cache specification lists under Limits.
+   * - ``stt_wr_err_spare``
+     - In both configurations the first read of the second granule after INVALIDATE returns the older ZERO entry with OKAY. Its update was served by bypass, and when the line write failed the table cache dropped it and recorded code 4, which the table-cache specification lists under Limits.
+   * - ``stt_rd_err_spare``
+     - In both configurations the read is not answered within 428 cycles. With the spare line refused, a fill that a bypass would serve is read again without limit while DRAM fails it, which the table-cache specification lists under Limits.
    * - ``cmp_rate`` (both encoder suites)
      - The worst granule takes 145 cycles per engine with jobs waiting, and 44 of 906 granules (34 of 919 with one engine) take more than 128.
 
-``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations with seeds 1 and 2 (``make sim``). In ``stt_wr_err_full_set`` with seed 1 the worst request takes 86 cycles in the refused set and 112 in the set that DRAM takes (87 and 113 in the small configuration).
+``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations with seeds 1 and 2 (``make sim``), and ``stt_wr_err_bypass`` and ``stt_rd_err_bypass`` with seed 1. In ``stt_rd_err_bypass`` the read gets SLVERR after 115 cycles. In ``stt_wr_err_full_set`` with seed 1 the worst request takes 86 cycles in the refused set and 112 in the set that DRAM takes (87 and 113 in the small configuration).
 
 Specification questions:
 

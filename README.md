@@ -85,8 +85,8 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Encoder rate: granules with long literal tails take up to 145 cycles per engine with jobs waiting, 44 of 906 over 128 (`cmp_rate` fails) | The packer emits a closing literal run only after the last chunk. An insert hold that covers every tail meets 128 cycles but pushes the dirty-limit read latency (dr05) past 110 cycles. Second attempt at this target. |
 | Encoder layout, and the decoder laid out with one engine | The encoder unit synthesizes to 470,593 cells and has no reduced build, so it is not laid out. The four-engine decoder is about 1.08 million cells, so the decoder is laid out with one engine through `jg_dcmp_layout` (275,357 cells after synthesis), which passes. |
 | Idle power after forced write-backs (`uc5_idle_power` fails) | A write that pushes a granule past DIRTY_MAX starts a write-back and is answered once the write-back has started, so the encoders, the replacement engine and the encoder hash RAMs run on for up to about 290 cycles after the last response. Every other idle stretch of the test passes. |
-| Table cache: an update of a line that a set of four refused lines cannot take, whose own line write fails as well (`stt_wr_err_bypass` fails in both builds) | The update is dropped with code 4, so later reads of the granule return the older entry with OKAY. This happens only under persistent DRAM write errors on the table region. |
-| Table cache: a read of a line that a set of four refused lines cannot take, whose own line reads fail (`stt_rd_err_bypass` fails in both builds) | The line is read again without limit, so the read is not answered within the bound of 428 cycles while DRAM fails it. This happens only under persistent DRAM errors on the table region. |
+| Table cache: an update of a line that a set of four refused lines cannot take, once the spare line is refused too and its own line write fails as well (`stt_wr_err_spare` fails in both builds) | The update is dropped with code 4, so later reads of the granule return the older entry with OKAY. This happens only under persistent DRAM write errors on the table region. |
+| Table cache: a read of a line that a set of four refused lines cannot take, once the spare line is refused too and the line's own reads fail (`stt_rd_err_spare` fails in both builds) | The line is read again without limit, so the read is not answered within the bound of 428 cycles while DRAM fails it. This happens only under persistent DRAM errors on the table region. |
 | Formal proofs are bounded | The sub-block pool is proved for all depths at 4 sub-blocks. The sector manager with its list engine is checked to 19 cycles, which covers a spill but not a refill (a cover trace reaches the refill at 24), with no list errors and no claim-completion property. The tracker is checked to 10 cycles for order and to 37 cycles for its 32-cycle progress bounds, which covers only requests accepted in the first two accepting cycles (doc/formal.rst). |
 | Decoder single-job latency 74 to 75 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (102). |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
