@@ -308,7 +308,9 @@ Timing and layout
 
 The full build is synthesized alone at the slow corner. The layout runs
 ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout`` (64 sets), through
-the same flow and constraints as the other units. Cells after layout exclude fill
+the same flow and constraints as the other units. The layout figures below were
+taken before the spare line, the bypass and the refill were added, and have not
+been measured again since. Cells after layout exclude fill
 and tap cells, and slacks are taken on the extracted parasitics.
 
 .. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
