@@ -1130,9 +1130,13 @@ module jg_stt_lookup
   cover property (@(posedge clk_i) disable iff (!rst_ni) s3_bypass && (s3_op_q.kind == OpRead));
   cp_bypass_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bypass_write);
+  // the index is taken outside the property, which the coverage build cannot compile otherwise
+  logic fill_retried;
+  assign fill_retried = retried_q[s3_op_q.mshr];
+
   cp_install_stuck_fill_retry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && (s3_op_q.kind == OpInstall) && fill_retry_o && retried_q[s3_op_q.mshr]);
+    s3_valid_q && (s3_op_q.kind == OpInstall) && fill_retry_o && fill_retried);
   cp_flush_refill :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refill_post);
   cp_refill_read :
