@@ -308,10 +308,8 @@ Timing and layout
 
 The full build is synthesized alone at the slow corner. The layout runs
 ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout`` (64 sets), through
-the same flow and constraints as the other units. The layout figures below were
-taken before the spare line, the bypass and the refill were added, and have not
-been measured again since. Cells after layout exclude fill
-and tap cells, and slacks are taken on the extracted parasitics.
+the same flow and constraints as the other units. Cells after layout exclude fill and tap cells, and slacks are taken on
+the extracted parasitics.
 
 .. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
    :header-rows: 1
@@ -333,25 +331,25 @@ and tap cells, and slacks are taken on the extracted parasitics.
    * - figure
      - value
    * - cells after synthesis
-     - 43,516
+     - 53,611
    * - cells after layout
-     - 59,872
+     - 69,847
    * - timing repair buffers
-     - 14,212
+     - 14,056
    * - macros
      - 18
    * - design area
-     - 14,314 um²
+     - 15,871 um²
    * - utilization
      - 45 %
    * - setup slack, WC
-     - 839.0 ps
+     - 869.1 ps
    * - hold slack, WC
-     - 64.6 ps
+     - 54.9 ps
    * - setup slack, BC
-     - 1,350.4 ps
+     - 1,320.7 ps
    * - hold slack, BC
-     - 15.5 ps
+     - 17.3 ps
    * - nets without wires
      - 0
    * - router DRC violations
