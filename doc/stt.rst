@@ -308,8 +308,8 @@ Timing and layout
 
 The full build is synthesized alone at the slow corner. The layout runs
 ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout`` (64 sets), through
-the same flow and constraints as the other units. Cells after layout exclude fill and tap cells, and slacks are taken on
-the extracted parasitics.
+the same flow and constraints as the other units. Cells after layout exclude
+fill and tap cells, and slacks are taken on the extracted parasitics.
 
 .. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
    :header-rows: 1
