@@ -624,168 +624,6 @@ module tb;
     bad_reads.delete();
     report("stt_fill_give_up", start_errors);
 
-    // victims whose first write fails stay in their way and are written again
-    start_errors = errors;
-    err_events   = 0;
-    maintenance(UnitDrop, '0);
-    for (int k = 0; k < 4; k++) begin
-      g = jg_granule_t'(13 + 32 * k);
-      send(SttWrite, g, random_entry(), 1'b0);
-      bad_writes[granule_line_addr(g)] = 1;
-    end
-    line_writes.delete();
-    for (int k = 4; k < 7; k++) begin
-      send(SttRead, jg_granule_t'(13 + 32 * k), '0, 1'b0);
-    end
-    wait_reads();
-    maintenance(UnitFlush, '0);
-    for (int k = 0; k < 4; k++) begin
-      g = jg_granule_t'(13 + 32 * k);
-      if (line_writes[granule_line_addr(g)] != 2) begin
-        $error("FAIL stt_victim_retry line of granule %0d written %0d times", g,
-               line_writes[granule_line_addr(g)]);
-        errors++;
-      end
-    end
-    check_lines("stt_victim_retry");
-    if (err_events != 0) begin
-      $error("FAIL stt_victim_retry %0d error events", err_events);
-      errors++;
-    end
-    bad_writes.delete();
-    report("stt_victim_retry", start_errors);
-
-    // a line is not evicted while its failing write waits for the B response
-    start_errors = errors;
-    err_events = 0;
-    install_blocked = 0;
-    maintenance(UnitDrop, '0);
-    g = jg_granule_t'(17);
-    send(SttWrite, g, random_entry(), 1'b0);
-    bad_writes[granule_line_addr(g)] = 1;
-    line_writes.delete();
-    b_extra = 300;
-    fork
-      maintenance(UnitFlush, '0);
-      begin
-        while (!line_writes.exists(granule_line_addr(g))) @(posedge clk);
-        for (int k = 1; k < 6; k++) begin
-          send(SttRead, jg_granule_t'(17 + 32 * k), '0, 1'b0);
-        end
-      end
-    join
-    wait_reads();
-    b_extra = 0;
-    if (install_blocked == 0) begin
-      $error("FAIL stt_write_pending_evict no install met the line in flight");
-      errors++;
-    end
-    if (line_writes[granule_line_addr(g)] != 2) begin
-      $error("FAIL stt_write_pending_evict line written %0d times", line_writes[granule_line_addr(g
-             )]);
-      errors++;
-    end
-    check_lines("stt_write_pending_evict");
-    maintenance(UnitDrop, '0);
-    send(SttRead, g, '0, 1'b0);
-    wait_reads();
-    if (err_events != 0) begin
-      $error("FAIL stt_write_pending_evict %0d error events", err_events);
-      errors++;
-    end
-    bad_writes.delete();
-    report("stt_write_pending_evict", start_errors);
-
-    // three failed writes in a row poison the entries they carried, which then reach DRAM
-    start_errors = errors;
-    err_events   = 0;
-    maintenance(UnitDrop, '0);
-    g = jg_granule_t'(9);
-    lost_entry = random_entry();
-    send(SttWrite, g, lost_entry, 1'b0);
-    bad_writes[granule_line_addr(g)] = 1000;
-    line_writes.delete();
-    maintenance(UnitFlush, '0);
-    if (err_events != 0) begin
-      $error("FAIL stt_write_poison %0d error events after two failed writes", err_events);
-      errors++;
-    end
-    maintenance(UnitFlush, '0);
-    ref_table[g] = poisoned(lost_entry);
-    if ((err_events != 1) || (last_err.code != ErrDramWrite) ||
-        (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
-            g
-        )))) begin
-      $error("FAIL stt_write_poison %0d error events, code %0d addr %h", err_events, last_err.code,
-             last_err.addr);
-      errors++;
-    end
-    if (line_writes[granule_line_addr(g)] != 4) begin
-      $error("FAIL stt_write_poison line written %0d times", line_writes[granule_line_addr(g)]);
-      errors++;
-    end
-    send(SttRead, g, '0, 1'b0);
-    send(SttRead, g + 1, '0, 1'b0);
-    wait_reads();
-    bad_writes.delete();
-    maintenance(UnitFlush, '0);
-    check_lines("stt_write_poison");
-    maintenance(UnitDrop, '0);
-    send(SttRead, g, '0, 1'b0);
-    send(SttRead, g - 1, '0, 1'b0);
-    wait_reads();
-    report("stt_write_poison", start_errors);
-
-    // a line write that fails leaves the line dirty, and UnitFlush writes it again
-    start_errors = errors;
-    for (int e = 56; e < 64; e++) begin
-      send(SttWrite, jg_granule_t'(e), random_entry(), 1'b0);
-    end
-    bad_writes[granule_line_addr(jg_granule_t'(56))] = 1;
-    line_writes.delete();
-    maintenance(UnitFlush, '0);
-    for (int l = 14; l < 16; l++) begin
-      for (int e = 0; e < 4; e++) begin
-        if (dram_line(
-                granule_line_addr(jg_granule_t'(4 * l))
-            ) [128*e+:128] != ref_table[4*l+e]) begin
-          $error("FAIL stt_write_retry granule %0d not in DRAM after UnitFlush", 4 * l + e);
-          errors++;
-        end
-      end
-    end
-    if (line_writes[granule_line_addr(jg_granule_t'(56))] != 2) begin
-      $error("FAIL stt_write_retry %0d writes of the failing line", line_writes[granule_line_addr(
-             jg_granule_t'(56))]);
-      errors++;
-    end
-    bad_writes.delete();
-    report("stt_write_retry", start_errors);
-
-    // a line that fails every write ends UnitFlush after two attempts and stays dirty
-    start_errors = errors;
-    g = jg_granule_t'(66);
-    send(SttWrite, g, random_entry(), 1'b0);
-    bad_writes[granule_line_addr(g)] = 1000;
-    line_writes.delete();
-    maintenance(UnitFlush, '0);
-    if (line_writes[granule_line_addr(g)] != 2) begin
-      $error("FAIL stt_write_give_up %0d writes of the failing line",
-             line_writes[granule_line_addr(g)]);
-      errors++;
-    end
-    bad_writes.delete();
-    maintenance(UnitFlush, '0);
-    if (dram_line(granule_line_addr(g)) [128*(g%4)+:128] != ref_table[g]) begin
-      $error("FAIL stt_write_give_up granule %0d not in DRAM after the next UnitFlush", g);
-      errors++;
-    end
-    if (busy) begin
-      $error("FAIL stt_write_give_up busy after UnitFlush");
-      errors++;
-    end
-    report("stt_write_give_up", start_errors);
-
     // UnitDrop keeps the lines whose updates DRAM refused, poisoned or not
     start_errors = errors;
     err_events   = 0;
@@ -1018,6 +856,168 @@ module tb;
       errors++;
     end
     report("stt_error_stress", start_errors);
+
+    // victims whose first write fails stay in their way and are written again
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    for (int k = 0; k < 4; k++) begin
+      g = jg_granule_t'(13 + 32 * k);
+      send(SttWrite, g, random_entry(), 1'b0);
+      bad_writes[granule_line_addr(g)] = 1;
+    end
+    line_writes.delete();
+    for (int k = 4; k < 7; k++) begin
+      send(SttRead, jg_granule_t'(13 + 32 * k), '0, 1'b0);
+    end
+    wait_reads();
+    maintenance(UnitFlush, '0);
+    for (int k = 0; k < 4; k++) begin
+      g = jg_granule_t'(13 + 32 * k);
+      if (line_writes[granule_line_addr(g)] != 2) begin
+        $error("FAIL stt_victim_retry line of granule %0d written %0d times", g,
+               line_writes[granule_line_addr(g)]);
+        errors++;
+      end
+    end
+    check_lines("stt_victim_retry");
+    if (err_events != 0) begin
+      $error("FAIL stt_victim_retry %0d error events", err_events);
+      errors++;
+    end
+    bad_writes.delete();
+    report("stt_victim_retry", start_errors);
+
+    // a line is not evicted while its failing write waits for the B response
+    start_errors = errors;
+    err_events = 0;
+    install_blocked = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(17);
+    send(SttWrite, g, random_entry(), 1'b0);
+    bad_writes[granule_line_addr(g)] = 1;
+    line_writes.delete();
+    b_extra = 300;
+    fork
+      maintenance(UnitFlush, '0);
+      begin
+        while (!line_writes.exists(granule_line_addr(g))) @(posedge clk);
+        for (int k = 1; k < 6; k++) begin
+          send(SttRead, jg_granule_t'(17 + 32 * k), '0, 1'b0);
+        end
+      end
+    join
+    wait_reads();
+    b_extra = 0;
+    if (install_blocked == 0) begin
+      $error("FAIL stt_write_pending_evict no install met the line in flight");
+      errors++;
+    end
+    if (line_writes[granule_line_addr(g)] != 2) begin
+      $error("FAIL stt_write_pending_evict line written %0d times", line_writes[granule_line_addr(g
+             )]);
+      errors++;
+    end
+    check_lines("stt_write_pending_evict");
+    maintenance(UnitDrop, '0);
+    send(SttRead, g, '0, 1'b0);
+    wait_reads();
+    if (err_events != 0) begin
+      $error("FAIL stt_write_pending_evict %0d error events", err_events);
+      errors++;
+    end
+    bad_writes.delete();
+    report("stt_write_pending_evict", start_errors);
+
+    // three failed writes in a row poison the entries they carried, which then reach DRAM
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(9);
+    lost_entry = random_entry();
+    send(SttWrite, g, lost_entry, 1'b0);
+    bad_writes[granule_line_addr(g)] = 1000;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (err_events != 0) begin
+      $error("FAIL stt_write_poison %0d error events after two failed writes", err_events);
+      errors++;
+    end
+    maintenance(UnitFlush, '0);
+    ref_table[g] = poisoned(lost_entry);
+    if ((err_events != 1) || (last_err.code != ErrDramWrite) ||
+        (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
+            g
+        )))) begin
+      $error("FAIL stt_write_poison %0d error events, code %0d addr %h", err_events, last_err.code,
+             last_err.addr);
+      errors++;
+    end
+    if (line_writes[granule_line_addr(g)] != 4) begin
+      $error("FAIL stt_write_poison line written %0d times", line_writes[granule_line_addr(g)]);
+      errors++;
+    end
+    send(SttRead, g, '0, 1'b0);
+    send(SttRead, g + 1, '0, 1'b0);
+    wait_reads();
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_write_poison");
+    maintenance(UnitDrop, '0);
+    send(SttRead, g, '0, 1'b0);
+    send(SttRead, g - 1, '0, 1'b0);
+    wait_reads();
+    report("stt_write_poison", start_errors);
+
+    // a line write that fails leaves the line dirty, and UnitFlush writes it again
+    start_errors = errors;
+    for (int e = 56; e < 64; e++) begin
+      send(SttWrite, jg_granule_t'(e), random_entry(), 1'b0);
+    end
+    bad_writes[granule_line_addr(jg_granule_t'(56))] = 1;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    for (int l = 14; l < 16; l++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (dram_line(
+                granule_line_addr(jg_granule_t'(4 * l))
+            ) [128*e+:128] != ref_table[4*l+e]) begin
+          $error("FAIL stt_write_retry granule %0d not in DRAM after UnitFlush", 4 * l + e);
+          errors++;
+        end
+      end
+    end
+    if (line_writes[granule_line_addr(jg_granule_t'(56))] != 2) begin
+      $error("FAIL stt_write_retry %0d writes of the failing line", line_writes[granule_line_addr(
+             jg_granule_t'(56))]);
+      errors++;
+    end
+    bad_writes.delete();
+    report("stt_write_retry", start_errors);
+
+    // a line that fails every write ends UnitFlush after two attempts and stays dirty
+    start_errors = errors;
+    g = jg_granule_t'(66);
+    send(SttWrite, g, random_entry(), 1'b0);
+    bad_writes[granule_line_addr(g)] = 1000;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (line_writes[granule_line_addr(g)] != 2) begin
+      $error("FAIL stt_write_give_up %0d writes of the failing line",
+             line_writes[granule_line_addr(g)]);
+      errors++;
+    end
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (dram_line(granule_line_addr(g)) [128*(g%4)+:128] != ref_table[g]) begin
+      $error("FAIL stt_write_give_up granule %0d not in DRAM after the next UnitFlush", g);
+      errors++;
+    end
+    if (busy) begin
+      $error("FAIL stt_write_give_up busy after UnitFlush");
+      errors++;
+    end
+    report("stt_write_give_up", start_errors);
 
     // a reset in the middle of traffic leaves the unit idle and working
     start_errors = errors;
