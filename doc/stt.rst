@@ -395,26 +395,6 @@ chosen lines that fail reads or writes a given number of times.
        the other entry is read again from DRAM, and after UnitFlush DRAM holds
        the poisoned update beside the untouched entries. A new write clears
        the poison
-   * - stt_victim_retry
-     - four dirty lines of one set, each of whose first write fails, are pushed
-       out by three misses. Every line is written exactly twice, DRAM equals
-       the model after UnitFlush, and no error event is seen
-   * - stt_write_pending_evict
-     - a line write fails and its B response is delayed by 300 cycles while
-       five misses to its set are installed. The line is written exactly twice
-       and DRAM equals the model
-   * - stt_write_poison
-     - a line whose every write fails gets no event from the two writes of the
-       first UnitFlush and one ErrDramWrite event with the line address from
-       the third write. The entry reads back poisoned, its neighbour does not,
-       and once DRAM takes writes again UnitFlush leaves the poisoned entry in
-       DRAM, where it is read after UnitDrop
-   * - stt_write_retry
-     - a line write fails once during UnitFlush, and the step writes the line
-       exactly twice and leaves it in DRAM
-   * - stt_write_give_up
-     - a line whose every write fails is written exactly twice by UnitFlush,
-       which then ends, and the next UnitFlush writes it
    * - stt_drop_keeps_dirty
      - a poisoned line and a line whose two writes failed survive UnitDrop,
        read back their updates, and reach DRAM once it takes writes again
@@ -437,6 +417,26 @@ chosen lines that fail reads or writes a given number of times.
      - a write parked on a line whose fill fails twice is written by UnitFlush
        beside the entries that DRAM holds, once the line can be read. While it
        cannot, UnitFlush ends without writing the line
+   * - stt_victim_retry
+     - four dirty lines of one set, each of whose first write fails, are pushed
+       out by three misses. Every line is written exactly twice, DRAM equals
+       the model after UnitFlush, and no error event is seen
+   * - stt_write_pending_evict
+     - a line write fails and its B response is delayed by 300 cycles while
+       five misses to its set are installed. The line is written exactly twice
+       and DRAM equals the model
+   * - stt_write_poison
+     - a line whose every write fails gets no event from the two writes of the
+       first UnitFlush and one ErrDramWrite event with the line address from
+       the third write. The entry reads back poisoned, its neighbour does not,
+       and once DRAM takes writes again UnitFlush leaves the poisoned entry in
+       DRAM, where it is read after UnitDrop
+   * - stt_write_retry
+     - a line write fails once during UnitFlush, and the step writes the line
+       exactly twice and leaves it in DRAM
+   * - stt_write_give_up
+     - a line whose every write fails is written exactly twice by UnitFlush,
+       which then ends, and the next UnitFlush writes it
    * - stt_reset_traffic
      - reset in the middle of traffic, then a read
 
