@@ -407,16 +407,16 @@ chosen lines that fail reads or writes a given number of times.
        complete within 4,000 cycles by bypass, the update is written with its
        line, and after UnitFlush DRAM holds every update, the given-up ones
        poisoned
+   * - stt_flush_refill
+     - a write parked on a line whose fill fails twice is written by UnitFlush
+       beside the entries that DRAM holds, once the line can be read. While it
+       cannot, UnitFlush ends without writing the line
    * - stt_error_stress
      - 3,000 random reads and writes over two sets, with UnitFlush now and then,
        while four lines of one set refuse every write and random lines fail one
        or two reads. Every answer is the model's entry, its poisoned form or an
        error, and after recovery DRAM holds the model's entry or its poisoned
        form
-   * - stt_flush_refill
-     - a write parked on a line whose fill fails twice is written by UnitFlush
-       beside the entries that DRAM holds, once the line can be read. While it
-       cannot, UnitFlush ends without writing the line
    * - stt_victim_retry
      - four dirty lines of one set, each of whose first write fails, are pushed
        out by three misses. Every line is written exactly twice, DRAM equals
