@@ -23,7 +23,8 @@ write-back with a dirty bit per entry.
        response queues, status
    * - ``jg_stt_lookup``
      - stage 0 pick, stages 1 to 3, the tag array with its write forwarding,
-       victim choice, the stage 3 decisions and the entry-array port
+       victim choice, the stage 3 decisions, the spare line, the bypass
+       buffer, the refill register and the entry-array port
    * - ``jg_stt_out``
      - stages 4 to 6, queue credits, the write line queue and the B response
        queue
@@ -51,6 +52,11 @@ The park entry, the stage 4 output type and the queue entries are in
    * - write lines
      - the line and cleaned entries of each of up to 16 line writes waiting for
        their B response, in flops
+   * - spare line
+     - one line of four entries with the tag fields of a way, the line number
+       and the MSHR that installed it, in flops
+   * - bypass buffer
+     - the four entries updated during a bypass and their valid bits, in flops
 
 .. list-table:: Tag row fields of one way
    :header-rows: 1
@@ -105,7 +111,8 @@ and a park entry for a request, a response slot for a read, and room in the
 DRAM request queue and write-data queue for anything that may write a line.
 
 Stage 0 takes, in this order: a B response of a line write, a fill ready to
-install, a parked request to replay, a maintenance step, and a new request. An
+install, a parked request to replay, a refill of UnitFlush, a maintenance step,
+and a new request. An
 install is followed by an empty slot. The installed line is written into the
 entry arrays in the cycle after its stage 3, from the head of the fill queue.
 
@@ -132,14 +139,46 @@ in the cache writes only its unknown entries into the way of the line.
 Otherwise the install takes a free way, or else a clean way in round-robin
 order. If every candidate way is dirty and no way of the set has a write in
 flight, the install writes one of them back in place, clears its dirty bits and
-is retried later, so the line stays in the cache until its B response. A way
-whose line still has parked requests or a write in flight is never chosen, so
-every replay hits. When no way can be taken
-or written back, the install is retried later. Once the line is in, the parked
-requests of that MSHR are replayed in order, and the MSHR is freed when its
-last replay passes stage 3. Requests to the line that arrive before then are
-parked too, so every operation on one line takes effect in arrival order and a
-read sees every earlier write.
+is retried later, so the line stays in the cache until its B response. Only a
+way with fewer than two failed writes since its last good one is written back
+for an install. A way whose line still has parked requests or a write in flight
+is never chosen, so every replay hits. While such a way exists, the install is
+retried later. Once the line is in, the parked requests of that MSHR are
+replayed in order, and the MSHR is freed when its last replay passes stage 3.
+Requests to the line that arrive before then are parked too, so every operation
+on one line takes effect in arrival order and a read sees every earlier write.
+
+Spare line and bypass
+---------------------
+
+A set can hold four lines that DRAM keeps refusing to write, or lines whose
+updates wait beside unknown entries. An install into such a set finds no free or
+clean way, no way that may be written back, and no way that a replay or a B
+response will release. It then takes the spare line, a fifth line in flops that
+any set can use. The spare line has the fields of a way and is treated as one
+by reads, updates, installs, line writes, B responses, UnitFlush, UnitDrop and
+UnitZero. Reads of it return the entry from flops through stages 4 to 6. The
+install takes the spare line if it is free or clean and the MSHR that last
+installed it has finished its replays. If the spare line holds dirty entries
+with fewer than two failed writes, the install writes it back and is retried
+later. While it is pinned or being written, the install is retried later.
+
+When the spare line itself is refused, the fill is served without a line (a
+bypass). It stays at the head of the fill queue, installs wait, and the parked
+requests of its MSHR are replayed against it in order:
+
+* A read returns the entry from the fill, or from an earlier update of the same
+  pass.
+* An update is placed in a bypass buffer of four entries, and the whole line,
+  the fill merged with every update of the pass, is written to DRAM at once as
+  a line write with the updated entries as its mask. Only one such write is in
+  stages 1 to 3 at a time.
+
+Requests that arrive during the pass park on the MSHR and are replayed in the
+same pass. After the last replay and its line write have left stage 6 the fill
+is popped. The DRAM request queue keeps the line write ahead of any later read
+of the line. A failed fill is never bypassed. It is read again under the same
+MSHR until it succeeds or a way or the spare line can be taken.
 
 Line writes
 -----------
@@ -151,18 +190,20 @@ an operation on the tag row of its line, which clears ``writing``. On an error
 the entries of that write are marked dirty again, and the next eviction or
 UnitFlush writes the line again. A good write clears ``fails``. Stage 0 starts
 an operation that may write a line only while at most 13 line writes are
-waiting. At most one install and one maintenance operation are in stages 0 to 3
-at once, so with the request register no more than three writes are still to be
-counted, and the queue of 16 cannot overflow. The same bound keeps the
+waiting. At most one install or bypass write and one maintenance
+operation are in stages 0 to 3 at once, so with the request register no more
+than three writes are still to be counted, and the queue of 16 cannot
+overflow. The same bound keeps the
 write-data queue of 4 from overflowing. A line write sets the poison bit of
 every entry whose ``lost`` and ``dirty`` bits are set.
 
 DRAM errors
 -----------
 
-Apart from UnitDrop and reset, a table update is never dropped on a DRAM
-error. Either it stays in the cache until it reaches DRAM, or it is given up and
-read as poisoned. Reads never return an older entry without an error.
+Apart from reset and a failed bypass write, a table update is never dropped on
+a DRAM error. Either it stays in the cache until it reaches DRAM, or it is given
+up and read as poisoned, and reads never return an older entry without an
+error.
 
 .. list-table::
    :header-rows: 1
@@ -190,13 +231,23 @@ read as poisoned. Reads never return an older entry without an error.
        entries are newly poisoned. Reads of those entries return the poison bit.
        Later writes of the line carry the poison bit to DRAM. A new write of an
        entry clears its ``lost`` bit.
+   * - failed write of a line from a bypass
+     - ``err_o`` reports ErrDramWrite with the DRAM address of the line. The
+       updates of that write are lost, and later reads of those granules return
+       the older entries that DRAM keeps.
+   * - failed read of a line that a bypass would serve
+     - The line is read again under the same MSHR, without a limit, and its
+       parked requests wait. A second failed read of a line that takes the
+       spare line installs it with every entry unknown, as for a way.
 
 A poisoned entry keeps the body of the update that DRAM refused. The tag unit
 takes the sectors of an entry from its body, so a later write-back or ZERO of
 the granule reuses or frees the sectors of that update. The sectors named only
 by the older entry in DRAM were returned to the free list when the update was
 made and are not named again. A line with unknown entries and dirty entries is
-neither written nor evicted until a fill has completed it.
+neither written nor evicted until a fill has completed it. UnitFlush reads such
+a line again, so that the poisoned update reaches DRAM beside the entries that
+DRAM holds, and UnitDrop keeps it.
 
 Maintenance
 -----------
@@ -216,10 +267,17 @@ Maintenance
        of an earlier write is visited again until it can be written. If a line
        write failed during the step, every set is visited once more. After that
        second pass the step ends even if a write failed again, and the failed
-       lines stay dirty. Lines with unknown entries are skipped
+       lines stay dirty. A line with dirty and unknown entries is not written.
+       Instead the visit posts a read of it (a refill), one at a time, which
+       completes the unknown entries through a normal MSHR with no parked
+       request, and a second pass is made once the refills and writes of the
+       first have ended. A refill that fails twice is reported with ErrSttRead
+       and leaves the line as it was
    * - UnitDrop
      - holds new requests, waits until no miss is outstanding, and clears every
-       tag row without writing anything
+       tag row without writing anything, except the ways that hold dirty entries
+       or wait for a B response. Those stay, poison and unknown entries
+       included, so no update is lost. The drop after reset clears every row
    * - UnitZero
      - writes a zero line at the line address of the given granule without
        reading it, invalidates a cached copy and waits for the B response
@@ -232,22 +290,26 @@ those held by UnitDrop continue during every step.
 Limits
 ------
 
-* A set whose four lines all hold dirty entries that DRAM keeps refusing, or
-  unknown and dirty entries, takes no new line until one of them is written or
-  completed. Installs into that set wait, and so do the requests parked on
-  them.
-* UnitDrop clears every row, so lines that UnitFlush could not write are
-  discarded with their poison.
+* There is one spare line. Once it holds updates that DRAM keeps refusing, the
+  lines of every set whose four ways are refused as well are served by bypass,
+  and an update to one of them is lost if its own line write fails too. It is
+  then reported with ErrDramWrite.
+* When a bypass would serve a line whose reads keep failing, the requests to
+  that line wait until a read succeeds or a way of the set or the spare line is
+  freed.
+* UnitDrop keeps the lines that UnitFlush could not write. In FORMAT, which
+  has no UnitFlush before the drop, every dirty line survives the drop, and only
+  those in the range are then cleared by UnitZero.
 * UnitFlush takes about three cycles per set plus one pass per dirty line, and
-  twice that after a write error.
+  twice that after a write error or a refill.
 
 Timing and layout
 -----------------
 
 The full build is synthesized alone at the slow corner. The layout runs
 ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout`` (64 sets), through
-the same flow and constraints as the other units. Cells after layout exclude fill
-and tap cells, and slacks are taken on the extracted parasitics.
+the same flow and constraints as the other units. Cells after layout exclude
+fill and tap cells, and slacks are taken on the extracted parasitics.
 
 .. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
    :header-rows: 1
@@ -256,11 +318,11 @@ and tap cells, and slacks are taken on the extracted parasitics.
    * - figure
      - value
    * - worst setup slack
-     - +96.2 ps
+     - +5.1 ps
    * - cells, macros included
-     - 45,240
+     - 55,501
    * - registers
-     - 12,605
+     - 15,407
 
 .. list-table:: Layout (``make pnr-jg_stt_layout``)
    :header-rows: 1
@@ -269,25 +331,25 @@ and tap cells, and slacks are taken on the extracted parasitics.
    * - figure
      - value
    * - cells after synthesis
-     - 43,516
+     - 53,611
    * - cells after layout
-     - 59,872
+     - 69,847
    * - timing repair buffers
-     - 14,212
+     - 14,056
    * - macros
      - 18
    * - design area
-     - 14,314 um²
+     - 15,871 um²
    * - utilization
      - 45 %
    * - setup slack, WC
-     - 839.0 ps
+     - 869.1 ps
    * - hold slack, WC
-     - 64.6 ps
+     - 54.9 ps
    * - setup slack, BC
-     - 1,350.4 ps
+     - 1,320.7 ps
    * - hold slack, BC
-     - 15.5 ps
+     - 17.3 ps
    * - nets without wires
      - 0
    * - router DRC violations
@@ -333,6 +395,28 @@ chosen lines that fail reads or writes a given number of times.
        the other entry is read again from DRAM, and after UnitFlush DRAM holds
        the poisoned update beside the untouched entries. A new write clears
        the poison
+   * - stt_drop_keeps_dirty
+     - a poisoned line and a line whose two writes failed survive UnitDrop,
+       read back their updates, and reach DRAM once it takes writes again
+   * - stt_stuck_set
+     - four lines of one set refuse every write. Reads of four other lines of
+       the set, two updates of one of them and reads of the refused lines all
+       complete within 4,000 cycles through the spare line, the refused lines
+       are written at most twice, and no error event is seen. Then the spare
+       line is refused too, and reads and an update of other lines of the set
+       complete within 4,000 cycles by bypass, the update is written with its
+       line, and after UnitFlush DRAM holds every update, the given-up ones
+       poisoned
+   * - stt_flush_refill
+     - a write parked on a line whose fill fails twice is written by UnitFlush
+       beside the entries that DRAM holds, once the line can be read. While it
+       cannot, UnitFlush ends without writing the line
+   * - stt_error_stress
+     - 3,000 random reads and writes over two sets, with UnitFlush now and then,
+       while four lines of one set refuse every write and random lines fail one
+       or two reads. Every answer is the model's entry, its poisoned form or an
+       error, and after recovery DRAM holds the model's entry or its poisoned
+       form
    * - stt_victim_retry
      - four dirty lines of one set, each of whose first write fails, are pushed
        out by three misses. Every line is written exactly twice, DRAM equals
@@ -390,3 +474,22 @@ chosen lines that fail reads or writes a given number of times.
    * - ``cp_fill_give_up_write_kept``
      - ``jg_stt_lookup``
      - write parked on a line whose fill fails twice
+   * - ``cp_drop_keeps_line``
+     - ``jg_stt_lookup``
+     - UnitDrop keeping a line that DRAM has not taken
+   * - ``cp_install_spare``, ``cp_spare_written_in_place``,
+       ``cp_spare_write_error_kept``
+     - ``jg_stt_lookup``
+     - fill of a set with no way to take, installed in the spare line
+   * - ``cp_install_bypass``, ``cp_bypass_read``, ``cp_bypass_write``
+     - ``jg_stt_lookup``
+     - fill of a set with no way and a refused spare line, served by bypass
+   * - ``cp_install_stuck_fill_retry``
+     - ``jg_stt_lookup``
+     - failed fill of a set with no way and a refused spare line, read again
+   * - ``cp_flush_refill``, ``cp_refill_read``
+     - ``jg_stt_lookup``
+     - UnitFlush reading a line with updates beside unknown entries
+   * - ``cp_flush_second_pass_refill``
+     - ``jg_stt_maint``
+     - second UnitFlush pass after a refill

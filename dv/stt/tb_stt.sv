@@ -208,6 +208,11 @@ module tb;
     rsp_ready  <= ($urandom_range(0, 4) != 0);
   end
 
+  function automatic jg_stt_entry_t poisoned(jg_stt_entry_t e);
+    e.poison = 1'b1;
+    return e;
+  endfunction
+
   // reference table and outstanding reads
   jg_stt_entry_t ref_table  [NumGranules];
   bit            id_busy    [     NumIds];
@@ -215,6 +220,8 @@ module tb;
   jg_stt_entry_t id_expect  [     NumIds];
   bit            id_err     [     NumIds];
   int unsigned   reads_done;
+  bit            err_allowed;
+  int unsigned   err_answers;
 
   always @(posedge clk) begin
     if (rst_n && rsp_valid && rsp_ready) begin
@@ -225,6 +232,9 @@ module tb;
         $error("FAIL stt response id %0d granule %0d, expected %0d", rsp.id, rsp.granule,
                id_granule[rsp.id]);
         errors++;
+      end else if (err_allowed && rsp.err) begin
+        err_answers++;
+      end else if (err_allowed && (rsp.entry === poisoned(id_expect[rsp.id]))) begin
       end else if (rsp.err != id_err[rsp.id]) begin
         $error("FAIL stt response granule %0d err %0b, expected %0b", rsp.granule, rsp.err,
                id_err[rsp.id]);
@@ -260,10 +270,19 @@ module tb;
     end
   end
 
-  function automatic jg_stt_entry_t poisoned(jg_stt_entry_t e);
-    e.poison = 1'b1;
-    return e;
-  endfunction
+  // fills served without taking a way, and lines taken by the spare line
+  int unsigned bypasses;
+  int unsigned spare_takes;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lookup.bypass_start) begin
+      bypasses++;
+    end
+    if (rst_n && dut.u_lookup.spare_take) begin
+      spare_takes++;
+    end
+  end
+
 
   function automatic jg_stt_entry_t random_entry();
     jg_stt_entry_t e;
@@ -378,6 +397,8 @@ module tb;
     jg_stt_entry_t lost_entry;
 
     errors        = 0;
+    err_allowed   = 1'b0;
+    err_answers   = 0;
     b_extra       = 0;
     misses        = 0;
     err_events    = 0;
@@ -602,6 +623,239 @@ module tb;
     end
     bad_reads.delete();
     report("stt_fill_give_up", start_errors);
+
+    // UnitDrop keeps the lines whose updates DRAM refused, poisoned or not
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(25);
+    lost_entry = random_entry();
+    send(SttWrite, g, lost_entry, 1'b0);
+    bad_writes[granule_line_addr(g)] = 1000;
+    maintenance(UnitFlush, '0);
+    maintenance(UnitFlush, '0);
+    ref_table[g] = poisoned(lost_entry);
+    send(SttWrite, jg_granule_t'(30), random_entry(), 1'b0);
+    bad_writes[granule_line_addr(jg_granule_t'(30))] = 1000;
+    maintenance(UnitFlush, '0);
+    maintenance(UnitDrop, '0);
+    for (int e = 24; e < 32; e++) begin
+      send(SttRead, jg_granule_t'(e), '0, 1'b0);
+    end
+    wait_reads();
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_drop_keeps_dirty");
+    maintenance(UnitDrop, '0);
+    for (int e = 24; e < 32; e++) begin
+      send(SttRead, jg_granule_t'(e), '0, 1'b0);
+    end
+    wait_reads();
+    if ((err_events != 1) || (last_err.code != ErrDramWrite)) begin
+      $error("FAIL stt_drop_keeps_dirty %0d error events, last code %0d", err_events,
+             last_err.code);
+      errors++;
+    end
+    report("stt_drop_keeps_dirty", start_errors);
+
+    // a set whose four lines DRAM refuses to write still answers every request, from the spare
+    // line and then, once the spare line is refused too, by bypass
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    for (int k = 0; k < 4; k++) begin
+      g = jg_granule_t'(4 * (5 + 8 * k) + 1);
+      send(SttWrite, g, random_entry(), 1'b0);
+      bad_writes[granule_line_addr(g)] = 1000;
+    end
+    line_writes.delete();
+    spare_takes = 0;
+    begin
+      int unsigned start_cycle;
+      start_cycle = cycle;
+      for (int k = 4; k < 8; k++) begin
+        for (int e = 0; e < 4; e++) begin
+          send(SttRead, jg_granule_t'(4 * (5 + 8 * k) + e), '0, 1'b0);
+        end
+      end
+      g = jg_granule_t'(4 * (5 + 8 * 4) + 3);
+      send(SttWrite, g, random_entry(), 1'b0);
+      send(SttRead, g, '0, 1'b0);
+      send(SttWrite, g - 2, random_entry(), 1'b0);
+      send(SttRead, g - 1, '0, 1'b0);
+      send(SttRead, g - 2, '0, 1'b0);
+      for (int k = 0; k < 4; k++) begin
+        send(SttRead, jg_granule_t'(4 * (5 + 8 * k) + 1), '0, 1'b0);
+      end
+      wait_reads();
+      if (cycle - start_cycle > 4000) begin
+        $error("FAIL stt_stuck_set requests took %0d cycles", cycle - start_cycle);
+        errors++;
+      end
+    end
+    if (spare_takes < 4) begin
+      $error("FAIL stt_stuck_set %0d lines taken by the spare line, expected 4 or more",
+             spare_takes);
+      errors++;
+    end
+    for (int k = 0; k < 4; k++) begin
+      jg_granule_t refused;
+      refused = jg_granule_t'(4 * (5 + 8 * k) + 1);
+      if (line_writes[granule_line_addr(refused)] > 2) begin
+        $error("FAIL stt_stuck_set refused line of granule %0d written %0d times", refused,
+               line_writes[granule_line_addr(refused)]);
+        errors++;
+      end
+    end
+    if (err_events != 0) begin
+      $error("FAIL stt_stuck_set %0d error events", err_events);
+      errors++;
+    end
+
+    // the spare line is refused as well: the four lines give up, the spare line fails twice
+    bad_writes[granule_line_addr(g)] = 1000;
+    maintenance(UnitFlush, '0);
+    for (int k = 0; k < 4; k++) begin
+      jg_granule_t refused;
+      refused = jg_granule_t'(4 * (5 + 8 * k) + 1);
+      ref_table[refused] = poisoned(ref_table[refused]);
+    end
+    bypasses = 0;
+    begin
+      int unsigned start_cycle;
+      start_cycle = cycle;
+      for (int e = 0; e < 4; e++) begin
+        send(SttRead, jg_granule_t'(4 * (5 + 8 * 5) + e), '0, 1'b0);
+      end
+      g = jg_granule_t'(4 * (5 + 8 * 6) + 2);
+      send(SttWrite, g, random_entry(), 1'b0);
+      send(SttRead, g, '0, 1'b0);
+      send(SttRead, g + 1, '0, 1'b0);
+      for (int e = 0; e < 4; e++) begin
+        send(SttRead, jg_granule_t'(4 * (5 + 8 * 4) + e), '0, 1'b0);
+      end
+      wait_reads();
+      if (cycle - start_cycle > 4000) begin
+        $error("FAIL stt_stuck_set requests beside a refused spare line took %0d cycles",
+               cycle - start_cycle);
+        errors++;
+      end
+    end
+    if (bypasses == 0) begin
+      $error("FAIL stt_stuck_set no fill was served without a way");
+      errors++;
+    end
+    if (dram_line(granule_line_addr(g)) != {ref_table[g+1], ref_table[g], ref_table[g-1],
+                                            ref_table[g-2]}) begin
+      $error("FAIL stt_stuck_set update of granule %0d not written with its line", g);
+      errors++;
+    end
+    if ((err_events != 4) || (last_err.code != ErrDramWrite)) begin
+      $error("FAIL stt_stuck_set %0d error events, last code %0d, expected 4 give-ups",
+             err_events, last_err.code);
+      errors++;
+    end
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_stuck_set");
+    report("stt_stuck_set", start_errors);
+
+    // UnitFlush reads a line again to complete the entries beside a poisoned update
+    start_errors = errors;
+    err_events   = 0;
+    maintenance(UnitDrop, '0);
+    g = jg_granule_t'(101);
+    bad_reads[granule_line_addr(g)] = 2;
+    lost_entry = random_entry();
+    send(SttWrite, g, lost_entry, 1'b0);
+    send(SttRead, g + 1, '0, 1'b1);
+    wait_reads();
+    ref_table[g] = poisoned(lost_entry);
+    bad_line[granule_line_addr(g)] = 1'b1;
+    line_writes.delete();
+    maintenance(UnitFlush, '0);
+    if (line_writes.exists(granule_line_addr(g))) begin
+      $error("FAIL stt_flush_refill line written while it could not be read");
+      errors++;
+    end
+    bad_line.delete();
+    maintenance(UnitFlush, '0);
+    check_lines("stt_flush_refill");
+    if (line_writes[granule_line_addr(g)] != 1) begin
+      $error("FAIL stt_flush_refill line written %0d times", line_writes[granule_line_addr(g)]);
+      errors++;
+    end
+    maintenance(UnitDrop, '0);
+    for (int e = 100; e < 104; e++) begin
+      send(SttRead, jg_granule_t'(e), '0, 1'b0);
+    end
+    wait_reads();
+    if ((err_events < 2) || (last_err.code != ErrSttRead)) begin
+      $error("FAIL stt_flush_refill %0d error events, last code %0d", err_events, last_err.code);
+      errors++;
+    end
+    report("stt_flush_refill", start_errors);
+
+    // random traffic on two sets while four lines of one refuse every write and lines fail reads
+    start_errors = errors;
+    maintenance(UnitDrop, '0);
+    for (int k = 0; k < 4; k++) begin
+      bad_writes[granule_line_addr(jg_granule_t'(4 * (2 + 8 * k)))] = 1000;
+    end
+    err_allowed = 1'b1;
+    err_answers = 0;
+    bypasses    = 0;
+    spare_takes = 0;
+    begin
+      int unsigned start_cycle;
+      start_cycle = cycle;
+      for (int i = 0; i < 3000; i++) begin
+        int unsigned line;
+        line = 8 * $urandom_range(0, 7) + (($urandom_range(0, 1) == 0) ? 2 : 3);
+        g = jg_granule_t'(4 * line + $urandom_range(0, 3));
+        if ($urandom_range(0, 49) == 0) begin
+          bad_reads[granule_line_addr(g)] = $urandom_range(1, 2);
+        end
+        if ($urandom_range(0, 9) < 6) begin
+          send(SttRead, g, '0, 1'b0);
+        end else begin
+          send(SttWrite, g, random_entry(), 1'b0);
+        end
+        if ($urandom_range(0, 199) == 0) begin
+          maintenance(UnitFlush, '0);
+        end
+      end
+      wait_reads();
+      $display("stt_error_stress: %0d cycles, %0d spare takes, %0d bypasses, %0d error answers",
+               cycle - start_cycle, spare_takes, bypasses, err_answers);
+    end
+    if (spare_takes == 0) begin
+      $error("FAIL stt_error_stress no line was taken by the spare line");
+      errors++;
+    end
+    err_allowed = 1'b0;
+    bad_reads.delete();
+    bad_writes.delete();
+    maintenance(UnitFlush, '0);
+    for (int l = 0; l < NumLines; l++) begin
+      jg_data_t line;
+      line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
+      for (int e = 0; e < 4; e++) begin
+        if (line[128*e+:128] === poisoned(ref_table[4*l+e])) begin
+          ref_table[4*l+e] = line[128*e+:128];
+        end else if (line[128*e+:128] !== ref_table[4*l+e]) begin
+          $error("FAIL stt_error_stress granule %0d holds %h, expected %h", 4 * l + e,
+                 line[128*e+:128], ref_table[4*l+e]);
+          errors++;
+        end
+      end
+    end
+    maintenance(UnitDrop, '0);
+    if (busy) begin
+      $error("FAIL stt_error_stress busy after UnitFlush and UnitDrop");
+      errors++;
+    end
+    report("stt_error_stress", start_errors);
 
     // victims whose first write fails stay in their way and are written again
     start_errors = errors;
