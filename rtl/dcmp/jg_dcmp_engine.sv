@@ -35,6 +35,7 @@ module jg_dcmp_engine #(
   localparam int unsigned FreeW = $clog2(SeqDepth + 1);
   localparam int unsigned PopW = $clog2(CopySeqs + 1);
   localparam int unsigned Banks = 2;
+  localparam int unsigned CopyBytes = 2 * LineBytes / WinCopies;
 
   typedef logic [LineBytes-1:0][7:0] line_data_t;
   typedef logic [GbufIdxW-1:0] gbuf_idx_t;
@@ -239,6 +240,23 @@ module jg_dcmp_engine #(
   assign rsp_bank = (slot_busy_q[back_q] && (rsp_count_q[back_q] != req_count_q[back_q])) ?
       back_q : front_q;
 
+  logic [4:0] rsp_count_next[Banks];
+  len_t       length_next   [Banks];
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      rsp_count_next[b] = rsp_count_q[b];
+      length_next[b]    = slot_q[b].length;
+      if (rsp_valid_i && (rsp_bank == 1'(b))) begin
+        rsp_count_next[b] = rsp_count_q[b] + 5'd1;
+      end
+      if (start_i && (start_bank == 1'(b))) begin
+        rsp_count_next[b] = '0;
+        length_next[b]    = job_i.length;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int b = 0; b < Banks; b++) begin
@@ -249,13 +267,34 @@ module jg_dcmp_engine #(
       if (req_take_i && !start_i) begin
         req_count_q[front_q] <= req_count_q[front_q] + 5'd1;
       end
-      if (rsp_valid_i) begin
-        rsp_count_q[rsp_bank] <= rsp_count_q[rsp_bank] + 5'd1;
-      end
       if (start_i) begin
         req_count_q[start_bank] <= 5'(req_take_i);
-        rsp_count_q[start_bank] <= '0;
       end
+      for (int b = 0; b < Banks; b++) begin
+        rsp_count_q[b] <= rsp_count_next[b];
+      end
+    end
+  end
+
+  // The parse bank's length, response count and select are kept apart from the bank number,
+  // because they fan out to every byte of the scan window and its tables. The select is copied
+  // once per quarter line, and the copies must stay apart in synthesis.
+  logic                              parse_bank_next;
+  len_t                              parse_length_q;
+  logic                        [4:0] parse_count_q;
+  (* dont_touch = "true" *) logic [WinCopies-1:0] parse_sel_q;
+
+  assign parse_bank_next = parse_start ? parse_bank : parse_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parse_length_q <= '0;
+      parse_count_q  <= '0;
+      parse_sel_q    <= '0;
+    end else begin
+      parse_length_q <= length_next[parse_bank_next];
+      parse_count_q  <= rsp_count_next[parse_bank_next];
+      parse_sel_q    <= {WinCopies{parse_bank_next}};
     end
   end
 
@@ -266,7 +305,7 @@ module jg_dcmp_engine #(
   end
 
   // parser and sequence queue
-  logic [           4:0]      parse_line;
+  logic [ WinCopies-1:0][4:0] parse_line;
   logic [           4:0]      parse_lines;
   logic [  WinBytes-1:0][7:0] parse_win;
   logic                       rsp_front;
@@ -277,34 +316,41 @@ module jg_dcmp_engine #(
   seq_t [  CopySeqs-1:0]      head;
   logic [      PopW-1:0]      pop_count;
 
-  // The parser loads its window register from two lines at its line register. The line due
-  // next is taken from the response port whether or not it is valid, which keeps the valid off
-  // the window's select. The parser reads no byte past the lines that have arrived, so stale
-  // or unset bytes there are never used.
+  // The parser loads its window register from two lines at its line register, each 16 bytes
+  // through their own copy of the line and bank select. The line due next is taken from the
+  // response port whether or not it is valid, which keeps the valid off the window's select.
+  // The parser reads no byte past the lines that have arrived, so stale or unset bytes there
+  // are never used.
   assign rsp_front = rsp_valid_i && (rsp_bank == parse_bank_q);
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      logic [4:0] line;
-      line = parse_line + 5'(k);
-      parse_win[k*LineBytes+:LineBytes] = '0;
-      if (line < 5'(LinesPerGranule)) begin
-        if (rsp_count_q[parse_bank_q] == line) begin
-          parse_win[k*LineBytes+:LineBytes] = rsp_data_i;
-        end else begin
-          parse_win[k*LineBytes+:LineBytes] = inbuf_q[parse_bank_q][line[3:0]];
+      for (int c = 0; c < WinCopies / 2; c++) begin
+        logic [4:0] line;
+        logic       sel;
+        int unsigned at;
+        at   = k * LineBytes + c * CopyBytes;
+        line = parse_line[k*WinCopies/2+c] + 5'(k);
+        sel  = parse_sel_q[k*WinCopies/2+c];
+        parse_win[at+:CopyBytes] = '0;
+        if (line < 5'(LinesPerGranule)) begin
+          if (parse_count_q == line) begin
+            parse_win[at+:CopyBytes] = rsp_data_i[c*CopyBytes*8+:CopyBytes*8];
+          end else begin
+            parse_win[at+:CopyBytes] = inbuf_q[sel][line[3:0]][c*CopyBytes+:CopyBytes];
+          end
         end
       end
     end
   end
 
-  assign parse_lines = rsp_count_q[parse_bank_q];
+  assign parse_lines = parse_count_q;
 
   jg_dcmp_parse u_parse (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(parse_start),
-      .length_i(slot_q[parse_bank_q].length),
+      .length_i(parse_length_q),
       .lines_i(parse_lines),
       .arrive_i(rsp_front),
       .scan_line_o(parse_line),
@@ -527,6 +573,10 @@ module jg_dcmp_engine #(
     copy_line_valid |-> slot_busy_q[lit_bank] && handed_q[lit_bank]);
   a_lasts_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lasts_q <= 2'd2);
+  a_parse_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    parse_count_q == rsp_count_q[parse_bank_q] && parse_length_q == slot_q[parse_bank_q].length &&
+    parse_sel_q == {WinCopies{parse_bank_q}});
   a_done_after_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> !done_valid_q);
 

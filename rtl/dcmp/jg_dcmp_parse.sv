@@ -5,7 +5,7 @@ module jg_dcmp_parse (
     input  logic              [                               10:0]      length_i,
     input  logic              [                                4:0]      lines_i,
     input  logic                                                         arrive_i,
-    output logic              [                                4:0]      scan_line_o,
+    output logic              [         jg_dcmp_pkg::WinCopies-1:0][4:0] scan_line_o,
     input  logic              [                              127:0][7:0] scan_lines_i,
     input  logic              [$clog2(jg_dcmp_pkg::SeqDepth+1)-1:0]      seq_free_i,
     output logic              [        jg_dcmp_pkg::ParseSlots-1:0]      push_o,
@@ -19,6 +19,15 @@ module jg_dcmp_parse (
   localparam int unsigned FreeW = $clog2(SeqDepth + 1);
   localparam logic [PosW-1:0] SplitRel = PosW'(WinBytes - 6);
   localparam int unsigned FirstEnd = WinBytes - 8;
+
+  // copies of the window position, one for each group of table reads
+  localparam int unsigned PosCopies = 6;
+  localparam int unsigned PosNext = 0;
+  localparam int unsigned PosNext2 = 1;
+  localparam int unsigned PosNext3 = 2;
+  localparam int unsigned PosFirst = 3;
+  localparam int unsigned PosFlags = 4;
+  localparam int unsigned PosCheck = 5;
 
   typedef struct packed {
     logic       found;
@@ -229,8 +238,11 @@ module jg_dcmp_parse (
   logic [  WinBytes-1:0][5:0] olen_tab;
   logic [  WinBytes-1:0][5:0] olen2_tab;
   logic [  WinBytes-1:0]      last_tab;
+  logic [  WinBytes-1:0]      step_tab;
+  logic [  WinBytes-1:0]      last_next_tab;
   logic [  WinBytes-1:0]      ok_tab;
-  ext_t [  WinBytes-1:0]      scan_ext;
+  ext_t [  WinBytes-1:0]      lit_ext_tab;
+  ext_t [  WinBytes-1:0]      match_ext_tab;
   logic [ParseSlots-1:0]      chain;
   logic [           4:0]      line_next;
   logic [      PosW-1:0]      pos_next;
@@ -239,7 +251,6 @@ module jg_dcmp_parse (
   logic [      PosW-1:0]      len_tab          [  WinBytes];
   logic [      PosW-1:0]      rel_tab          [  WinBytes];
   logic [      PosW-1:0]      off_tab          [  WinBytes];
-  logic [  WinBytes-1:0][1:0] mext_tab;
   logic [      PosW-1:0]      first_next;
   logic [      PosW-1:0]      first_need;
   logic                       first_last;
@@ -255,9 +266,25 @@ module jg_dcmp_parse (
   logic [           7:0]      chain_at         [ParseSlots+1];
   logic [     FreeW-1:0]      pending;
   logic                       go;
+  logic [           6:0]      pos_at           [PosCopies];
 
   assign base        = PosW'({win_line_q, 6'b0});
-  assign scan_line_o = line_q;
+
+  // The line is copied for each part of the window, because one register would drive the
+  // line select of every byte. The copies must stay apart in synthesis.
+  (* dont_touch = "true" *) logic [WinCopies-1:0][4:0] line_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_copy_q <= '0;
+    end else if (start_i) begin
+      line_copy_q <= '0;
+    end else if (go) begin
+      line_copy_q <= {WinCopies{line_next}};
+    end
+  end
+
+  assign scan_line_o = line_copy_q;
 
   // The window is a register, loaded in every cycle from the line of the current position, so
   // the position loop starts and ends at flops and never selects lines. The window therefore
@@ -314,12 +341,20 @@ module jg_dcmp_parse (
     end
   end
 
-  // the token three ahead is the one two ahead of the next token, two short selects deep
+  // The token three ahead is the one two ahead of the next token, two short selects deep. The
+  // flags of the next token are looked up here as well, so the chain reads them one step early.
+  logic [WinBytes-1:0] step_tab_d;
+  logic [WinBytes-1:0] last_next_tab_d;
+
   always_comb begin
     for (int i = 0; i < WinBytes; i++) begin
-      next3_tab_d[i] = 8'hff;
+      next3_tab_d[i]     = 8'hff;
+      step_tab_d[i]      = 1'b0;
+      last_next_tab_d[i] = 1'b0;
       if (i + 3 + int'(scan_lines_i[i][7:4]) < WinBytes) begin
-        next3_tab_d[i] = next2_tab_d[i+3+int'(scan_lines_i[i][7:4])];
+        next3_tab_d[i]     = next2_tab_d[i+3+int'(scan_lines_i[i][7:4])];
+        step_tab_d[i]      = !last_tab_d[i] && ok_tab_d[i+3+int'(scan_lines_i[i][7:4])];
+        last_next_tab_d[i] = last_tab_d[i+3+int'(scan_lines_i[i][7:4])];
       end
     end
   end
@@ -330,21 +365,31 @@ module jg_dcmp_parse (
   logic [    PosW-1:0] len_tab_d  [WinBytes];
   logic [    PosW-1:0] rel_tab_d  [WinBytes];
   logic [    PosW-1:0] off_tab_d  [WinBytes];
-  logic [WinBytes-1:0][1:0] mext_tab_d;
+  ext_t [WinBytes-1:0]      lit_ext_tab_d;
+  ext_t [WinBytes-1:0]      match_ext_tab_d;
 
   assign scan_ext_d = ext_table(scan_lines_i);
 
+  // The offset of an extended run is i + 17 + 256 * count + the last extension byte, because
+  // each byte of 255 adds 255 to the length and 1 to the start. The sum is written that way to
+  // keep the scan tables shallow.
   always_comb begin
     for (int i = 0; i < WinBytes; i++) begin
+      logic [1:0] count;
+      logic [7:0] last_ext;
+      count    = ext_at(scan_ext_d, PosW'(i + 1)).count;
+      last_ext = byte_at(scan_lines_i, PosW'(i + 1) + PosW'(count));
       if (scan_lines_i[i][7:4] == 4'hf) begin
         len_tab_d[i] = PosW'(15) + PosW'(ext_at(scan_ext_d, PosW'(i + 1)).sum);
-        rel_tab_d[i] = PosW'(i + 2) + PosW'(ext_at(scan_ext_d, PosW'(i + 1)).count);
+        rel_tab_d[i] = PosW'(i + 2) + PosW'(count);
+        off_tab_d[i] = PosW'(i + 17) + PosW'(last_ext) + PosW'({count, 8'b0});
       end else begin
         len_tab_d[i] = PosW'(scan_lines_i[i][7:4]);
         rel_tab_d[i] = PosW'(i + 1);
+        off_tab_d[i] = PosW'(i + 1) + PosW'(scan_lines_i[i][7:4]);
       end
-      off_tab_d[i]  = rel_tab_d[i] + len_tab_d[i];
-      mext_tab_d[i] = ext_at(scan_ext_d, PosW'(i + 2)).count;
+      lit_ext_tab_d[i]   = ext_at(scan_ext_d, PosW'(i + 1));
+      match_ext_tab_d[i] = ext_at(scan_ext_d, PosW'(i + 2));
     end
   end
 
@@ -361,29 +406,31 @@ module jg_dcmp_parse (
     olen_tab      <= olen_tab_d;
     olen2_tab     <= olen2_tab_d;
     last_tab      <= last_tab_d;
+    step_tab      <= step_tab_d;
+    last_next_tab <= last_next_tab_d;
     ok_tab        <= ok_tab_d;
-    scan_ext      <= scan_ext_d;
+    lit_ext_tab   <= lit_ext_tab_d;
+    match_ext_tab <= match_ext_tab_d;
     len_tab       <= len_tab_d;
     rel_tab       <= rel_tab_d;
     off_tab       <= off_tab_d;
-    mext_tab      <= mext_tab_d;
   end
 
   // the first slot takes any sequence, but one with extension bytes goes alone
   always_comb begin
     logic [PosW-1:0] off_rel;
     if (at_offset_q) begin
-      off_rel          = {5'b0, pos_q[6:0]};
+      off_rel          = {5'b0, pos_at[PosFirst]};
       first_need       = '0;
       first_match_code = match_code_q;
     end else begin
-      off_rel          = off_tab[pos_q[6:0]];
-      first_need       = rel_tab[pos_q[6:0]];
-      first_match_code = win_q[pos_q[6:0]][3:0];
+      off_rel          = off_tab[pos_at[PosFirst]];
+      first_need       = rel_tab[pos_at[PosFirst]];
+      first_match_code = win_q[pos_at[PosFirst]][3:0];
     end
     first_off     = off_rel;
-    first_lit_ext = ext_at(scan_ext, PosW'(pos_q[6:0]) + PosW'(1));
-    first_ext   = ext_at(scan_ext, off_rel + PosW'(2));
+    first_lit_ext = lit_ext_tab[pos_at[PosCheck]];
+    first_ext     = (off_rel < PosW'(WinBytes)) ? match_ext_tab[off_rel[6:0]] : ext_decode('0);
     first_last  = !at_offset_q && (off_rel == length_rel_q);
     first_split = !at_offset_q && !first_last && (off_rel > SplitRel);
     first_next  = off_rel;
@@ -391,7 +438,7 @@ module jg_dcmp_parse (
     if (!first_last && !first_split) begin
       if (first_match_code == 4'hf) begin
         first_next = off_rel + PosW'(3) +
-                     ((off_rel < PosW'(WinBytes)) ? PosW'(mext_tab[off_rel[6:0]]) : '0);
+                     ((off_rel < PosW'(WinBytes)) ? PosW'(match_ext_tab[off_rel[6:0]].count) : '0);
       end else begin
         first_next = off_rel + PosW'(2);
       end
@@ -422,14 +469,14 @@ module jg_dcmp_parse (
   always_comb begin
     logic [PosW-1:0] lit_len;
     logic [PosW-1:0] match_len;
-    lit_len   = at_offset_q ? '0 : len_tab[pos_q[6:0]];
+    lit_len   = at_offset_q ? '0 : len_tab[pos_at[PosCheck]];
     match_len = (first_match_code == 4'hf) ? PosW'(19) + PosW'(first_ext.sum) :
                 PosW'(first_match_code) + PosW'(4);
     first_out_len = (first_last || first_split) ? lit_len : lit_len + match_len;
   end
 
   // a sequence other than a short one needs its extension bytes inside the window
-  assign first_simple = !at_offset_q && ok_tab[pos_q[6:0]];
+  assign first_simple = !at_offset_q && ok_tab[pos_at[PosFlags]];
   assign in_window    = (pos_q[PosW-1:7] == '0) &&
                         (first_simple || (pos_q[6:0] < 7'(FirstEnd)));
   assign go = scan_active_q && !scan_done_q && !err_q && win_valid_q && in_window &&
@@ -437,22 +484,21 @@ module jg_dcmp_parse (
               (first_simple || all_arrived_q || first_need <= avail_rel_q);
 
   // The chain is built without go, which only arrives late through the first slot's decode. The
-  // tables give the token after next and the one after that as well, so no position the chain
-  // uses is more than two lookups deep.
+  // tables give the token after next and the one after that, and whether the next token can be
+  // taken, so no value the chain uses is more than two lookups deep.
   always_comb begin
     logic more;
-    chain_at[0] = {1'b0, pos_q[6:0]};
-    chain_at[1] = next_tab[pos_q[6:0]];
-    chain_at[2] = next2_tab[pos_q[6:0]];
-    chain_at[3] = next3_tab[pos_q[6:0]];
+    chain_at[0] = {1'b0, pos_at[PosFlags]};
+    chain_at[1] = next_tab[pos_at[PosNext]];
+    chain_at[2] = next2_tab[pos_at[PosNext2]];
+    chain_at[3] = next3_tab[pos_at[PosNext3]];
     for (int k = 4; k <= ParseSlots; k++) begin
       chain_at[k] = next3_tab[chain_at[k-3][6:0]];
     end
     more = 1'b1;
     for (int k = 0; k < ParseSlots; k++) begin
       if (k > 0) begin
-        more = more && (k > 1 || first_simple) && !last_tab[chain_at[k-1][6:0]] &&
-               !chain_at[k][7] && ok_tab[chain_at[k][6:0]];
+        more = more && (k > 1 || first_simple) && step_tab[chain_at[k-1][6:0]];
       end
       scan_q[k] = chain_at[k];
       chain[k]  = more;
@@ -481,7 +527,7 @@ module jg_dcmp_parse (
         if (chain[k]) begin
           line_next = line_plus[chain_at[k+1][7:6]];
           pos_next  = {(PosW - 8)'(0), chain_at[k+1][7:6] - {1'b0, pos_q[6]}, chain_at[k+1][5:0]};
-          done_next = last_tab[chain_at[k][6:0]];
+          done_next = (k == 0) ? last_tab[chain_at[0][6:0]] : last_next_tab[chain_at[k-1][6:0]];
         end
       end
     end
@@ -515,6 +561,28 @@ module jg_dcmp_parse (
       end else begin
         pos_q <= {{(PosW - 6) {1'b0}}, pos_q[5:0]};
       end
+    end
+  end
+
+  // The position in the window is copied for each group of table reads, because one register
+  // would drive every read of every table. The copies must stay apart in synthesis.
+  (* dont_touch = "true" *) logic [PosCopies-1:0][6:0] pos_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_copy_q <= '0;
+    end else if (start_i) begin
+      pos_copy_q <= '0;
+    end else if (go) begin
+      pos_copy_q <= {PosCopies{pos_next[6:0]}};
+    end else begin
+      pos_copy_q <= {PosCopies{1'b0, pos_q[5:0]}};
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < PosCopies; c++) begin
+      pos_at[c] = pos_copy_q[c];
     end
   end
 
@@ -648,16 +716,18 @@ module jg_dcmp_parse (
     check_take_q       <= take;
     check_offset_q     <= at_offset_q;
     check_match_code_q <= match_code_q;
-    check_lit_len_q    <= len_tab[pos_q[6:0]];
-    check_lit_rel_q    <= rel_tab[pos_q[6:0]];
+    check_lit_len_q    <= len_tab[pos_at[PosCheck]];
+    check_lit_rel_q    <= rel_tab[pos_at[PosCheck]];
     check_lit_ext_q    <= first_lit_ext;
     check_match_ext_q  <= first_ext;
     check_out_len_q    <= first_out_len;
     check_pre_q        <= slot_pre;
     check_off_q[0]     <= first_off;
-    check_delta_q[0]   <= base + (at_offset_q ? PosW'(pos_q[6:0]) : rel_tab[pos_q[6:0]]);
+    check_delta_q[0]   <= base + (at_offset_q ? PosW'(pos_at[PosCheck]) :
+                                                 rel_tab[pos_at[PosCheck]]);
+    // a short token's literal code is the distance to the next token less three
     for (int k = 0; k < ParseSlots; k++) begin
-      check_lit_q[k] <= win_q[chain_at[k][6:0]][7:4];
+      check_lit_q[k] <= 4'(chain_at[k+1] - chain_at[k] - 8'd3);
       if (k > 0) begin
         check_off_q[k]   <= PosW'(chain_at[k+1]) - PosW'(2);
         check_delta_q[k] <= base + PosW'(chain_at[k]) + PosW'(1);
@@ -676,6 +746,9 @@ module jg_dcmp_parse (
     a_take_prefix :
     assert property (@(posedge clk_i) disable iff (!rst_ni) take[k] |-> take[k-1]);
   end
+  a_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_copy_q == {WinCopies{line_q}} && pos_copy_q == {PosCopies{pos_q[6:0]}});
   a_out_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !err_q |-> out_pos_q <= PosW'(OutBytes));
   a_done_exact :

@@ -10,6 +10,9 @@ package jg_dcmp_pkg;
   localparam int unsigned SeqDepth = 32;
   localparam int unsigned ExtBytes = 4;
 
+  // copies of the scan window's line and bank select, one for every 16 bytes of the window
+  localparam int unsigned WinCopies = 8;
+
   // end-of-block rules for a 1 KB granule
   localparam int unsigned OutBytes = 1024;
   localparam int unsigned MatchStartMax = OutBytes - 12;
