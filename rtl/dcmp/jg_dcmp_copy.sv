@@ -70,6 +70,7 @@ module jg_dcmp_copy
   logic  [WordBytes-1:0] byte_lit;
   logic  [WordBytes-1:0] byte_fwd;
   logic  [          3:0] link_first  [WordBytes];
+  logic  [          3:0] link_second [WordBytes];
   desc_t                 desc        [WordBytes];
   logic  [          3:0] lit_line;
   logic                  lit_ok;
@@ -178,6 +179,13 @@ module jg_dcmp_copy
     end
   end
 
+  // the first round of pointer doubling is taken in the front step to shorten the back step
+  always_comb begin
+    for (int j = 0; j < WordBytes; j++) begin
+      link_second[j] = link_first[link_first[j]];
+    end
+  end
+
   assign go = active_q && !abort_i && (word_q < 7'(WordsPerGranule)) && covered && lit_ok &&
               ((word_q[1:0] != 2'd3) || line_room_i);
   assign pop_count_o = go ? pop_count : '0;
@@ -245,7 +253,7 @@ module jg_dcmp_copy
   always_ff @(posedge clk_i) begin
     c2_word_q   <= word_q[5:0];
     c2_desc_q   <= desc;
-    c2_link_q   <= link_first;
+    c2_link_q   <= link_second;
     c2_line_q   <= lit_line;
     c2_bank_q   <= bank_q;
     done_bank_q <= c2_bank_q;
@@ -259,14 +267,15 @@ module jg_dcmp_copy
   end
 
   // A match that overlaps its own word copies an earlier byte of it. The chain of such copies
-  // is followed by pointer doubling on the byte index in the back step, and every byte's own
-  // source is read beside it, so the doubling only picks one of the word's bytes at the end.
+  // is followed by pointer doubling on the byte index, one round in the front step and the rest
+  // in the back step, and every byte's own source is read beside it, so the doubling only picks
+  // one of the word's bytes at the end.
   word_t direct;
 
   always_comb begin
     logic [3:0] hop[WordBytes];
     link = c2_link_q;
-    for (int round = 0; round < LinkRounds; round++) begin
+    for (int round = 1; round < LinkRounds; round++) begin
       hop = link;
       for (int j = 0; j < WordBytes; j++) begin
         link[j] = hop[hop[j]];
