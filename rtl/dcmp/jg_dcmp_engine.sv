@@ -282,7 +282,7 @@ module jg_dcmp_engine #(
   logic                              parse_bank_next;
   len_t                              parse_length_q;
   logic                        [4:0] parse_count_q;
-  (* dont_touch = "true" *) logic [WinCopies-1:0] parse_sel_q;
+  (* keep = "true" *) logic [WinCopies-1:0] parse_sel_q;
 
   assign parse_bank_next = parse_start ? parse_bank : parse_bank_q;
 

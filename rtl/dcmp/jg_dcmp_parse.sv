@@ -272,7 +272,7 @@ module jg_dcmp_parse (
 
   // The line is copied for each part of the window, because one register would drive the
   // line select of every byte. The copies must stay apart in synthesis.
-  (* dont_touch = "true" *) logic [WinCopies-1:0][4:0] line_copy_q;
+  (* keep = "true" *) logic [WinCopies-1:0][4:0] line_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,7 +566,7 @@ module jg_dcmp_parse (
 
   // The position in the window is copied for each group of table reads, because one register
   // would drive every read of every table. The copies must stay apart in synthesis.
-  (* dont_touch = "true" *) logic [PosCopies-1:0][6:0] pos_copy_q;
+  (* keep = "true" *) logic [PosCopies-1:0][6:0] pos_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
