@@ -56,6 +56,8 @@ Input buffer
 
 Each engine keeps two banks of 16 line registers of 64 B, one block in each, written as the responses arrive. The parser and the copy stage each read two neighbouring lines of their own job's bank at once. The scan window takes the line due next straight from the response port, so a line enters the window in the cycle it arrives. The scan stage reads no byte past the lines that have arrived.
 
+The length, the response count and the bank of the job being parsed are held in registers of their own, loaded from the next values of the bank registers, so the window select does not pass through a choice by bank number. The window is read in eight parts of 16 B (``WinCopies``). Each part has its own copy of the bank select and of the parser's line register, because a single register would drive the select of every byte. The copies carry the ``keep`` attribute, which keeps synthesis from merging them while they share the logic that loads them.
+
 Parser
 ------
 
@@ -63,7 +65,7 @@ The parser takes the LZ4 jobs of its engine in order, one at a time. A job that 
 
 The scan window is a register of two input lines (128 B), loaded in every cycle from the line of the scan position, together with tables that decode every byte of the window. The position loop therefore runs from flops through table lookups only and never selects lines. Because the window follows the position one cycle late, the position can lie in either line of the window. A position past the window, after a literal run of more than a line, waits one cycle for the window.
 
-The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. From its position the scan stage follows these tables for up to five sequences per cycle, no more than two lookups deep for the fifth. A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length and start of its token from the tables and the extension of its match from the window. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
+The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. For each byte they also hold whether the token after it can be taken in the same cycle and whether that token ends the block, so the chain reads these flags one token early. From its position the scan stage follows these tables for up to five sequences per cycle, and no value it uses is more than two lookups deep. The position register is copied once for each group of tables it reads (six copies, also kept apart). A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length, start and extension of its token and the extension of its match from the tables. The tables hold the extension of the bytes after each byte, shifted by one for the literal length and by two for the match length, so that the position indexes them directly. The offset of a token with an extended literal length is formed in one add, as the token position plus 17, plus 256 for every extension byte of 255, plus the last extension byte. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
 
 The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's extension lengths and output length from the scan stage. The other slots hold short sequences, so their output positions are the check stage's output position plus the first slot's output length and the sums of their token lengths. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
 
@@ -106,7 +108,7 @@ The front step looks at the first five queued sequences. For word ``w`` every by
 
 The front step starts a word only when the literal bytes of the word have arrived. For each sequence in the word this is its ``lit_end``, or the address after byte 15 when its literals run past the word.
 
-The back step reads every byte's own source, a literal or a history byte, and beside it resolves the chains of copies inside the word by four rounds of pointer doubling on the byte index alone. Each byte then takes the byte that its chain ends at. The word is written into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
+The back step reads every byte's own source, a literal or a history byte, and beside it resolves the chains of copies inside the word by pointer doubling on the byte index alone. The first of the four rounds is taken in the front step, and the back step takes the other three. Each byte then takes the byte that its chain ends at. The word is written into the history and into the line being assembled. Every fourth word completes a line, which goes into a two-entry line queue. The front step does not start a word that completes a line unless the line queue has room.
 
 The history holds the granule's 64 words of 16 B in flops, as 16 banks of one byte. Each of the five sequences in the front step owns a read slot with one read in every bank. Its 16-B source window starts at ``16*w - offset`` and covers each bank exactly once, with the row one higher in the banks below the window's starting bank. No two sequences share a slot, so a word never waits on a bank. The two input lines for the literals start at the line of the word's first literal, which is found from the first sequence with literals in the word.
 
@@ -119,6 +121,40 @@ Lines and completions
 ---------------------
 
 The line port is fed from a register slice, which takes the head of one engine's line queue per cycle, chosen round-robin. The slice records the engine of each line it holds. Completions pass through their own arbiter and register slice. An engine ends its older job when the port has accepted that job's line 15. Lines leave an engine in order, so the first line 15 accepted since the job became the older one is its own. The done is then held in the engine until the completion arbiter takes it.
+
+Pipeline
+--------
+
+The table lists the stages of an LZ4 job, the registers each ends in, and the cycles each adds from the first data to the first line. The copy stage writes one word per cycle, with the back step of a word beside the front step of the next, so the four words of the first line take four cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 55 25
+
+   * - stage
+     - registers at its end
+     - cycles to the first line
+   * - window load
+     - scan window and its tables, loaded in the cycle the line arrives
+     - 0
+   * - scan
+     - scan position and line with their copies, values for the check stage
+     - 1
+   * - check
+     - sequence queue, error flag, output position
+     - 1
+   * - sequence queue
+     - the five oldest entries, read by the copy front step
+     - 1
+   * - copy front and back
+     - byte sources and the first round of pointer doubling, then the history and the line being assembled
+     - 4
+   * - line queue
+     - two-entry line queue of the engine
+     - 1
+   * - line slice
+     - register slice of the line port
+     - 1
 
 Errors
 ------
@@ -279,33 +315,40 @@ The cover points below are SVA ``cover property`` statements at the end of the m
 Synthesis
 ---------
 
-The figures below come from ``make synth SYN_TOP=jg_dcmp``, the unit with four engines, at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay). The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
+The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay). The unit with four engines comes from ``make synth SYN_TOP=jg_dcmp``, and the unit with one engine from the synthesis step of ``make pnr-jg_dcmp_layout``. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - figure
-     - unit, four engines
+     - four engines
+     - one engine
    * - worst path slack
-     - -152 ps
+     - -294 ps
+     - +1 ps
    * - total negative slack
-     - -3,310 ps over 111 endpoints
+     - -55.1 ns
+     - 0
    * - layout estimate
-     - met with 37 ps to spare
+     - met with 2 ps to spare
+     - met with 4 ps to spare
    * - cells
-     - 1,084,400
+     - 1,134,486
+     - 279,784
    * - registers
-     - 158,700
+     - 162,122
+     - 41,377
    * - area
-     - 149,670 um2
+     - 154,261 um2
+     - 38,507 um2
 
-Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The paths that remain negative before repair are the scan position's line and position registers (-152 ps and -63 ps, through the first slot's offset and its match extension count), the check stage into the sequence queue (-68 ps), the values that the scan stage registers for the check stage (-43 ps to -30 ps), the scan tables loaded from the input buffer (-45 ps) and the copy back step into the line queue (-7 ps). One engine is about a quarter of the unit. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. With one engine every path meets the clock before repair, and the closest are the check stage into the sequence queue (+1 ps), the copy back step into the line queue (+7 ps) and the scan tables (+27 ps). With four engines the paths that miss before repair are the scan tables loaded from the response port through the window (-294 ps, which includes the 0.75 ns input delay), the scan tables loaded through the window's line copies (-215 ps), the scan position (-108 ps) and the check stage into the sequence queue (-104 ps). These paths hold cells of the smallest size that drive 30 or more inputs, and the layout estimate, which resizes them, meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Limitations
 -----------
 
-* Before repair, synthesis of the unit alone misses the 2.5 ns clock by 152 ps (see Synthesis), and synthesis of the whole design by 231 ps on this unit (``make synth``), although the layout estimate of the unit meets it. The unit is laid out with one engine through ``jg_dcmp_layout`` (``make pnr``), with setup and hold met at both corners and the routed netlist proved equal. Four engines are not laid out.
+* Before repair, synthesis of the unit with four engines misses the 2.5 ns clock by 294 ps (see Synthesis), short of the 250 ps of margin that the wires of the whole design call for, although the layout estimate meets it. The full-size synthesis (``make synth``) has not been run on this version. The unit is laid out with one engine through ``jg_dcmp_layout`` (``make pnr-jg_dcmp_layout``). Four engines are not laid out.
 * The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
 * A second job waits in an engine until the copy of the first has passed word 56, or word 16 once jobs have queued for 6 cycles, so a host that streams one ID is served by empty engines first. Both thresholds were set by the streaming test (bw_stream) on one ID and on many.
