@@ -345,10 +345,40 @@ The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns
 
 Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. With one engine every path meets the clock before repair, and the closest are the check stage into the sequence queue (+1 ps), the copy back step into the line queue (+7 ps) and the scan tables (+27 ps). With four engines the paths that miss before repair are the scan tables loaded from the response port through the window (-294 ps, which includes the 0.75 ns input delay), the scan tables loaded through the window's line copies (-215 ps), the scan position (-108 ps) and the check stage into the sequence queue (-104 ps). These paths hold cells of the smallest size that drive 30 or more inputs, and the layout estimate, which resizes them, meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
+Layout
+------
+
+``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure
+     - one engine
+   * - cells after synthesis
+     - 279,784
+   * - design area
+     - 46,677 um2
+   * - utilization
+     - 49 %
+   * - setup slack, WC / BC
+     - 219.9 ps / 381.4 ps
+   * - hold slack, WC / BC
+     - 44.2 ps / 15.7 ps
+   * - recovery / removal slack of the reset
+     - 948.8 ps / 110.8 ps
+   * - nets without wires
+     - 0
+   * - router DRC violations
+     - 0
+   * - routed netlist equal to RTL
+     - not proved (see Limitations)
+
 Limitations
 -----------
 
-* Before repair, synthesis of the unit with four engines misses the 2.5 ns clock by 294 ps (see Synthesis), short of the 250 ps of margin that the wires of the whole design call for, although the layout estimate meets it. The full-size synthesis (``make synth``) has not been run on this version. The unit is laid out with one engine through ``jg_dcmp_layout`` (``make pnr-jg_dcmp_layout``). Four engines are not laid out.
+* Before repair, synthesis of the unit with four engines misses the 2.5 ns clock by 294 ps (see Synthesis), short of the 250 ps of margin that the wires of the whole design call for, although the layout estimate meets it. The full-size synthesis (``make synth``) has not been run on this version. The unit is laid out with one engine only (see Layout), and four engines are not laid out. The equivalence check of the routed netlist had given no answer after 2,300 s of its 3,600 s budget when the layout figures were taken, so the layout of this version is not yet proved equal to the RTL.
 * The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
 * A second job waits in an engine until the copy of the first has passed word 56, or word 16 once jobs have queued for 6 cycles, so a host that streams one ID is served by empty engines first. Both thresholds were set by the streaming test (bw_stream) on one ID and on many.
