@@ -200,12 +200,12 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - yes
    * - ``jg_sec``
      - shipped
-     - 20,202
-     - 3,714
+     - 20,391
+     - 3,758
      - 50 %
-     - 628.9 / 1,196.9
-     - 66.1 / 20.4
-     - 1,368.0 / 51.1
+     - 660.3 / 1,204.6
+     - 65.2 / 18.9
+     - 1,371.0 / 51.5
      - 0
      - 0
      - yes
@@ -266,12 +266,12 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - yes
    * - ``jg_stt_layout``
      - layout
-     - 43,516
-     - 14,250
+     - 53,611
+     - 15,871
      - 45 %
-     - 830.3 / 1,348.2
-     - 62.4 / 14.6
-     - 1,243.0 / 60.7
+     - 869.1 / 1,320.7
+     - 54.9 / 17.3
+     - 1,011.0 / 70.3
      - 0
      - 0
      - yes
@@ -289,15 +289,15 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
 
    * - ``jg_dcmp_layout``
      - one engine
-     - 275,357
-     - 46,502
+     - 279,784
+     - 46,677
      - 49 %
-     - 83.0 / 336.3
-     - 38.0 / 13.1
-     - 448.5 / 138.7
+     - 219.9 / 381.4
+     - 44.2 / 15.7
+     - 948.8 / 110.8
      - 0
      - 0
-     - yes
+     - EQ_DCMP
    * - ``jg_cmp_layout``
      - one engine
      - 230,287

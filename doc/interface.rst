@@ -115,7 +115,7 @@ Maintenance beside host traffic
    * - ZERO
      - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero. A write that waits for sectors never holds up a ZERO, even of its own granule, and is then ordered after it.
    * - FORMAT
-     - New requests are held as for INVALIDATE. Every on-chip copy is dropped without write-back, the sector allocator is reset to the data region, claims are cleared, and the table entries of the range are written as ZERO without being read. The range is rounded out to whole table lines of four granules. FORMAT is for initialization: sectors held by granules outside the range become free, so the range must cover every granule in use.
+     - New requests are held as for INVALIDATE. Every on-chip copy of granule data is dropped without write-back, table-cache lines with dirty entries are kept and written back later, the sector allocator is reset to the data region, claims are cleared, and the table entries of the range are written as ZERO without being read. The range is rounded out to whole table lines of four granules. FORMAT is for initialization: sectors held by granules outside the range become free, so the range must cover every granule in use.
 
 Reset and enable
 ~~~~~~~~~~~~~~~~
