@@ -53,15 +53,17 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
    * - figure
      - value
    * - cells, macros included
-     - 2,245,499
+     - 2,356,901
    * - registers
-     - 354,849
+     - 358,954
    * - area
-     - 787,834 um²
-   * - worst setup slack
-     - −231 ps
-   * - total negative slack
-     - −10,240 ps
+     - 796,824 um²
+   * - worst setup slack, before repair
+     - −481 ps
+   * - total negative slack, before repair
+     - −128,226 ps
+   * - setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers, repair)
+     - +29 ps
 
 .. list-table:: Macros of the full-size build (``make synth``)
    :header-rows: 1
@@ -89,12 +91,12 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
      - 8
      - 1,835
 
-The run took 30 minutes of processor time and 10.5 GB of memory. It was made on the design before the decoder's dispatch thresholds were last changed (a wait counter and a second threshold in ``jg_dcmp``), which adds a few gates to the dispatch and none to the failing paths.
+The run took 43 minutes of processor time and 15.7 GB of memory, on the RTL of this release.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
-Each row is the worst setup path that ends in the unit, from ``make synth``. Every signal between units now leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Three units miss the clock.
+Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Six units miss the clock.
 
 .. list-table::
    :header-rows: 1
@@ -104,57 +106,59 @@ Each row is the worst setup path that ends in the unit, from ``make synth``. Eve
      - slack (ps)
      - startpoint
      - endpoint
-   * - ``u_dcmp``
-     - −231
-     - ``g_eng[3].u_engine.parse_bank_q``
-     - ``g_eng[3].u_engine.u_parse.off_tab[34][9]``
-   * - ``u_sec``
-     - −49
-     - ``claim_delta_q[3]``
-     - ``claimed_q[28]``
-   * - ``u_gbuf``
-     - −41
-     - ``u_write.held_q[596]``
-     - ``u_state.line_valid_o[366]``
    * - ``u_cmp``
-     - +0.4
-     - ``g_eng[0].u_eng.u_hash.hash_q[53]``
-     - ``g_eng[0].u_eng.u_hash.port_granted_q[1]``
-   * - ``u_host_trk``
-     - +17
-     - ``u_rd.valid_q[60]``
-     - ``u_rd.stage1_q[6]``
-   * - ``u_ctl``
-     - +27
-     - ``u_mnt.sent_q``
-     - ``u_mnt.remain_q[27]``
+     - −481
+     - ``g_eng[1].u_eng.u_info_skid.out_data_q[119]``
+     - ``g_eng[1].u_eng.u_sel.back_next_q[5]``
+   * - ``u_dcmp``
+     - −293
+     - ``g_eng[0].u_engine.u_parse.pos_copy_q[25]``
+     - ``g_eng[0].u_engine.u_parse.check_out_len_q[10]``
    * - ``u_tag``
-     - +38
-     - ``u_lookup.s3_q[196]``
+     - −242
+     - ``u_lookup.s3_q[187]``
      - ``u_lookup.s2_linked_q[2]``
-   * - ``u_stt``
-     - +49
-     - ``u_lookup.fwd1_valid_q``
-     - ``u_maint.flush_wait_q[9]``
+   * - ``u_host_trk``
+     - −170
+     - ``u_rd.valid_q[62]``
+     - ``u_rd.stage1_q[9]``
+   * - ``u_ctl``
+     - −157
+     - ``u_mnt.step_q[0]``
+     - ``u_mnt.remain_q[27]``
    * - ``u_mem``
-     - +244
-     - ``u_scatter.burst_sector_q[24]``
-     - ``u_wr.u_aw.skid_data_q[38]``
+     - −54
+     - ``u_gather.burst_sector_q[17]``
+     - ``u_hazard.u_scatter_track.sector_q[7][25]``
+   * - ``u_stt``
+     - +14
+     - ``u_lookup.s3_op_q[133]``
+     - ``u_lookup.fwd1_row_q[21]``
+   * - ``u_gbuf``
+     - +111
+     - ``u_fill.fs_line_q[0]``
+     - ``u_read.u_rdq.u_pick.mask_q[35]``
    * - ``u_gen``
-     - +452
-     - ``win_valid_q``
-     - ``win_elig_q[26]``
+     - +239
+     - ``scan_level_q[0]``
+     - ``win_elig_q[2]``
    * - ``u_sba``
-     - +473
+     - +262
      - ``u_pool.ram_write_q``
-     - ``u_pool.ram_addr_q[0]``
+     - ``u_pool.ram_wdata_q[0]``
+   * - ``u_sec``
+     - +336
+     - ``u_list.stack_count_q[0]``
+     - ``u_list.loss_count_q[27]``
 
-Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock. The estimate of the whole design assumes the wire lengths of its much larger die, so the sector manager and the buffer miss here although they met the clock when synthesized alone (+125 ps and +27 ps, ``make synth SYN_TOP=jg_sec`` and ``SYN_TOP=jg_gbuf``). The buffer row was measured before the buffer's CAM matches and entry numbers were kept in registers, which takes the held write's granule compare off this path. The buffer alone now gives +165 ps (``make synth SYN_TOP=jg_gbuf``).
+Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock.
+
+The slack before repair moves by up to about 200 ps from run to run on the same or nearly the same RTL, because synthesis gives spare time back for area until its own estimate of the layout just meets the clock. In this run the control unit, the tracker, the tag store and the DRAM master, whose RTL did not change since the previous run, went from +27, +17, +38 and +244 ps to the figures above, while the sector manager and the buffer, whose paths were shortened, went from −49 and −41 ps to +336 and +111 ps. The encoder's parse and the decoder's scan stage hold the deepest logic. Every unit meets the clock after layout at both corners (Layout, below).
 
 Gate-level run
 ~~~~~~~~~~~~~~
 
-``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The run of the netlist above passed the test ``smoke``.
+``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist of the previous full-size run (2,245,499 cells, before this release's changes to the table cache, the buffer, the sector manager and both engines) passed the test ``smoke``. The netlist above has not been run.
 
 Layout
 ------

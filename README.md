@@ -59,17 +59,17 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | read streaming, 64 reads in flight, many IDs | 0.75 beats per cycle | 0.787 (seed 1) | bw_stream |
 | read streaming, one ID | 0.75 beats per cycle | 0.761 (seed 1) | bw_stream |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
-| encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 145 (44 of 906 granules over 128) | cmp_rate (known issue) |
+| encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 74 to 75 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
 | worst setup slack, full-size design, slow corner | 0 ps | -231 ps (-10.2 ns total) | `make synth` |
-| unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | 10 of 11: every unit but the encoder, the decoder with one engine | `make pnr` |
+| unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit, the encoder and the decoder with one engine each (the decoder's routed netlist not yet proved equal) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | line coverage of the RTL | 90% | 98.7% | `make coverage` |
 | branch coverage of the RTL | 90% | 98.2% | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but 17 listed in dv/coverage_exclude.txt | `make coverage` |
-| planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| planted test bugs killed or proved equivalent | 30, at most 2 waived | 27 killed, 3 proved equivalent, 1 waived | `make mutants` |
 
 ## Known issues
 
@@ -80,14 +80,14 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Timing at 400 MHz: the full-size design misses 2.5 ns at the slow corner by 231 ps, with -10.2 ns total (`make synth`). Failing endpoints are in the decoder (-231 ps, scan tables and position), the sector manager (-49 ps, claimed count) and the buffer (-41 ps, line-valid flags). Every other unit meets the clock. | Second timing pass of every unit. Unit synthesis alone meets the clock for the sector manager (+125 ps) and the buffer (+27 ps when the full-size figure was taken, +165 ps since its CAM matches were registered, which takes the failing path's compare off it), but the estimate of the whole design assumes the wires of its much larger die. The full-size figure has not been taken again since. doc/implementation.rst lists the paths. |
 | Read streaming on seed 2 (`bw_stream` seed 2 fails) | On one ID the rate is 0.705 beats per cycle with seed 2 (0.783 on many IDs). The boundary registers of the read path left little margin, and the decoder's dispatch thresholds were set on seed 1, which passes on both. Before those thresholds changed, seed 2 gave 0.659 on many IDs and 0.750 on one. |
 | `bw_stream` seed 1 fails in the coverage build | Verilator's run of seed 1 streams at 0.739 beats per cycle on many IDs (0.768 on one), because its random backpressure differs from the simulator's, which passes at 0.787 and 0.761. The test is listed as a known issue in both, since the rate has little margin (see seed 2). |
-| The table cache's unit suite (`stt` `tb_stt`) fails in the coverage build | In Verilator the test stt_write_pending_evict does not reach its scenario (no install meets the line in flight) and stops the suite, so the later tests and six cover properties of the table cache are not counted there. The suite passes in the simulator. It is listed as a known issue. |
+| The table cache's unit suite (`stt` `tb_stt`) fails in the coverage build | In Verilator the test stt_write_pending_evict does not reach its scenario (no install meets the line in flight), and the suite ends on that failure, so the coverage build writes no data for it. The table cache's lines and cover properties are counted from the top-level tests only, and six of its cover properties are listed as not hit. The suite passes in the simulator. |
 | Cover properties never hit | 17 cover properties (interrupt corner cases, list-sector errors and stalls of the sector manager, a DRAM write losing its turn to a read, and the table cache's error paths in the coverage build) are listed with their reasons in dv/coverage_exclude.txt. |
-| Encoder rate: granules with long literal tails take up to 145 cycles per engine with jobs waiting, 44 of 906 over 128 (`cmp_rate` fails) | The packer emits a closing literal run only after the last chunk. An insert hold that covers every tail meets 128 cycles but pushes the dirty-limit read latency (dr05) past 110 cycles. Second attempt at this target. |
-| Encoder layout, and the decoder laid out with one engine | The encoder unit synthesizes to 470,593 cells and has no reduced build, so it is not laid out. The four-engine decoder is about 1.08 million cells, so the decoder is laid out with one engine through `jg_dcmp_layout` (275,357 cells after synthesis), which passes. |
 | Table cache: an update of a line that a set of four refused lines cannot take, once the spare line is refused too and its own line write fails as well (`stt_wr_err_spare` fails in both builds) | The update is dropped with code 4, so later reads of the granule return the older entry with OKAY. This happens only under persistent DRAM write errors on the table region. |
 | Table cache: a read of a line that a set of four refused lines cannot take, once the spare line is refused too and the line's own reads fail (`stt_rd_err_spare` fails in both builds) | The line is read again without limit, so the read is not answered within the bound of 428 cycles while DRAM fails it. This happens only under persistent DRAM errors on the table region. |
-| Formal proofs are bounded | The sub-block pool is proved for all depths at 4 sub-blocks. The sector manager with its list engine is checked to 19 cycles, which covers a spill but not a refill (a cover trace reaches the refill at 24), with no list errors and no claim-completion property. The tracker is checked to 10 cycles for order and to 37 cycles for its 32-cycle progress bounds, which covers only requests accepted in the first two accepting cycles (doc/formal.rst). |
+| Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction up to the first list error, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound and the claim watermark rule after a list error are checked to 20 cycles only, which covers a spill and the read of a refill but not a finished refill, and its memory model answers every write in the next cycle (doc/formal.rst). |
 | Decoder single-job latency 74 to 75 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (102). |
+| Encoder and decoder laid out with one engine each | The two-engine encoder (about 481,000 cells) and the four-engine decoder (about 1.13 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. The routed netlist of the decoder's layout on the present RTL has not been proved equal yet, because its check did not finish (doc/implementation.rst). |
+| Sector manager: no directed test of a list-sector rewrite in the cycle a loss drops the chain | The fault (the stack count went below zero) was found and fixed through the proof, which covers it. No simulation test reaches that cycle. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
 | Sector manager loses the stack below a failed list read or write | The loss is taken off FREE_COUNT exactly, and the sectors come back only at the next FORMAT. |
 | The drain of INVALIDATE and FORMAT parks every read that waits on an unanswered write once a write is held on sectors | The interface specification exempts only reads of a line that a held write precedes. The wider set completes after the command as well, so no data is affected. |
@@ -101,4 +101,4 @@ These are open. Each failing test stays in the test list, marked as a known issu
 
 ## Layout
 
-The full block is far past the size that one layout takes (about 2.2 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master, the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder is laid out with one engine through `jg_dcmp_layout`. The encoder is not laid out (Known issues). doc/implementation.rst gives what was run and the results.
+The full block is far past the size that one layout takes (about 2.2 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master, the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder and the encoder are laid out with one engine each through `jg_dcmp_layout` and `jg_cmp_layout`. doc/implementation.rst gives what was run and the results.
