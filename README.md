@@ -63,9 +63,9 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 74 to 75 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
-| worst setup slack, full-size design, slow corner | 0 ps | -231 ps (-10.2 ns total) | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair | 0 ps | -481 ps (-128 ns total); +29 ps by the synthesis estimate of the layout | `make synth` |
 | unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit, the encoder and the decoder with one engine each (the decoder's routed netlist not yet proved equal) | `make pnr` |
-| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
+| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass on the previous netlist, not run on the present one | `make gatesim` |
 | line coverage of the RTL | 90% | 98.7% | `make coverage` |
 | branch coverage of the RTL | 90% | 98.2% | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but 17 listed in dv/coverage_exclude.txt | `make coverage` |
@@ -73,11 +73,11 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 
 ## Known issues
 
-These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared: the full-size design misses 400 MHz, the encoder is not laid out, and the table cache has a stale-data path and a hang under persistent DRAM errors on the table region (below).
+These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared: the full-size design misses 400 MHz before repair in `make synth`, and the table cache still has a stale-data path and a hang under persistent DRAM errors once its spare line is refused too (below). `make pnr` passes for every unit, the encoder and the decoder with one engine each.
 
 | item | reason |
 | --- | --- |
-| Timing at 400 MHz: the full-size design misses 2.5 ns at the slow corner by 231 ps, with -10.2 ns total (`make synth`). Failing endpoints are in the decoder (-231 ps, scan tables and position), the sector manager (-49 ps, claimed count) and the buffer (-41 ps, line-valid flags). Every other unit meets the clock. | Second timing pass of every unit. Unit synthesis alone meets the clock for the sector manager (+125 ps) and the buffer (+27 ps when the full-size figure was taken, +165 ps since its CAM matches were registered, which takes the failing path's compare off it), but the estimate of the whole design assumes the wires of its much larger die. The full-size figure has not been taken again since. doc/implementation.rst lists the paths. |
+| Timing at 400 MHz: the full-size design misses 2.5 ns at the slow corner before repair by 481 ps, with -128 ns total (`make synth`). Failing endpoints are in the encoder (-481 ps, match selection), the decoder (-293 ps, parse check stage), the tag store (-242 ps), the tracker (-170 ps), the control unit (-157 ps) and the DRAM master (-54 ps). The synthesis estimate of the layout, with wires, clock tree and repair, meets the clock by 29 ps, and every unit layout meets it at both corners. | Third timing pass. The slack before repair moves by up to about 200 ps between runs, because synthesis gives spare time back for area until its own layout estimate just meets the clock: the tag store, the tracker, the control unit and the DRAM master met the clock in the previous run with the same RTL, and the sector manager and the buffer, which missed then, now meet it by 336 and 111 ps. The best full-size figure so far is -231 ps (previous run). doc/implementation.rst lists the paths. |
 | Read streaming on seed 2 (`bw_stream` seed 2 fails) | On one ID the rate is 0.705 beats per cycle with seed 2 (0.783 on many IDs). The boundary registers of the read path left little margin, and the decoder's dispatch thresholds were set on seed 1, which passes on both. Before those thresholds changed, seed 2 gave 0.659 on many IDs and 0.750 on one. |
 | `bw_stream` seed 1 fails in the coverage build | Verilator's run of seed 1 streams at 0.739 beats per cycle on many IDs (0.768 on one), because its random backpressure differs from the simulator's, which passes at 0.787 and 0.761. The test is listed as a known issue in both, since the rate has little margin (see seed 2). |
 | The table cache's unit suite (`stt` `tb_stt`) fails in the coverage build | In Verilator the test stt_write_pending_evict does not reach its scenario (no install meets the line in flight), and the suite ends on that failure, so the coverage build writes no data for it. The table cache's lines and cover properties are counted from the top-level tests only, and six of its cover properties are listed as not hit. The suite passes in the simulator. |
