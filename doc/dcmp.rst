@@ -378,7 +378,7 @@ Layout
 Limitations
 -----------
 
-* Before repair, synthesis of the unit with four engines misses the 2.5 ns clock by 294 ps (see Synthesis), short of the 250 ps of margin that the wires of the whole design call for, although the layout estimate meets it. The full-size synthesis (``make synth``) has not been run on this version. The unit is laid out with one engine only (see Layout), and four engines are not laid out. The equivalence check of the routed netlist had given no answer after 2,300 s of its 3,600 s budget when the layout figures were taken, so the layout of this version is not yet proved equal to the RTL.
+* Before repair, synthesis of the unit with four engines misses the 2.5 ns clock by 294 ps (see Synthesis), short of the 250 ps of margin that the wires of the whole design call for, although the layout estimate meets it. In the full-size synthesis (``make synth``) the decoder's worst path before repair misses by 293 ps, in the parse check stage. The unit is laid out with one engine only (see Layout), and four engines are not laid out. The equivalence check of the routed netlist had given no answer after 2,300 s of its 3,600 s budget when the layout figures were taken, so the layout of this version is not yet proved equal to the RTL.
 * The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
 * A second job waits in an engine until the copy of the first has passed word 56, or word 16 once jobs have queued for 6 cycles, so a host that streams one ID is served by empty engines first. Both thresholds were set by the streaming test (bw_stream) on one ID and on many.

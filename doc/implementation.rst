@@ -301,7 +301,7 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 948.8 / 110.8
      - 0
      - 0
-     - EQ_DCMP
+     - not proved (the check did not finish)
    * - ``jg_cmp_layout``
      - one engine
      - 230,287
