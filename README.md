@@ -46,7 +46,7 @@ make mutants  # planted test bugs, each applied to a copy and run against its te
 make coverage # line and branch coverage in Verilator
 ```
 
-CI runs `.ci/run`, which installs the packages it needs and runs `make lint elab formal mutants coverage test`. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
+CI runs `.ci/run`, which installs the packages it needs and runs `make lint elab formal mutants`, then `make coverage` and `make test` side by side. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
 
 ## Measured results
 
