@@ -66,9 +66,9 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | worst setup slack, full-size design, slow corner, before repair | 0 ps | -481 ps (-128 ns total); +29 ps by the synthesis estimate of the layout | `make synth` |
 | unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit, the encoder and the decoder with one engine each (the decoder's routed netlist not yet proved equal) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
-| line coverage of the RTL | 90% | 98.7% | `make coverage` |
-| branch coverage of the RTL | 90% | 98.2% | `make coverage` |
-| cover properties hit | every one, or listed with a reason | every one but 17 listed in dv/coverage_exclude.txt | `make coverage` |
+| line coverage of the RTL | 90% | 98.9% | `make coverage` |
+| branch coverage of the RTL | 90% | 98.3% | `make coverage` |
+| cover properties hit | every one, or listed with a reason | every one but those of the 14 waivers in dv/coverage_exclude.txt | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 27 killed, 3 proved equivalent, 1 waived | `make mutants` |
 
 ## Known issues
@@ -81,7 +81,8 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Read streaming on seed 2 (`bw_stream` seed 2 fails) | On one ID the rate is 0.705 beats per cycle with seed 2 (0.783 on many IDs). The boundary registers of the read path left little margin, and the decoder's dispatch thresholds were set on seed 1, which passes on both. Before those thresholds changed, seed 2 gave 0.659 on many IDs and 0.750 on one. |
 | `bw_stream` seed 1 fails in the coverage build | Verilator's run of seed 1 streams at 0.739 beats per cycle on many IDs (0.768 on one), because its random backpressure differs from the simulator's, which passes at 0.787 and 0.761. The test is listed as a known issue in both, since the rate has little margin (see seed 2). |
 | The table cache's unit suite (`stt` `tb_stt`) fails in the coverage build | In Verilator the test stt_write_pending_evict does not reach its scenario (no install meets the line in flight), and the suite ends on that failure, so the coverage build writes no data for it. The table cache's lines and cover properties are counted from the top-level tests only, and six of its cover properties are listed as not hit. The suite passes in the simulator. |
-| Cover properties never hit | 17 cover properties (interrupt corner cases, list-sector errors and stalls of the sector manager, a DRAM write losing its turn to a read, and the table cache's error paths in the coverage build) are listed with their reasons in dv/coverage_exclude.txt. |
+| Cover properties never hit | 14 waivers in dv/coverage_exclude.txt, each with its reason: interrupt corner cases, list-sector errors and stalls of the sector manager, a DRAM write losing its turn to a read, and three table-cache paths (the bypass write, a fill retried for an install into a refused set, and UnitSpill) that only the table cache's own suite reaches, which writes no coverage data in Verilator. |
+| CI takes about 75 minutes on 8 cores | The top-level coverage build compiles one 13 MB file of testbench coroutines (the test tasks) for about 35 minutes at -O1, against 7 minutes at -O0, while other cores are idle. `make test` now runs beside it. |
 | Table cache: an update of a line that a set of four refused lines cannot take, once the spare line is refused too and its own line write fails as well (`stt_wr_err_spare` fails in both builds) | The update is dropped with code 4, so later reads of the granule return the older entry with OKAY. This happens only under persistent DRAM write errors on the table region. |
 | Table cache: a read of a line that a set of four refused lines cannot take, once the spare line is refused too and the line's own reads fail (`stt_rd_err_spare` fails in both builds) | The line is read again without limit, so the read is not answered within the bound of 428 cycles while DRAM fails it. This happens only under persistent DRAM errors on the table region. |
 | Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction up to the first list error, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound and the claim watermark rule after a list error are checked to 20 cycles only, which covers a spill and the read of a refill but not a finished refill, and its memory model answers every write in the next cycle (doc/formal.rst). |
