@@ -69,7 +69,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | line coverage of the RTL | 90% | 98.9% | `make coverage` |
 | branch coverage of the RTL | 90% | 98.3% | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but those of the 14 waivers in dv/coverage_exclude.txt | `make coverage` |
-| planted test bugs killed or proved equivalent | 30, at most 2 waived | 27 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 
 ## Known issues
 
