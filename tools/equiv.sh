@@ -1,6 +1,10 @@
 #!/bin/sh
 # tools/equiv.sh TOP WORK_DIR NETLIST STAGES_DIR SOURCES..
 # SYN_LIBS lists the Liberty files, macros included. Exits as eqcheck does.
+# With EQ_SYN_NETLIST set to the synthesized netlist, the check runs in two parts: the RTL
+# against the synthesized netlist, guided by the stages, then the synthesized netlist against
+# the routed one with registers paired, so each register's cone is proved on its own. Both
+# must pass. EQ_BUDGET_S is the wall-clock budget of each part.
 set -e
 
 top=$1
@@ -8,6 +12,9 @@ work=$(realpath -m "$2")
 netlist=$3
 stages=$4
 shift 4
+
+budget=${EQ_BUDGET_S:-3600}
+libs=$(printf "'%s', " $SYN_LIBS)
 
 mkdir -p "$work/in"
 rm -rf "$work/in/stages"
@@ -25,12 +32,12 @@ if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$work/in/ref.findings";
   golden_x=dont_care
 fi
 
-# job
-libs=$(printf "'%s', " $SYN_LIBS)
-cat > "$work/job.yaml" <<JOB
+# RTL against a netlist: job file in folder $1, candidate $2 below it
+rtl_job() {
+  cat > "$1/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - ['$2', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${libs%, }]
@@ -40,10 +47,47 @@ coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
-budget_wall_s: ${EQ_BUDGET_S:-3600}
+budget_wall_s: $budget
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+}
 
-cd "$work"
-eqcheck --config job.yaml
+if [ -z "$EQ_SYN_NETLIST" ]; then
+  rtl_job "$work" in/net.v
+  cd "$work"
+  exec eqcheck --config job.yaml
+fi
+
+# part 1: RTL against the synthesized netlist
+rm -rf "$work/rtl/in"
+mkdir -p "$work/rtl/in"
+cp "$work/in/ref.v" "$work/in/ref.v.boxes" "$work/rtl/in/"
+cp "$EQ_SYN_NETLIST" "$work/rtl/in/syn.v"
+cp -r "$work/in/stages" "$work/rtl/in/stages"
+rtl_job "$work/rtl" in/syn.v
+(cd "$work/rtl" && eqcheck --config job.yaml)
+
+# part 2: synthesized against routed netlist, register by register
+mkdir -p "$work/layout/in"
+cp "$EQ_SYN_NETLIST" "$work/layout/in/syn.v"
+cp "$netlist" "$work/layout/in/net.v"
+cat > "$work/layout/job.yaml" <<JOB
+input_paths:
+  - ['in/syn.v']
+  - ['in/net.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${libs%, }]
+mode: strict
+registers: paired
+golden_x: free
+coarse_cells: false
+clock: ['clk_i']
+ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
+budget_wall_s: $budget
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+cd "$work/layout"
+exec eqcheck --config job.yaml

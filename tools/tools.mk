@@ -14,7 +14,11 @@ $(BUILD)/$(1)/dpi.so: $(2)
 endef
 
 # one simulation run: $(call sim_cmd,BUILD-DIR,FILE-ARGS,TOP,DUT,SEED,PLUSARGS,PARAMS)
-sim_cmd = cd $(1) && $(SIM) sim $(2) -sv_lib $(abspath $(1))/dpi --top $(3) --seed $(5) \
+# Runs are single-threaded by default, because the test and mutant runners already keep every core
+# busy with one run each, and several threads per run then took about twice the processor time.
+SIM_THREADS ?= 1
+sim_cmd = cd $(1) && $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) $(2) \
+  -sv_lib $(abspath $(1))/dpi --top $(3) --seed $(5) \
   --two-state=random:$(5) --two-state-module $(4) $(addprefix -G,$(7)) +seed=$(5) $(6)
 
 VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module jg_top lint/verilator.vlt
@@ -49,7 +53,12 @@ pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/layout/c
 pnr_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 
 # equivalence of a routed netlist with its RTL: $(call eq_run,TOP,WORK-DIR,NETLIST,STAGES,SOURCES)
-eq_run = SYN_LIBS="$(SYN_LIBS)" sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+# The units in EQ_TWO_PART are proved in two parts, the RTL against the synthesized netlist
+# beside the stages and that netlist against the routed one with registers paired, because the
+# single check of the decoder gave no answer within its budget.
+EQ_TWO_PART ?= jg_dcmp_layout
+eq_run = SYN_LIBS="$(SYN_LIBS)" $(if $(filter $(1),$(EQ_TWO_PART)),EQ_SYN_NETLIST=$(dir $(4))$(1).v) \
+  sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 # a synthesized netlist in the simulator with the kit's cell models, from unknown values:
 # $(call gate_sim_cmd,BUILD-DIR,FILE-ARGS,TOP,SEED,PLUSARGS)
