@@ -140,6 +140,7 @@
 #define JG_ERR_STT_READ    5u
 #define JG_ERR_LIST_READ   6u
 #define JG_ERR_FLUSH_RETRY 8u
+#define JG_ERR_STT_LOST    9u
 
 /* sector counts */
 #define JG_FREE_COUNT_MASK    0x1FFFFFFFu

@@ -415,7 +415,8 @@ package jg_pkg;
     ErrSttRead    = 4'd5,
     ErrListRead   = 4'd6,
     ErrHostReq    = 4'd7,
-    ErrFlushRetry = 4'd8
+    ErrFlushRetry = 4'd8,
+    ErrSttLost    = 4'd9
   } jg_err_code_e;
 
   typedef struct packed {
