@@ -22,9 +22,18 @@ write-back with a dirty bit per entry.
      - entry arrays, boundary registers, DRAM request, fill, write-data and
        response queues, status
    * - ``jg_stt_lookup``
-     - stage 0 pick, stages 1 to 3, the tag array with its write forwarding,
-       victim choice, the stage 3 decisions, the spare line, the bypass
-       buffer, the refill register and the entry-array port
+     - the stage 3 decisions, the bypass buffer, the refill register, the
+       fatal state and the entry-array port
+   * - ``jg_stt_pick``
+     - stage 0 pick and the empty slot after an install
+   * - ``jg_stt_tags``
+     - stages 1 to 3 and the tag array with its write forwarding
+   * - ``jg_stt_ways``
+     - stage 3 tag compare, flush candidates and victim choice
+   * - ``jg_stt_spare``
+     - the spare line
+   * - ``jg_stt_slots``
+     - the refused-line slots
    * - ``jg_stt_out``
      - stages 4 to 6, queue credits, the write line queue and the B response
        queue
@@ -33,8 +42,8 @@ write-back with a dirty bit per entry.
    * - ``jg_stt_mshr``
      - miss table and parked requests
 
-The park entry, the stage 4 output type and the queue entries are in
-``jg_stt_pkg``.
+The operation kinds, the park entry, the stage 4 output type and the queue
+entries are in ``jg_stt_pkg``.
 
 .. list-table:: Storage
    :header-rows: 1
@@ -57,6 +66,10 @@ The park entry, the stage 4 output type and the queue entries are in
        and the MSHR that installed it, in flops
    * - bypass buffer
      - the four entries updated during a bypass and their valid bits, in flops
+   * - refused-line slots
+     - ``SttSlots`` (2) lines of four entries, each with its line number, a
+       held and a poison bit per entry and a count of writes in flight, in
+       flops
 
 .. list-table:: Tag row fields of one way
    :header-rows: 1
@@ -103,8 +116,10 @@ Every operation passes one in-order pipeline. Stage 0 picks one operation,
 stage 1 reads the tag row from the registered operation, and stage 3 compares
 the tags and decides. The entry arrays take the stage 3 access a cycle later
 from flops (stage 4), and stage 6 carries the read data out as a response or as
-a line write. Line reads and writes enter the DRAM request queue, and parked
-requests their MSHR list, from a register a cycle after stage 3. The pipeline
+a line write. Line reads and writes enter the DRAM request queue, parked
+requests their MSHR list, and the MSHR of each line read the fill order queue,
+from a register a cycle after stage 3. A read that stage 3 parks gives its
+response slot back from a register too, a cycle later. The pipeline
 never stalls. Stage 0 issues an operation only when every resource it may take
 later is free for all operations in stages 0 to 3 and in that register: an MSHR
 and a park entry for a request, a response slot for a read, and room in the
@@ -114,12 +129,18 @@ Stage 0 takes, in this order: a B response of a line write, a fill ready to
 install, a parked request to replay, a refill of UnitFlush, a maintenance step,
 and a new request. An
 install is followed by an empty slot. The installed line is written into the
-entry arrays in the cycle after its stage 3, from the head of the fill queue.
+entry arrays in the cycle after its stage 3, from the head of the fill queue,
+which is popped in that cycle. An install that writes no line pops the fill, if
+it is done with it, in the same cycle, and stage 0 takes the next install only
+after that.
 
 The tag row read in stage 1 does not see the rows written by the two operations
-ahead of it. Stage 3 therefore takes the row from the two most recent tag writes
-when their set matches. The set compares for this are made in stage 2, against
-the operation then in stage 3 and the most recent tag write.
+ahead of it. The row that stage 3 will need is therefore chosen in stage 2 and
+registered. When the operation in stage 3 is valid and has the same set, its
+outgoing row is taken, which holds every earlier write and its own. Otherwise the
+most recent tag write is taken when its set matches. Stage 3 then chooses
+between that register and the array row with a select from a flop, so the tag
+compare and the decisions after it wait on no set compare.
 
 Reads and writes
 ----------------
@@ -177,8 +198,38 @@ requests of its MSHR are replayed against it in order:
 Requests that arrive during the pass park on the MSHR and are replayed in the
 same pass. After the last replay and its line write have left stage 6 the fill
 is popped. The DRAM request queue keeps the line write ahead of any later read
-of the line. A failed fill is never bypassed. It is read again under the same
-MSHR until it succeeds or a way or the spare line can be taken.
+of the line. A fill that failed once is read again under the same MSHR. After
+the second failure it is bypassed as well: reads get ``err`` and updates are
+kept poisoned in a slot, with no line write.
+
+Refused-line slots
+------------------
+
+An update made during a bypass is also kept in a refused-line slot, so that it
+is never lost on a write error. A slot belongs to one line and holds, for each
+entry, its newest update with a held bit and a poison bit, and counts the line
+writes that carry its entries. The update of a bypass takes the slot of its line
+or a free one, sets the entry held, clears its poison bit and counts the line
+write. B responses of those writes carry a slot bit through the write line
+queue. A failed one poisons the held entries it carried and reports
+ErrDramWrite with the line address when an entry is newly poisoned. A good one
+clears the poison bits it carried, and when it is the last write in flight,
+releases every held entry that is not poisoned. A slot is free once no entry is
+held and no write is in flight. An update kept after a failed fill is held and
+poisoned at once.
+
+Every read answered in stage 3 first looks for a held entry of its line. A
+held entry answers the read from flops, with the poison bit if it is poisoned,
+whether the line is in a way, in the spare line or bypassed. A write of the
+entry into a way or the spare line releases it, and UnitZero releases the whole
+line. UnitFlush writes every slot with poisoned entries and no write in flight,
+with the held entries as mask and the poison bit set, after the dirty ways and
+the spare line of the set. Stage 0 holds the replay of an update for a bypass
+while no slot is free for its line and some slot still has a write in flight.
+If no slot can free, the update is written without a slot, the unit reports
+ErrSttLost (code 9) with the line address and enters the fatal state, in which
+every read response carries ``err``. The fatal state ends with the first
+UnitZero, which only FORMAT sends.
 
 Line writes
 -----------
@@ -200,8 +251,8 @@ every entry whose ``lost`` and ``dirty`` bits are set.
 DRAM errors
 -----------
 
-Apart from reset and a failed bypass write, a table update is never dropped on
-a DRAM error. Either it stays in the cache until it reaches DRAM, or it is given
+Apart from reset and the fatal state, a table update is never dropped on a DRAM
+error. Either it stays in the cache until it reaches DRAM, or it is given
 up and read as poisoned, and reads never return an older entry without an
 error.
 
@@ -233,12 +284,16 @@ error.
        entry clears its ``lost`` bit.
    * - failed write of a line from a bypass
      - ``err_o`` reports ErrDramWrite with the DRAM address of the line. The
-       updates of that write are lost, and later reads of those granules return
-       the older entries that DRAM keeps.
-   * - failed read of a line that a bypass would serve
-     - The line is read again under the same MSHR, without a limit, and its
-       parked requests wait. A second failed read of a line that takes the
+       updates of that write stay in their slot, poisoned, until a later write
+       of the line succeeds. UnitFlush writes them again.
+   * - second failed read of a line that a bypass would serve
+     - ``err_o`` reports ErrSttRead with the DRAM address of the line. Parked
+       reads get ``err`` unless a slot holds their entry, and parked writes are
+       kept poisoned in a slot. A second failed read of a line that takes the
        spare line installs it with every entry unknown, as for a way.
+   * - update of a bypassed line that no slot can take
+     - ``err_o`` reports ErrSttLost with the DRAM address of the line, and the
+       fatal state fails every read until UnitZero.
 
 A poisoned entry keeps the body of the update that DRAM refused. The tag unit
 takes the sectors of an entry from its body, so a later write-back or ZERO of
@@ -290,13 +345,16 @@ those held by UnitDrop continue during every step.
 Limits
 ------
 
-* There is one spare line. Once it holds updates that DRAM keeps refusing, the
-  lines of every set whose four ways are refused as well are served by bypass,
-  and an update to one of them is lost if its own line write fails too. It is
-  then reported with ErrDramWrite.
-* When a bypass would serve a line whose reads keep failing, the requests to
-  that line wait until a read succeeds or a way of the set or the spare line is
-  freed.
+* No path returns an older entry without an error, and no request waits
+  without bound. A request is answered after at most two reads of its line.
+  Before each read is installed, at most one write-back of a way or of the
+  spare line and the B response of a write in flight may come first, and the
+  replay of an update for a bypass may wait for the B responses of the slots'
+  writes. With DRAM latencies of R and W cycles, this is about
+  2 * (110 + 2R + 2W) cycles, the bound that the top-level tests check.
+* There are two refused-line slots. Once both hold lines whose writes DRAM keeps
+  refusing, a third line served by bypass puts the unit in the fatal state, and
+  every read fails until FORMAT.
 * UnitDrop keeps the lines that UnitFlush could not write. In FORMAT, which
   has no UnitFlush before the drop, every dirty line survives the drop, and only
   those in the range are then cleared by UnitZero.
@@ -311,6 +369,13 @@ The full build is synthesized alone at the slow corner. The layout runs
 the same flow and constraints as the other units. Cells after layout exclude
 fill and tap cells, and slacks are taken on the extracted parasitics.
 
+The figures below were measured on the RTL of this release. In synthesis the
+worst path runs inside the miss table, and every path out of stage 3 has at
+least 350 ps to spare. Before the forwarded row was registered in stage 2 and the
+fill order push and the response slot release were registered, the worst
+setup slack was −41.4 ps, from the forwarding select of stage 3 into the
+response slot count and the fill order queue.
+
 .. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
    :header-rows: 1
    :widths: 50 50
@@ -318,11 +383,11 @@ fill and tap cells, and slacks are taken on the extracted parasitics.
    * - figure
      - value
    * - worst setup slack
-     - +5.1 ps
+     - +286.9 ps
    * - cells, macros included
-     - 55,501
+     - 59,921
    * - registers
-     - 15,407
+     - 16,579
 
 .. list-table:: Layout (``make pnr-jg_stt_layout``)
    :header-rows: 1
@@ -331,25 +396,29 @@ fill and tap cells, and slacks are taken on the extracted parasitics.
    * - figure
      - value
    * - cells after synthesis
-     - 53,611
+     - 58,891
    * - cells after layout
-     - 69,847
+     - 67,343
    * - timing repair buffers
-     - 14,056
+     - 6,225
+   * - hold buffers
+     - 2,511
    * - macros
      - 18
    * - design area
-     - 15,871 um²
+     - 15,923 um²
    * - utilization
-     - 45 %
+     - 42 %
    * - setup slack, WC
-     - 869.1 ps
+     - 1,001.0 ps
    * - hold slack, WC
-     - 54.9 ps
+     - 25.8 ps
    * - setup slack, BC
-     - 1,320.7 ps
+     - 1,399.5 ps
    * - hold slack, BC
-     - 17.3 ps
+     - 17.1 ps
+   * - reset recovery / removal slack
+     - 1,089.0 / 115.7 ps
    * - nets without wires
      - 0
    * - router DRC violations
@@ -362,7 +431,10 @@ Verification
 
 The unit testbench runs the pressure build (8 sets) against a flat model of the
 table and an in-order DRAM model with random latency, random backpressure and
-chosen lines that fail reads or writes a given number of times.
+chosen lines that fail reads or writes a given number of times. Its tests
+run in sequence in one simulation. A failed check prints a ``FAIL`` line and
+the following tests still run, and the suite fails at its end if any check
+failed.
 
 .. list-table::
    :header-rows: 1
@@ -422,9 +494,10 @@ chosen lines that fail reads or writes a given number of times.
        out by three misses. Every line is written exactly twice, DRAM equals
        the model after UnitFlush, and no error event is seen
    * - stt_write_pending_evict
-     - a line write fails and its B response is delayed by 300 cycles while
-       five misses to its set are installed. The line is written exactly twice
-       and DRAM equals the model
+     - a line write fails and the DRAM model holds its B response until five
+       misses to its set have been answered, so at least one install meets
+       the line in flight. The line is written exactly twice and DRAM equals
+       the model
    * - stt_write_poison
      - a line whose every write fails gets no event from the two writes of the
        first UnitFlush and one ErrDramWrite event with the line address from
@@ -487,6 +560,13 @@ chosen lines that fail reads or writes a given number of times.
    * - ``cp_install_stuck_fill_retry``
      - ``jg_stt_lookup``
      - failed fill of a set with no way and a refused spare line, read again
+   * - ``cp_bypass_failed_fill``
+     - ``jg_stt_lookup``
+     - fill of a set with no way and a refused spare line that failed twice,
+       served by bypass
+   * - ``cp_slot_kept``, ``cp_slot_poisoned``
+     - ``jg_stt_slots``
+     - update of a bypassed line kept in a slot, and its write refused
    * - ``cp_flush_refill``, ``cp_refill_read``
      - ``jg_stt_lookup``
      - UnitFlush reading a line with updates beside unknown entries

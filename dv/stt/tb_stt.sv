@@ -105,7 +105,7 @@ module tb;
   jg_mrdata_t  rd_q    [$];
   int unsigned rd_due_q[$];
   int unsigned b_due_q [$];
-  int unsigned b_extra;
+  bit          b_hold;
   bit          b_err_q [$];
 
   function automatic jg_data_t dram_line(addr_t addr);
@@ -142,7 +142,8 @@ module tb;
     end else begin
       if (mreq_valid && mreq_ready) begin
         if (mreq.beats_m1 != 2'd0) begin
-          $error("FAIL stt line request with %0d beats", mreq.beats_m1 + 1);
+          $display("FAIL stt line request with %0d beats", mreq.beats_m1 + 1);
+          errors++;
         end
         dreq_q.push_back('{we: mreq.we, addr: mreq.addr});
 `ifdef TB_TRACE
@@ -175,11 +176,12 @@ module tb;
             dram[dreq_q[0].addr] = mw.data;
             b_err_q.push_back(1'b0);
           end
-          b_due_q.push_back(cycle + 5 + $urandom_range(0, 30) + b_extra);
+          b_due_q.push_back(cycle + 5 + $urandom_range(0, 30));
           void'(dreq_q.pop_front());
         end
       end else if (mw_valid && mw_ready) begin
-        $error("FAIL stt write data before its request");
+        $display("FAIL stt write data before its request");
+        errors++;
       end
       if (mr_valid && mr_ready) begin
         void'(rd_q.pop_front());
@@ -197,7 +199,7 @@ module tb;
   always_comb begin
     mr_valid = (rd_q.size() != 0) && (rd_due_q[0] <= cycle);
     mr       = (rd_q.size() != 0) ? rd_q[0] : '0;
-    mb_valid = (b_due_q.size() != 0) && (b_due_q[0] <= cycle);
+    mb_valid = !b_hold && (b_due_q.size() != 0) && (b_due_q[0] <= cycle);
     mb_err   = mb_valid && b_err_q[0];
     mw_ready = (dreq_q.size() != 0) && dreq_q[0].we && ready_toss;
   end
@@ -214,11 +216,11 @@ module tb;
   endfunction
 
   // reference table and outstanding reads
-  jg_stt_entry_t ref_table  [NumGranules];
-  bit            id_busy    [     NumIds];
-  jg_granule_t   id_granule [     NumIds];
-  jg_stt_entry_t id_expect  [     NumIds];
-  bit            id_err     [     NumIds];
+  jg_stt_entry_t ref_table   [NumGranules];
+  bit            id_busy     [     NumIds];
+  jg_granule_t   id_granule  [     NumIds];
+  jg_stt_entry_t id_expect   [     NumIds];
+  bit            id_err      [     NumIds];
   int unsigned   reads_done;
   bit            err_allowed;
   int unsigned   err_answers;
@@ -226,22 +228,22 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && rsp_valid && rsp_ready) begin
       if (!id_busy[rsp.id]) begin
-        $error("FAIL stt response for idle id %0d", rsp.id);
+        $display("FAIL stt response for idle id %0d", rsp.id);
         errors++;
       end else if (rsp.granule != id_granule[rsp.id]) begin
-        $error("FAIL stt response id %0d granule %0d, expected %0d", rsp.id, rsp.granule,
-               id_granule[rsp.id]);
+        $display("FAIL stt response id %0d granule %0d, expected %0d", rsp.id, rsp.granule,
+                 id_granule[rsp.id]);
         errors++;
       end else if (err_allowed && rsp.err) begin
         err_answers++;
       end else if (err_allowed && (rsp.entry === poisoned(id_expect[rsp.id]))) begin
       end else if (rsp.err != id_err[rsp.id]) begin
-        $error("FAIL stt response granule %0d err %0b, expected %0b", rsp.granule, rsp.err,
-               id_err[rsp.id]);
+        $display("FAIL stt response granule %0d err %0b, expected %0b", rsp.granule, rsp.err,
+                 id_err[rsp.id]);
         errors++;
       end else if (!rsp.err && (rsp.entry !== id_expect[rsp.id])) begin
-        $error("FAIL stt granule %0d read %h, expected %h", rsp.granule, rsp.entry,
-               id_expect[rsp.id]);
+        $display("FAIL stt granule %0d read %h, expected %h", rsp.granule, rsp.entry,
+                 id_expect[rsp.id]);
         errors++;
       end
       id_busy[rsp.id] = 1'b0;
@@ -257,10 +259,12 @@ module tb;
   end
 
   // an install that finds a way of its set waiting for a B response
+  // The kind is matched by name because a hierarchical reference to the enum constant in the
+  // parameterized lookup crashes Verilator's parameter pass, depending on the source path.
   int unsigned install_blocked;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_lookup.s3_valid_q && (dut.u_lookup.s3_op_q.kind == dut.u_lookup.OpInstall)) begin
+    if (rst_n && dut.u_lookup.s3_valid_q && (dut.u_lookup.s3_op_q.kind.name() == "OpInstall")) begin
       for (int w = 0; w < Cfg.SttWays; w++) begin
         if (dut.u_lookup.s3_row[w].valid && dut.u_lookup.s3_row[w].writing) begin
           install_blocked++;
@@ -374,8 +378,8 @@ module tb;
       line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
       for (int e = 0; e < 4; e++) begin
         if (line[128*e+:128] !== ref_table[4*l+e]) begin
-          $error("FAIL %s granule %0d holds %h, expected %h", name, 4 * l + e, line[128*e+:128],
-                 ref_table[4*l+e]);
+          $display("FAIL %s granule %0d holds %h, expected %h", name, 4 * l + e, line[128*e+:128],
+                   ref_table[4*l+e]);
           errors++;
         end
       end
@@ -387,7 +391,6 @@ module tb;
       $display("PASS %s", name);
     end else begin
       $display("FAIL %s %0d mismatches", name, errors - start_count);
-      $error("FAIL %s", name);
     end
   endtask
 
@@ -399,7 +402,7 @@ module tb;
     errors        = 0;
     err_allowed   = 1'b0;
     err_answers   = 0;
-    b_extra       = 0;
+    b_hold        = 1'b0;
     misses        = 0;
     err_events    = 0;
     reads_done    = 0;
@@ -443,7 +446,7 @@ module tb;
     end
     wait_reads();
     if (misses == 0) begin
-      $error("FAIL stt_random no line misses seen");
+      $display("FAIL stt_random no line misses seen");
       errors++;
     end
     $display("stt_random: %0d ops, %0d reads answered, %0d line misses, %0d cycles", NumOps,
@@ -458,14 +461,14 @@ module tb;
       line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
       for (int e = 0; e < 4; e++) begin
         if (line[128*e+:128] !== ref_table[4*l+e]) begin
-          $error("FAIL stt_flush_image granule %0d holds %h, expected %h", 4 * l + e,
-                 line[128*e+:128], ref_table[4*l+e]);
+          $display("FAIL stt_flush_image granule %0d holds %h, expected %h", 4 * l + e,
+                   line[128*e+:128], ref_table[4*l+e]);
           errors++;
         end
       end
     end
     if (busy) begin
-      $error("FAIL stt_flush_image busy after flush");
+      $display("FAIL stt_flush_image busy after flush");
       errors++;
     end
     report("stt_flush_image", start_errors);
@@ -479,7 +482,7 @@ module tb;
     end
     wait_reads();
     if (misses < NumLines) begin
-      $error("FAIL stt_drop_refetch only %0d misses after drop", misses);
+      $display("FAIL stt_drop_refetch only %0d misses after drop", misses);
       errors++;
     end
     report("stt_drop_refetch", start_errors);
@@ -497,8 +500,8 @@ module tb;
         line = dram_line(granule_line_addr(jg_granule_t'(4 * l)));
         for (int e = 0; e < 4; e++) begin
           if (line[128*e+:128] !== ref_table[4*l+e]) begin
-            $error("FAIL stt_flush_race granule %0d holds %h, expected %h", 4 * l + e,
-                   line[128*e+:128], ref_table[4*l+e]);
+            $display("FAIL stt_flush_race granule %0d holds %h, expected %h", 4 * l + e,
+                     line[128*e+:128], ref_table[4*l+e]);
             errors++;
           end
         end
@@ -516,7 +519,7 @@ module tb;
       ref_table[e] = '0;
     end
     if (dram_line(granule_line_addr(jg_granule_t'(20))) != '0) begin
-      $error("FAIL stt_zero DRAM line not zero");
+      $display("FAIL stt_zero DRAM line not zero");
       errors++;
     end
     for (int e = 20; e < 24; e++) begin
@@ -531,8 +534,8 @@ module tb;
     misses = 0;
     maintenance(UnitSpill, '0);
     if ((line_writes.size() != 0) || (misses != 0) || busy) begin
-      $error("FAIL stt_spill %0d line writes, %0d misses, busy %0b", line_writes.size(), misses,
-             busy);
+      $display("FAIL stt_spill %0d line writes, %0d misses, busy %0b", line_writes.size(), misses,
+               busy);
       errors++;
     end
     report("stt_spill", start_errors);
@@ -550,8 +553,8 @@ module tb;
         (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
             jg_granule_t'(40)
         )))) begin
-      $error("FAIL stt_read_error %0d error events, code %0d addr %h", err_events, last_err.code,
-             last_err.addr);
+      $display("FAIL stt_read_error %0d error events, code %0d addr %h", err_events, last_err.code,
+               last_err.addr);
       errors++;
     end
     bad_line.delete();
@@ -569,16 +572,16 @@ module tb;
     send(SttRead, jg_granule_t'(48), '0, 1'b0);
     wait_reads();
     if (err_events != 0) begin
-      $error("FAIL stt_fill_retry %0d error events", err_events);
+      $display("FAIL stt_fill_retry %0d error events", err_events);
       errors++;
     end
     if (bad_reads[granule_line_addr(jg_granule_t'(48))] != 0) begin
-      $error("FAIL stt_fill_retry the line was not read");
+      $display("FAIL stt_fill_retry the line was not read");
       errors++;
     end
     maintenance(UnitFlush, '0);
     if (dram_line(granule_line_addr(jg_granule_t'(48))) [127:0] != ref_table[48]) begin
-      $error("FAIL stt_fill_retry the write did not reach DRAM");
+      $display("FAIL stt_fill_retry the write did not reach DRAM");
       errors++;
     end
     bad_reads.delete();
@@ -599,15 +602,15 @@ module tb;
         (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
             g
         )))) begin
-      $error("FAIL stt_fill_give_up %0d error events, code %0d addr %h", err_events, last_err.code,
-             last_err.addr);
+      $display("FAIL stt_fill_give_up %0d error events, code %0d addr %h", err_events,
+               last_err.code, last_err.addr);
       errors++;
     end
     send(SttRead, g, '0, 1'b0);
     send(SttRead, jg_granule_t'(53), '0, 1'b0);
     wait_reads();
     if (bad_reads[granule_line_addr(g)] != 0) begin
-      $error("FAIL stt_fill_give_up the line was not read again");
+      $display("FAIL stt_fill_give_up the line was not read again");
       errors++;
     end
     maintenance(UnitFlush, '0);
@@ -618,7 +621,7 @@ module tb;
     maintenance(UnitFlush, '0);
     check_lines("stt_fill_give_up");
     if (err_events != 1) begin
-      $error("FAIL stt_fill_give_up %0d error events in all", err_events);
+      $display("FAIL stt_fill_give_up %0d error events in all", err_events);
       errors++;
     end
     bad_reads.delete();
@@ -652,8 +655,8 @@ module tb;
     end
     wait_reads();
     if ((err_events != 1) || (last_err.code != ErrDramWrite)) begin
-      $error("FAIL stt_drop_keeps_dirty %0d error events, last code %0d", err_events,
-             last_err.code);
+      $display("FAIL stt_drop_keeps_dirty %0d error events, last code %0d", err_events,
+               last_err.code);
       errors++;
     end
     report("stt_drop_keeps_dirty", start_errors);
@@ -689,26 +692,26 @@ module tb;
       end
       wait_reads();
       if (cycle - start_cycle > 4000) begin
-        $error("FAIL stt_stuck_set requests took %0d cycles", cycle - start_cycle);
+        $display("FAIL stt_stuck_set requests took %0d cycles", cycle - start_cycle);
         errors++;
       end
     end
     if (spare_takes < 4) begin
-      $error("FAIL stt_stuck_set %0d lines taken by the spare line, expected 4 or more",
-             spare_takes);
+      $display("FAIL stt_stuck_set %0d lines taken by the spare line, expected 4 or more",
+               spare_takes);
       errors++;
     end
     for (int k = 0; k < 4; k++) begin
       jg_granule_t refused;
       refused = jg_granule_t'(4 * (5 + 8 * k) + 1);
       if (line_writes[granule_line_addr(refused)] > 2) begin
-        $error("FAIL stt_stuck_set refused line of granule %0d written %0d times", refused,
-               line_writes[granule_line_addr(refused)]);
+        $display("FAIL stt_stuck_set refused line of granule %0d written %0d times", refused,
+                 line_writes[granule_line_addr(refused)]);
         errors++;
       end
     end
     if (err_events != 0) begin
-      $error("FAIL stt_stuck_set %0d error events", err_events);
+      $display("FAIL stt_stuck_set %0d error events", err_events);
       errors++;
     end
 
@@ -736,23 +739,24 @@ module tb;
       end
       wait_reads();
       if (cycle - start_cycle > 4000) begin
-        $error("FAIL stt_stuck_set requests beside a refused spare line took %0d cycles",
-               cycle - start_cycle);
+        $display("FAIL stt_stuck_set requests beside a refused spare line took %0d cycles",
+                 cycle - start_cycle);
         errors++;
       end
     end
     if (bypasses == 0) begin
-      $error("FAIL stt_stuck_set no fill was served without a way");
+      $display("FAIL stt_stuck_set no fill was served without a way");
       errors++;
     end
-    if (dram_line(granule_line_addr(g)) != {ref_table[g+1], ref_table[g], ref_table[g-1],
-                                            ref_table[g-2]}) begin
-      $error("FAIL stt_stuck_set update of granule %0d not written with its line", g);
+    if (dram_line(
+            granule_line_addr(g)
+        ) != {ref_table[g+1], ref_table[g], ref_table[g-1], ref_table[g-2]}) begin
+      $display("FAIL stt_stuck_set update of granule %0d not written with its line", g);
       errors++;
     end
     if ((err_events != 4) || (last_err.code != ErrDramWrite)) begin
-      $error("FAIL stt_stuck_set %0d error events, last code %0d, expected 4 give-ups",
-             err_events, last_err.code);
+      $display("FAIL stt_stuck_set %0d error events, last code %0d, expected 4 give-ups",
+               err_events, last_err.code);
       errors++;
     end
     bad_writes.delete();
@@ -775,14 +779,14 @@ module tb;
     line_writes.delete();
     maintenance(UnitFlush, '0);
     if (line_writes.exists(granule_line_addr(g))) begin
-      $error("FAIL stt_flush_refill line written while it could not be read");
+      $display("FAIL stt_flush_refill line written while it could not be read");
       errors++;
     end
     bad_line.delete();
     maintenance(UnitFlush, '0);
     check_lines("stt_flush_refill");
     if (line_writes[granule_line_addr(g)] != 1) begin
-      $error("FAIL stt_flush_refill line written %0d times", line_writes[granule_line_addr(g)]);
+      $display("FAIL stt_flush_refill line written %0d times", line_writes[granule_line_addr(g)]);
       errors++;
     end
     maintenance(UnitDrop, '0);
@@ -791,7 +795,7 @@ module tb;
     end
     wait_reads();
     if ((err_events < 2) || (last_err.code != ErrSttRead)) begin
-      $error("FAIL stt_flush_refill %0d error events, last code %0d", err_events, last_err.code);
+      $display("FAIL stt_flush_refill %0d error events, last code %0d", err_events, last_err.code);
       errors++;
     end
     report("stt_flush_refill", start_errors);
@@ -800,7 +804,7 @@ module tb;
     start_errors = errors;
     maintenance(UnitDrop, '0);
     for (int k = 0; k < 4; k++) begin
-      bad_writes[granule_line_addr(jg_granule_t'(4 * (2 + 8 * k)))] = 1000;
+      bad_writes[granule_line_addr(jg_granule_t'(4*(2+8*k)))] = 1000;
     end
     err_allowed = 1'b1;
     err_answers = 0;
@@ -830,7 +834,7 @@ module tb;
                cycle - start_cycle, spare_takes, bypasses, err_answers);
     end
     if (spare_takes == 0) begin
-      $error("FAIL stt_error_stress no line was taken by the spare line");
+      $display("FAIL stt_error_stress no line was taken by the spare line");
       errors++;
     end
     err_allowed = 1'b0;
@@ -844,15 +848,15 @@ module tb;
         if (line[128*e+:128] === poisoned(ref_table[4*l+e])) begin
           ref_table[4*l+e] = line[128*e+:128];
         end else if (line[128*e+:128] !== ref_table[4*l+e]) begin
-          $error("FAIL stt_error_stress granule %0d holds %h, expected %h", 4 * l + e,
-                 line[128*e+:128], ref_table[4*l+e]);
+          $display("FAIL stt_error_stress granule %0d holds %h, expected %h", 4 * l + e,
+                   line[128*e+:128], ref_table[4*l+e]);
           errors++;
         end
       end
     end
     maintenance(UnitDrop, '0);
     if (busy) begin
-      $error("FAIL stt_error_stress busy after UnitFlush and UnitDrop");
+      $display("FAIL stt_error_stress busy after UnitFlush and UnitDrop");
       errors++;
     end
     report("stt_error_stress", start_errors);
@@ -875,20 +879,22 @@ module tb;
     for (int k = 0; k < 4; k++) begin
       g = jg_granule_t'(13 + 32 * k);
       if (line_writes[granule_line_addr(g)] != 2) begin
-        $error("FAIL stt_victim_retry line of granule %0d written %0d times", g,
-               line_writes[granule_line_addr(g)]);
+        $display("FAIL stt_victim_retry line of granule %0d written %0d times", g,
+                 line_writes[granule_line_addr(g)]);
         errors++;
       end
     end
     check_lines("stt_victim_retry");
     if (err_events != 0) begin
-      $error("FAIL stt_victim_retry %0d error events", err_events);
+      $display("FAIL stt_victim_retry %0d error events", err_events);
       errors++;
     end
     bad_writes.delete();
     report("stt_victim_retry", start_errors);
 
     // a line is not evicted while its failing write waits for the B response
+    // The B response is held until the five reads of the set are answered, so that their installs
+    // meet the line in flight whatever the simulator's scheduling.
     start_errors = errors;
     err_events = 0;
     install_blocked = 0;
@@ -897,7 +903,7 @@ module tb;
     send(SttWrite, g, random_entry(), 1'b0);
     bad_writes[granule_line_addr(g)] = 1;
     line_writes.delete();
-    b_extra = 300;
+    b_hold = 1'b1;
     fork
       maintenance(UnitFlush, '0);
       begin
@@ -905,17 +911,18 @@ module tb;
         for (int k = 1; k < 6; k++) begin
           send(SttRead, jg_granule_t'(17 + 32 * k), '0, 1'b0);
         end
+        wait_reads();
+        @(negedge clk);
+        b_hold = 1'b0;
       end
     join
-    wait_reads();
-    b_extra = 0;
     if (install_blocked == 0) begin
-      $error("FAIL stt_write_pending_evict no install met the line in flight");
+      $display("FAIL stt_write_pending_evict no install met the line in flight");
       errors++;
     end
     if (line_writes[granule_line_addr(g)] != 2) begin
-      $error("FAIL stt_write_pending_evict line written %0d times", line_writes[granule_line_addr(g
-             )]);
+      $display("FAIL stt_write_pending_evict line written %0d times",
+               line_writes[granule_line_addr(g)]);
       errors++;
     end
     check_lines("stt_write_pending_evict");
@@ -923,7 +930,7 @@ module tb;
     send(SttRead, g, '0, 1'b0);
     wait_reads();
     if (err_events != 0) begin
-      $error("FAIL stt_write_pending_evict %0d error events", err_events);
+      $display("FAIL stt_write_pending_evict %0d error events", err_events);
       errors++;
     end
     bad_writes.delete();
@@ -940,7 +947,7 @@ module tb;
     line_writes.delete();
     maintenance(UnitFlush, '0);
     if (err_events != 0) begin
-      $error("FAIL stt_write_poison %0d error events after two failed writes", err_events);
+      $display("FAIL stt_write_poison %0d error events after two failed writes", err_events);
       errors++;
     end
     maintenance(UnitFlush, '0);
@@ -949,12 +956,12 @@ module tb;
         (last_err.addr != (DramAddrW + 1)'(granule_line_addr(
             g
         )))) begin
-      $error("FAIL stt_write_poison %0d error events, code %0d addr %h", err_events, last_err.code,
-             last_err.addr);
+      $display("FAIL stt_write_poison %0d error events, code %0d addr %h", err_events,
+               last_err.code, last_err.addr);
       errors++;
     end
     if (line_writes[granule_line_addr(g)] != 4) begin
-      $error("FAIL stt_write_poison line written %0d times", line_writes[granule_line_addr(g)]);
+      $display("FAIL stt_write_poison line written %0d times", line_writes[granule_line_addr(g)]);
       errors++;
     end
     send(SttRead, g, '0, 1'b0);
@@ -982,14 +989,14 @@ module tb;
         if (dram_line(
                 granule_line_addr(jg_granule_t'(4 * l))
             ) [128*e+:128] != ref_table[4*l+e]) begin
-          $error("FAIL stt_write_retry granule %0d not in DRAM after UnitFlush", 4 * l + e);
+          $display("FAIL stt_write_retry granule %0d not in DRAM after UnitFlush", 4 * l + e);
           errors++;
         end
       end
     end
     if (line_writes[granule_line_addr(jg_granule_t'(56))] != 2) begin
-      $error("FAIL stt_write_retry %0d writes of the failing line", line_writes[granule_line_addr(
-             jg_granule_t'(56))]);
+      $display("FAIL stt_write_retry %0d writes of the failing line",
+               line_writes[granule_line_addr(jg_granule_t'(56))]);
       errors++;
     end
     bad_writes.delete();
@@ -1003,18 +1010,18 @@ module tb;
     line_writes.delete();
     maintenance(UnitFlush, '0);
     if (line_writes[granule_line_addr(g)] != 2) begin
-      $error("FAIL stt_write_give_up %0d writes of the failing line",
-             line_writes[granule_line_addr(g)]);
+      $display("FAIL stt_write_give_up %0d writes of the failing line",
+               line_writes[granule_line_addr(g)]);
       errors++;
     end
     bad_writes.delete();
     maintenance(UnitFlush, '0);
     if (dram_line(granule_line_addr(g)) [128*(g%4)+:128] != ref_table[g]) begin
-      $error("FAIL stt_write_give_up granule %0d not in DRAM after the next UnitFlush", g);
+      $display("FAIL stt_write_give_up granule %0d not in DRAM after the next UnitFlush", g);
       errors++;
     end
     if (busy) begin
-      $error("FAIL stt_write_give_up busy after UnitFlush");
+      $display("FAIL stt_write_give_up busy after UnitFlush");
       errors++;
     end
     report("stt_write_give_up", start_errors);
@@ -1043,6 +1050,7 @@ module tb;
     send(SttRead, jg_granule_t'(7), '0, 1'b0);
     wait_reads();
     if (reads_done == 0) begin
+      $display("FAIL stt_reset_traffic no read answered after reset");
       errors++;
     end
     report("stt_reset_traffic", start_errors);

@@ -174,68 +174,71 @@ module jg_stt
   );
 
   // queues
-  logic                               mq_push;
-  mreq_t                              mq_data;
-  logic                               mq_push_q;
-  mreq_t                              mq_data_q;
-  logic    [                     3:0] mq_mask_q;
-  logic                               mq_push_ready;
-  logic    [          ReqQCountW-1:0] mq_count;
-  logic                               order_push_ready;
-  logic                               order_valid;
-  mshr_t                              order_head;
-  logic    [$clog2(OrderDepth+1)-1:0] unused_order_count;
-  logic                               fill_valid;
-  mrdata_t                            fill_head;
-  logic                               fill_pop;
-  logic    [          FillCountW-1:0] fill_count;
-  logic                               mw_push;
-  mwdata_t                            mw_data;
-  logic                               mw_push_ready;
-  logic    [            MwCountW-1:0] mw_count;
-  logic                               rsp_push;
-  rsp_t                               rsp_data;
-  logic                               rsp_push_ready;
-  logic    [           RspCountW-1:0] rsp_count;
+  logic                                mq_push;
+  mreq_t                               mq_data;
+  logic                                mq_push_q;
+  mreq_t                               mq_data_q;
+  logic     [                     3:0] mq_mask_q;
+  logic                                mq_slot;
+  logic                                mq_slot_q;
+  logic                                mq_push_ready;
+  logic     [          ReqQCountW-1:0] mq_count;
+  logic                                order_push_ready;
+  logic                                order_valid;
+  mshr_t                               order_head;
+  logic     [$clog2(OrderDepth+1)-1:0] unused_order_count;
+  logic                                fill_valid;
+  mrdata_t                             fill_head;
+  logic                                fill_pop;
+  logic     [          FillCountW-1:0] fill_count;
+  logic                                mw_push;
+  mwdata_t                             mw_data;
+  logic                                mw_push_ready;
+  logic     [            MwCountW-1:0] mw_count;
+  logic                                rsp_push;
+  rsp_t                                rsp_data;
+  logic                                rsp_push_ready;
+  logic     [           RspCountW-1:0] rsp_count;
 
   // room for the ops of stages 0 to 3
-  logic                               mq_room;
-  logic                               mw_room;
-  logic                               rsp_room;
+  logic                                mq_room;
+  logic                                mw_room;
+  logic                                rsp_room;
 
   // miss tracking
-  line_t                              s3_line;
-  set_t                               s3_set;
-  logic                               mshr_match;
-  mshr_t                              mshr_match_idx;
-  logic                               mshr_alloc;
-  mshr_t                              mshr_alloc_idx;
-  logic    [                 MshrW:0] mshr_free;
-  logic                               park;
-  mshr_t                              park_idx;
-  park_t                              park_data;
-  logic    [                 ParkW:0] park_free;
-  logic                               replay_valid;
-  mshr_t                              replay_idx;
-  park_t                              replay_data;
-  logic                               replay_failed;
-  logic                               replay_pop;
-  logic                               replay_done;
-  logic                               replay_last;
-  logic                               drop_init;
-  logic                               refill_alloc;
-  mshr_t                              refill_idx;
-  logic                               refill_pending;
-  jg_data_t                           bypass_line;
-  jg_data_t                           spare_line;
-  logic                               fill_done;
-  logic                               fill_failed;
-  logic    [                WayW-1:0] fill_way;
-  line_t                              install_line;
-  line_t                              replay_line;
-  logic    [                Ways-1:0] pin_ways;
-  logic    [             NumMshr-1:0] mshr_active;
-  logic    [               MshrW-1:0] s3_mshr;
+  line_t                               s3_line;
+  set_t                                s3_set;
+  logic                                mshr_match;
+  mshr_t                               mshr_match_idx;
+  logic                                mshr_alloc;
+  mshr_t                               mshr_alloc_idx;
+  logic     [                 MshrW:0] mshr_free;
+  logic                                park;
+  mshr_t                               park_idx;
+  park_t                               park_data;
+  logic     [                 ParkW:0] park_free;
+  logic                                replay_valid;
+  mshr_t                               replay_idx;
+  park_t                               replay_data;
+  logic                                replay_failed;
+  logic                                replay_pop;
+  logic                                replay_done;
+  logic                                replay_last;
+  logic                                drop_init;
+  logic                                refill_alloc;
+  mshr_t                               refill_idx;
+  logic                                refill_pending;
+  jg_data_t                            bypass_line;
+  jg_data_t                            spare_line;
+  jg_data_t                            slot_line          [SttSlots];
+  logic                                fill_done;
+  logic                                fill_failed;
+  logic     [                WayW-1:0] fill_way;
+  line_t                               install_line;
+  line_t                               replay_line;
+  logic     [                Ways-1:0] pin_ways;
+  logic     [             NumMshr-1:0] mshr_active;
+  logic     [               MshrW-1:0] s3_mshr;
 
   assign s3_set = s3_line[SetW-1:0];
 
@@ -273,6 +276,7 @@ module jg_stt
   logic              bresp_pop;
   logic        [3:0] mq_mask;
   logic              give_up;
+  logic              lost;
   logic              step_next;
 
   jg_stt_mshr #(
@@ -328,6 +332,23 @@ module jg_stt
   always_ff @(posedge clk_i) begin
     mq_data_q <= mq_data;
     mq_mask_q <= mq_mask;
+    mq_slot_q <= mq_slot;
+  end
+
+  // the MSHR of a line read is queued beside its request, a cycle after stage 3
+  logic  order_push_q;
+  mshr_t order_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_push_q <= 1'b0;
+    end else begin
+      order_push_q <= mshr_alloc || fill_retry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    order_data_q <= fill_retry ? s3_mshr : mshr_alloc_idx;
   end
 
   // DRAM request queue keeps line reads and writes in program order
@@ -353,9 +374,9 @@ module jg_stt
   ) u_order (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(mshr_alloc || fill_retry),
+      .push_valid_i(order_push_q),
       .push_ready_o(order_push_ready),
-      .push_data_i(fill_retry ? s3_mshr : mshr_alloc_idx),
+      .push_data_i(order_data_q),
       .pop_valid_o(order_valid),
       .pop_ready_i(fill_pop),
       .pop_data_o(order_head),
@@ -482,16 +503,19 @@ module jg_stt
       .mq_push_o(mq_push),
       .mq_data_o(mq_data),
       .mq_mask_o(mq_mask),
+      .mq_slot_o(mq_slot),
       .s4_next_valid_o(s4_next_valid),
       .s4_next_o(s4_next),
       .s3_idx_o(s3_idx),
       .bypass_line_o(bypass_line),
       .spare_line_o(spare_line),
+      .slot_line_o(slot_line),
       .rd_issue_o(rd_issue),
       .rsp_release_o(rsp_release),
       .miss_o(miss),
       .install_err_o(install_err),
-      .give_up_o(give_up)
+      .give_up_o(give_up),
+      .lost_o(lost)
   );
 
   jg_stt_out #(
@@ -510,6 +534,7 @@ module jg_stt
       .data_rdata_i(data_rdata),
       .bypass_line_i(bypass_line),
       .spare_line_i(spare_line),
+      .slot_line_i(slot_line),
       .s4_valid_o(s4_valid),
       .s5_valid_o(s5_valid),
       .rsp_push_o(rsp_push),
@@ -526,6 +551,7 @@ module jg_stt
       .mb_err_i(mb_err_i),
       .mq_write_line_i(mq_data_q.addr[LineW+5:6]),
       .mq_write_mask_i(mq_mask_q),
+      .mq_write_slot_i(mq_slot_q),
       .mq_count_i(mq_count),
       .mq_room_o(mq_room),
       .mw_room_o(mw_room),
@@ -586,8 +612,8 @@ module jg_stt
       err_o       <= '0;
       stat_o      <= '0;
     end else begin
-      err_valid_o     <= install_err || give_up;
-      err_o.code      <= give_up ? ErrDramWrite : ErrSttRead;
+      err_valid_o     <= install_err || give_up || lost;
+      err_o.code      <= lost ? ErrSttLost : give_up ? ErrDramWrite : ErrSttRead;
       err_o.addr      <= (DramAddrW + 1)'({regs_i.stt_base, s3_line, 6'h00});
       stat_o          <= '0;
       stat_o.stt_miss <= miss;
@@ -624,8 +650,7 @@ module jg_stt
   a_mq_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mq_push_q |-> mq_push_ready);
   a_order_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mshr_alloc || fill_retry |-> order_push_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_push_q |-> order_push_ready);
   a_miss_has_mshr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_alloc |-> mshr_free != '0);
   a_fill_expected :

@@ -91,26 +91,27 @@ module jg_stt_lookup
     output logic                               mq_push_o,
     output mreq_t                              mq_data_o,
     output logic          [EntriesPerLine-1:0] mq_mask_o,
+    output logic                               mq_slot_o,
     // stage 4
     output logic                               s4_next_valid_o,
     output out_t                               s4_next_o,
     output logic          [               1:0] s3_idx_o,
     output jg_data_t                           bypass_line_o,
     output jg_data_t                           spare_line_o,
+    output jg_data_t                           slot_line_o     [      SttSlots],
     // credits and events
     output logic                               rd_issue_o,
     output logic                               rsp_release_o,
     output logic                               miss_o,
     output logic                               install_err_o,
-    output logic                               give_up_o
+    output logic                               give_up_o,
+    output logic                               lost_o
 );
 
   localparam int unsigned Sets = Cfg.SttSets;
   localparam int unsigned Ways = Cfg.SttWays;
   localparam int unsigned TagW = LineW - SetW;
   localparam int unsigned EntryW = 128;
-  // ops in stages 0 to 3 that may still take a resource each
-  localparam int unsigned InFlight = 4;
   // consecutive failed writes of a line before its entries are poisoned
   localparam int unsigned WriteTries = 3;
 
@@ -132,17 +133,6 @@ module jg_stt_lookup
 
   typedef way_t [Ways-1:0] row_t;
 
-  typedef enum logic [3:0] {
-    OpRead,
-    OpWrite,
-    OpInstall,
-    OpFlush,
-    OpDrop,
-    OpZero,
-    OpBresp,
-    OpRefill
-  } op_kind_e;
-
   typedef struct packed {
     op_kind_e             kind;
     logic                 replay;
@@ -157,37 +147,103 @@ module jg_stt_lookup
     return {base, line, 6'h00};
   endfunction
 
-  // pipeline registers
-  op_t  s0_op;
-  logic s1_valid_q;
-  op_t  s1_op_q;
-  logic s2_valid_q;
-  op_t  s2_op_q;
+  // stage 0 picks one op, and stages 1 to 3 read the tag row
+  op_t s0_op;
   logic s3_valid_q;
-  op_t  s3_op_q;
-
-  // tag array, read in stage 1 and written in stage 3
-  row_t tag_rdata;
+  op_t s3_op_q;
+  row_t s3_row;
   logic tag_we;
   set_t tag_waddr;
   row_t tag_wdata;
-  logic fwd1_valid_q;
-  set_t fwd1_set_q;
-  row_t fwd1_row_q;
-  logic fwd2_valid_q;
-  row_t fwd2_row_q;
+  logic fwd1_used;
+  logic fwd2_used;
+  logic bypass_active_q;
+  mshr_t bypass_mshr_q;
+  line_t bypass_at_q;
+  logic bypass_write_ahead;
+  logic slot_bypass_room;
+  logic slot_pending;
+  logic refill_valid_q;
+  logic pick_refill;
+  logic install_write;
+  logic install_wr_q;
+  logic install_done_q;
+  jg_granule_t refill_granule_q;
 
-  jg_ram_1r1w #(
-      .Depth(Sets),
-      .Width($bits(row_t))
-  ) u_tags (
+  jg_stt_pick #(
+      .op_t (op_t),
+      .req_t(req_t),
+      .LineW(LineW),
+      .SetW (SetW),
+      .MshrW(MshrW)
+  ) u_pick (
       .clk_i(clk_i),
-      .re_i(s1_valid_q && !((s1_op_q.kind == OpDrop) && s1_op_q.failed)),
-      .raddr_i(s1_op_q.granule[SetW+1:2]),
-      .rdata_o(tag_rdata),
-      .we_i(tag_we),
-      .waddr_i(tag_waddr),
-      .wdata_i(tag_wdata)
+      .rst_ni(rst_ni),
+      .req_valid_i(req_valid_i),
+      .req_ready_o(req_ready_o),
+      .req_i(req_i),
+      .mq_room_i(mq_room_i),
+      .mw_room_i(mw_room_i),
+      .rsp_room_i(rsp_room_i),
+      .fill_valid_i(fill_valid_i),
+      .order_valid_i(order_valid_i),
+      .order_head_i(order_head_i),
+      .install_line_i(install_line_i),
+      .mshr_free_i(mshr_free_i),
+      .park_free_i(park_free_i),
+      .replay_valid_i(replay_valid_i),
+      .replay_idx_i(replay_idx_i),
+      .replay_data_i(replay_data_i),
+      .replay_failed_i(replay_failed_i),
+      .replay_line_i(replay_line_i),
+      .replay_pop_o(replay_pop_o),
+      .refill_valid_i(refill_valid_q),
+      .refill_granule_i(refill_granule_q),
+      .flush_scan_i(flush_scan_i),
+      .drop_scan_i(drop_scan_i),
+      .drop_init_i(drop_init_i),
+      .zero_issue_i(zero_issue_i),
+      .hold_requests_i(hold_requests_i),
+      .scan_busy_i(scan_busy_i),
+      .scan_set_i(scan_set_i),
+      .zero_granule_i(zero_granule_i),
+      .bresp_valid_i(bresp_valid_i),
+      .bresp_i(bresp_i),
+      .bresp_pop_o(bresp_pop_o),
+      .bypass_active_i(bypass_active_q),
+      .bypass_mshr_i(bypass_mshr_q),
+      .bypass_write_ahead_i(bypass_write_ahead),
+      .slot_bypass_room_i(slot_bypass_room),
+      .slot_pending_i(slot_pending),
+      .install_done_i(install_wr_q || install_done_q),
+      .s0_valid_o(s0_valid_o),
+      .s0_op_o(s0_op),
+      .pick_scan_o(pick_scan_o),
+      .pick_zero_o(pick_zero_o),
+      .pick_refill_o(pick_refill),
+      .rd_issue_o(rd_issue_o)
+  );
+
+  jg_stt_tags #(
+      .op_t (op_t),
+      .row_t(row_t),
+      .Sets (Sets)
+  ) u_stages (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .s0_valid_i(s0_valid_o),
+      .s0_op_i(s0_op),
+      .s1_valid_o(s1_valid_o),
+      .s2_valid_o(s2_valid_o),
+      .s3_valid_o(s3_valid_q),
+      .s3_op_o(s3_op_q),
+      .write_ahead_o(bypass_write_ahead),
+      .s3_row_o(s3_row),
+      .tag_we_i(tag_we),
+      .tag_waddr_i(tag_waddr),
+      .tag_wdata_i(tag_wdata),
+      .fwd1_used_o(fwd1_used),
+      .fwd2_used_o(fwd2_used)
   );
 
   line_t s3_line;
@@ -198,330 +254,127 @@ module jg_stt_lookup
   assign s3_set  = s3_line[SetW-1:0];
   assign s3_tag  = s3_line[LineW-1:SetW];
 
-  // stage 0: pick one op, and leave the slot after an install empty for its data write
-  logic bubble_q;
-  logic install_busy_q;
-  logic pick_bresp;
-  logic pick_install;
-  logic pick_replay;
-  logic pick_req;
-  logic pick_refill;
-  logic req_is_read;
-
-  // bypass of a fill that finds no way, and the flush's line read for unknown entries
-  logic          bypass_active_q;
-  mshr_t         bypass_mshr_q;
-  logic          bypass_replay;
-  logic          bypass_write_ahead;
-  logic          refill_valid_q;
-  jg_granule_t   refill_granule_q;
-
-  assign req_is_read = (req_i.op == SttRead);
-
-  always_comb begin
-    pick_bresp   = 1'b0;
-    pick_install = 1'b0;
-    pick_replay  = 1'b0;
-    pick_scan_o  = 1'b0;
-    pick_zero_o  = 1'b0;
-    pick_req     = 1'b0;
-    pick_refill  = 1'b0;
-    if (!bubble_q) begin
-      if (bresp_valid_i) begin
-        pick_bresp = 1'b1;
-      end else if (fill_valid_i && order_valid_i && !install_busy_q && !bypass_active_q &&
-                   mq_room_i && mw_room_i) begin
-        pick_install = 1'b1;
-      end else if (replay_valid_i && (replay_data_i.write || rsp_room_i) &&
-                   (!bypass_replay || !replay_data_i.write ||
-                    (mq_room_i && mw_room_i && !bypass_write_ahead))) begin
-        pick_replay = 1'b1;
-      end else if (refill_valid_q && mq_room_i && (mshr_free_i >= (MshrW + 1)'(InFlight))) begin
-        pick_refill = 1'b1;
-      end else if (flush_scan_i && !scan_busy_i && mq_room_i && mw_room_i) begin
-        pick_scan_o = 1'b1;
-      end else if (drop_scan_i) begin
-        pick_scan_o = 1'b1;
-      end else if (zero_issue_i && mq_room_i && mw_room_i) begin
-        pick_zero_o = 1'b1;
-      end else if (!hold_requests_i && mq_room_i &&
-                   (mshr_free_i >= (MshrW + 1)'(InFlight)) &&
-                   (park_free_i >= (ParkW + 1)'(InFlight + 1)) &&
-                   (rsp_room_i || !req_is_read)) begin
-        pick_req = 1'b1;
-      end
-    end
-  end
-
-  assign req_ready_o = pick_req;
-  assign replay_pop_o = pick_replay;
-  assign bresp_pop_o = pick_bresp;
-  assign s0_valid_o    = pick_bresp || pick_install || pick_replay || pick_refill || pick_scan_o ||
-                         pick_zero_o || (pick_req && req_valid_i);
-  assign bypass_replay = bypass_active_q && (replay_idx_i == bypass_mshr_q);
-
-  // one bypass line write at a time in stages 1 to 3, so the line write count holds
-  assign bypass_write_ahead = (s1_valid_q && s1_op_q.replay && (s1_op_q.kind == OpWrite)) ||
-                              (s2_valid_q && s2_op_q.replay && (s2_op_q.kind == OpWrite)) ||
-                              (s3_valid_q && s3_op_q.replay && (s3_op_q.kind == OpWrite));
-
-  always_comb begin
-    s0_op         = '0;
-    s0_op.kind    = req_is_read ? OpRead : OpWrite;
-    s0_op.id      = req_i.id;
-    s0_op.granule = req_i.granule;
-    s0_op.entry   = req_i.entry;
-    if (pick_bresp) begin
-      s0_op.kind    = OpBresp;
-      s0_op.failed  = bresp_i.err;
-      s0_op.granule = {bresp_i.line, 2'b00};
-      s0_op.entry   = jg_stt_entry_t'(bresp_i.mask);
-    end else if (pick_install) begin
-      s0_op.kind    = OpInstall;
-      s0_op.mshr    = order_head_i;
-      s0_op.granule = {install_line_i, 2'b00};
-    end else if (pick_replay) begin
-      s0_op.kind    = replay_data_i.write ? OpWrite : OpRead;
-      s0_op.replay  = 1'b1;
-      s0_op.failed  = replay_failed_i;
-      s0_op.mshr    = replay_idx_i;
-      s0_op.id      = replay_data_i.id;
-      s0_op.granule = {replay_line_i, replay_data_i.idx};
-      s0_op.entry   = replay_data_i.entry;
-    end else if (pick_refill) begin
-      s0_op.kind    = OpRefill;
-      s0_op.granule = refill_granule_q;
-    end else if (pick_scan_o) begin
-      s0_op.kind    = drop_scan_i ? OpDrop : OpFlush;
-      s0_op.failed  = drop_scan_i && drop_init_i;
-      s0_op.granule = jg_granule_t'({scan_set_i, 2'b00});
-    end else if (pick_zero_o) begin
-      s0_op.kind    = OpZero;
-      s0_op.granule = zero_granule_i;
-    end
-  end
-
-  // stages 1 to 3
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= s0_valid_o;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s1_op_q <= s0_op;
-    s2_op_q <= s1_op_q;
-    s3_op_q <= s2_op_q;
-  end
-
-  // stage 3: tag compare with the two writes the RAM read could not see
-  row_t                      s3_row;
-  logic [          Ways-1:0] hit_vec;
-  logic                      hit;
-  logic [          WayW-1:0] hit_way;
-  logic [EntriesPerLine-1:0] hit_dirty;
-  logic [EntriesPerLine-1:0] hit_lost;
-  logic                      hit_writing;
-  logic [               1:0] hit_fails;
-  logic [          Ways-1:0] writable;
-  logic [               1:0] s3_idx;
-  logic [EntriesPerLine-1:0] hit_unknown;
-  logic                      entry_unknown;
-  logic [          Ways-1:0] dirty_vec;
-  logic [          Ways-1:0] wait_vec;
-  logic [          WayW-1:0] dirty_way;
-  logic                      dirty_more;
-  logic [          Ways-1:0] install_cand;
-  logic [          WayW-1:0] install_way;
-  logic                      install_found;
-  logic [          WayW-1:0] clean_way;
-  logic                      clean_found;
-  logic [          WayW-1:0] victim_ptr_q;
-  logic [          Ways-1:0] retry_vec;
-  logic                      install_waits;
-  logic                      install_stuck;
-  logic [          Ways-1:0] incomplete_vec;
-  jg_granule_t               incomplete_granule;
+  // stage 3: hit and victim in the ways of the set
+  logic        [          Ways-1:0] hit_vec;
+  logic                             hit;
+  logic        [          WayW-1:0] hit_way;
+  logic        [EntriesPerLine-1:0] hit_dirty;
+  logic        [EntriesPerLine-1:0] hit_lost;
+  logic                             hit_writing;
+  logic        [               1:0] hit_fails;
+  logic        [               1:0] s3_idx;
+  logic        [EntriesPerLine-1:0] hit_unknown;
+  logic                             entry_unknown;
+  logic        [          Ways-1:0] dirty_vec;
+  logic        [          WayW-1:0] dirty_way;
+  logic                             dirty_more;
+  logic        [          Ways-1:0] writing_vec;
+  logic        [          WayW-1:0] install_way;
+  logic                             install_found;
+  logic        [          WayW-1:0] clean_way;
+  logic                             clean_found;
+  logic                             install_stuck;
+  logic        [          Ways-1:0] incomplete_vec;
+  tag_t                             incomplete_tag;
+  logic        [               1:0] incomplete_idx;
+  jg_granule_t                      incomplete_granule;
 
   assign s3_idx = s3_op_q.granule[1:0];
 
-  // the set compares of the forwarding are made in stage 2 against the writers they will meet
-  logic fwd1_same_q;
-  logic fwd2_same_q;
-  set_t s2_set;
+  jg_stt_ways #(
+      .row_t(row_t),
+      .Ways (Ways),
+      .TagW (TagW)
+  ) u_ways (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .row_i(s3_row),
+      .tag_i(s3_tag),
+      .idx_i(s3_idx),
+      .pin_ways_i(pin_ways_i),
+      .advance_i(s3_valid_q && (s3_op_q.kind == OpInstall)),
+      .hit_o(hit),
+      .hit_vec_o(hit_vec),
+      .hit_way_o(hit_way),
+      .hit_dirty_o(hit_dirty),
+      .hit_lost_o(hit_lost),
+      .hit_writing_o(hit_writing),
+      .hit_fails_o(hit_fails),
+      .hit_unknown_o(hit_unknown),
+      .entry_unknown_o(entry_unknown),
+      .dirty_vec_o(dirty_vec),
+      .dirty_way_o(dirty_way),
+      .dirty_more_o(dirty_more),
+      .writing_vec_o(writing_vec),
+      .incomplete_vec_o(incomplete_vec),
+      .incomplete_tag_o(incomplete_tag),
+      .incomplete_idx_o(incomplete_idx),
+      .install_way_o(install_way),
+      .install_found_o(install_found),
+      .clean_way_o(clean_way),
+      .clean_found_o(clean_found),
+      .install_stuck_o(install_stuck)
+  );
 
-  assign s2_set = s2_op_q.granule[SetW+1:2];
+  // refused-line slots, and the fatal state once an update finds no slot
+  logic          [  EntriesPerLine-1:0] bresp_mask;
+  logic                                 slot_held;
+  logic                                 slot_held_poison;
+  jg_stt_entry_t                        slot_held_entry;
+  logic                                 slot_room;
+  logic                                 slot_flush_found;
+  logic          [$clog2(SttSlots)-1:0] slot_flush_slot;
+  line_t                                slot_flush_line;
+  logic          [  EntriesPerLine-1:0] slot_flush_mask;
+  logic          [  EntriesPerLine-1:0] slot_flush_poison;
+  logic                                 slot_flush_more;
+  logic                                 slot_keep;
+  logic                                 slot_keep_write;
+  logic                                 slot_keep_poison;
+  logic                                 slot_release;
+  logic          [  EntriesPerLine-1:0] slot_release_mask;
+  logic                                 slot_flush_write;
+  logic                                 slot_bresp;
+  logic                                 slot_give_up;
+  logic                                 slot_more;
+  logic                                 fatal_q;
 
-  always_ff @(posedge clk_i) begin
-    fwd1_same_q <= (s2_set == s3_set);
-    fwd2_same_q <= (s2_set == fwd1_set_q);
-  end
-
-  always_comb begin
-    s3_row = tag_rdata;
-    if (fwd2_valid_q && fwd2_same_q) begin
-      s3_row = fwd2_row_q;
-    end
-    if (fwd1_valid_q && fwd1_same_q) begin
-      s3_row = fwd1_row_q;
-    end
-  end
-
-  always_comb begin
-    hit_vec   = '0;
-    hit_way   = '0;
-    dirty_vec = '0;
-    wait_vec  = '0;
-    dirty_way = '0;
-    // a line with unknown entries and updates is written only once a fill has completed it
-    for (int w = 0; w < Ways; w++) begin
-      writable[w] = s3_row[w].valid && (s3_row[w].dirty != '0) && !s3_row[w].writing &&
-                    ((s3_row[w].lost & ~s3_row[w].dirty) == '0);
-    end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      hit_vec[w]   = s3_row[w].valid && (s3_row[w].tag == s3_tag);
-      dirty_vec[w] = writable[w];
-      wait_vec[w]  = s3_row[w].valid && (s3_row[w].dirty != '0) && s3_row[w].writing;
-      if (hit_vec[w]) begin
-        hit_way = WayW'(w);
-      end
-      if (dirty_vec[w]) begin
-        dirty_way = WayW'(w);
-      end
-    end
-    hit           = |hit_vec;
-    hit_dirty     = s3_row[hit_way].dirty;
-    hit_lost      = s3_row[hit_way].lost;
-    hit_writing   = s3_row[hit_way].writing;
-    hit_fails     = s3_row[hit_way].fails;
-    hit_unknown   = hit_lost & ~hit_dirty;
-    entry_unknown = hit_unknown[s3_idx];
-    dirty_more    = ((dirty_vec & ~(Ways'(1) << dirty_way)) != '0) || (wait_vec != '0);
-  end
-
-  // A spare line in flops serves as a fifth way for a set whose four ways DRAM refuses to write.
-  // It takes the same fields as a way, and is pinned while the MSHR that installed it replays.
-  logic                               spare_valid_q;
-  line_t                              spare_line_q;
-  jg_stt_entry_t                      spare_entry_q    [EntriesPerLine];
-  logic          [EntriesPerLine-1:0] spare_dirty_q;
-  logic          [EntriesPerLine-1:0] spare_lost_q;
-  logic                               spare_writing_q;
-  logic          [               1:0] spare_fails_q;
-  logic                               spare_pinned_q;
-  mshr_t                              spare_mshr_q;
-  logic                               spare_hit;
-  logic                               spare_in_set;
-  logic          [EntriesPerLine-1:0] spare_unknown;
-  logic                               spare_writable;
-  logic                               spare_incomplete;
-  logic                               spare_free;
-  logic                               spare_retry;
-  logic                               spare_waits;
-
-  assign spare_hit        = spare_valid_q && (spare_line_q == s3_line);
-  assign spare_in_set     = spare_valid_q && (spare_line_q[SetW-1:0] == s3_set);
-  assign spare_unknown    = spare_lost_q & ~spare_dirty_q;
-  assign spare_writable   = spare_valid_q && (spare_dirty_q != '0) && !spare_writing_q &&
-                            (spare_unknown == '0);
-  assign spare_incomplete = spare_valid_q && (spare_dirty_q != '0) && !spare_writing_q &&
-                            (spare_unknown != '0);
-  assign spare_waits      = spare_valid_q && (spare_pinned_q || spare_writing_q);
-  assign spare_free       = !spare_valid_q || (!spare_waits && (spare_dirty_q == '0));
-  assign spare_retry      = !spare_waits && spare_writable &&
-                            (spare_fails_q < 2'(WriteTries - 1));
-
-  always_comb begin
-    for (int e = 0; e < EntriesPerLine; e++) begin
-      spare_line_o[EntryW*e+:EntryW] = spare_entry_q[e];
-    end
-  end
-
-  // lines that hold updates beside unknown entries, and the first unknown entry of the first one
-  always_comb begin
-    incomplete_granule = '0;
-    for (int w = 0; w < Ways; w++) begin
-      incomplete_vec[w] = s3_row[w].valid && !s3_row[w].writing && (s3_row[w].dirty != '0) &&
-                          ((s3_row[w].lost & ~s3_row[w].dirty) != '0);
-    end
-    if (spare_in_set && spare_incomplete) begin
-      incomplete_granule[GranuleW-1:2] = spare_line_q;
-      for (int e = EntriesPerLine - 1; e >= 0; e--) begin
-        if (spare_unknown[e]) begin
-          incomplete_granule[1:0] = 2'(e);
-        end
-      end
-    end
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (incomplete_vec[w]) begin
-        incomplete_granule[GranuleW-1:2] = {s3_row[w].tag, s3_set};
-        for (int e = EntriesPerLine - 1; e >= 0; e--) begin
-          if (s3_row[w].lost[e] && !s3_row[w].dirty[e]) begin
-            incomplete_granule[1:0] = 2'(e);
-          end
-        end
-      end
-    end
-  end
-
-  // Victim: a free way first, else a clean way in round-robin order. A dirty way is written
-  // back in place and the install retried, so its data stays here until the B response. Ways
-  // with requests still to replay or a write in flight are never taken.
-  always_comb begin
-    logic [Ways-1:0] free_cand;
-    logic [Ways-1:0] clean_cand;
-    install_cand = '0;
-    free_cand    = '0;
-    clean_cand   = '0;
-    for (int w = 0; w < Ways; w++) begin
-      install_cand[w] = !pin_ways_i[w] && !s3_row[w].writing;
-      retry_vec[w]    = install_cand[w] && writable[w] && (s3_row[w].fails < 2'(WriteTries - 1));
-      free_cand[w]    = install_cand[w] && !s3_row[w].valid;
-      clean_cand[w]   = install_cand[w] && s3_row[w].valid && (s3_row[w].dirty == '0);
-    end
-    install_way = '0;
-    clean_way   = '0;
-    if (free_cand != '0) begin
-      for (int w = Ways - 1; w >= 0; w--) begin
-        if (free_cand[w]) begin
-          install_way = WayW'(w);
-        end
-      end
-    end else begin
-      for (int k = Ways - 1; k >= 0; k--) begin
-        if (clean_cand[victim_ptr_q+WayW'(k)]) begin
-          install_way = victim_ptr_q + WayW'(k);
-        end
-      end
-    end
-    install_found = (free_cand != '0) || (clean_cand != '0);
-    for (int k = Ways - 1; k >= 0; k--) begin
-      if (retry_vec[victim_ptr_q+WayW'(k)]) begin
-        clean_way = victim_ptr_q + WayW'(k);
-      end
-    end
-    // one write-back at a time per set, so a waiting install does not clean every way
-    clean_found   = retry_vec != '0;
-    install_waits = pin_ways_i != '0;
-    for (int w = 0; w < Ways; w++) begin
-      if (s3_row[w].valid && s3_row[w].writing) begin
-        clean_found   = 1'b0;
-        install_waits = 1'b1;
-      end
-    end
-    // Every way holds updates that DRAM refused or that wait for unknown entries, and nothing
-    // will free one soon. The fill then serves its requests without taking a way.
-    install_stuck = !install_found && !clean_found && !install_waits;
-  end
+  jg_stt_slots #(
+      .LineW(LineW),
+      .SetW (SetW)
+  ) u_slots (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bypass_line_i(bypass_at_q),
+      .bypass_room_o(slot_bypass_room),
+      .pending_o(slot_pending),
+      .line_i(s3_line),
+      .idx_i(s3_idx),
+      .held_o(slot_held),
+      .held_poison_o(slot_held_poison),
+      .held_entry_o(slot_held_entry),
+      .room_o(slot_room),
+      .flush_found_o(slot_flush_found),
+      .flush_slot_o(slot_flush_slot),
+      .flush_line_o(slot_flush_line),
+      .flush_mask_o(slot_flush_mask),
+      .flush_poison_o(slot_flush_poison),
+      .flush_more_o(slot_flush_more),
+      .keep_i(slot_keep),
+      .keep_write_i(slot_keep_write),
+      .keep_poison_i(slot_keep_poison),
+      .keep_entry_i(s3_op_q.entry),
+      .release_i(slot_release),
+      .release_mask_i(slot_release_mask),
+      .flush_write_i(slot_flush_write),
+      .bresp_i(slot_bresp),
+      .bresp_err_i(s3_op_q.failed),
+      .bresp_mask_i(bresp_mask),
+      .give_up_o(slot_give_up),
+      .slot_line_o(slot_line_o)
+  );
 
   // stage 3 actions
-  logic                               install_write;
   logic          [EntriesPerLine-1:0] install_mask;
   logic          [EntriesPerLine-1:0] data_req_d;
   logic                               data_we_d;
@@ -530,10 +383,8 @@ module jg_stt_lookup
   logic                               data_we_q;
   logic          [     SetW+WayW-1:0] data_addr_q;
   jg_stt_entry_t                      data_entry_q;
-  logic                               install_wr_q;
   logic                               install_pop;
   logic          [      2**MshrW-1:0] retried_q;
-  logic          [EntriesPerLine-1:0] bresp_mask;
   logic                               s3_bypass;
   logic                               bypass_start;
   logic                               bypass_write;
@@ -543,6 +394,8 @@ module jg_stt_lookup
   logic          [EntriesPerLine-1:0] bypass_written_q;
   jg_stt_entry_t                      bypass_entry_q   [EntriesPerLine];
   jg_stt_entry_t                      bypass_entry;
+  jg_stt_entry_t                      read_entry;
+  logic                               install_pop_q;
   logic                               refill_post;
   logic                               spare_take;
   logic                               spare_write;
@@ -552,16 +405,101 @@ module jg_stt_lookup
   logic          [EntriesPerLine-1:0] spare_lost_d;
   logic                               spare_writing_d;
   logic          [               1:0] spare_fails_d;
-  logic                               spare_refusing;
   logic                               spare_more;
+  logic                               spare_valid_q;
+  logic                               spare_hit;
+  logic                               spare_in_set;
+  line_t                              spare_line_q;
+  jg_stt_entry_t                      spare_entry;
+  logic          [EntriesPerLine-1:0] spare_dirty_q;
+  logic          [EntriesPerLine-1:0] spare_lost_q;
+  logic          [EntriesPerLine-1:0] spare_unknown;
+  logic                               spare_writing_q;
+  logic          [               1:0] spare_fails_q;
+  logic                               spare_writable;
+  logic                               spare_incomplete;
+  logic                               spare_free;
+  logic                               spare_retry;
+  logic                               spare_waits;
 
-  assign spare_refusing = spare_valid_q && !spare_free && !spare_retry && !spare_waits;
+  jg_stt_spare #(
+      .LineW(LineW),
+      .SetW (SetW),
+      .MshrW(MshrW)
+  ) u_spare (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .line_i(s3_line),
+      .idx_i(s3_idx),
+      .valid_o(spare_valid_q),
+      .hit_o(spare_hit),
+      .in_set_o(spare_in_set),
+      .line_o(spare_line_q),
+      .entry_o(spare_entry),
+      .dirty_o(spare_dirty_q),
+      .lost_o(spare_lost_q),
+      .unknown_o(spare_unknown),
+      .writing_o(spare_writing_q),
+      .fails_o(spare_fails_q),
+      .writable_o(spare_writable),
+      .incomplete_o(spare_incomplete),
+      .free_o(spare_free),
+      .retry_o(spare_retry),
+      .waits_o(spare_waits),
+      .valid_d_i(spare_valid_d),
+      .dirty_d_i(spare_dirty_d),
+      .lost_d_i(spare_lost_d),
+      .writing_d_i(spare_writing_d),
+      .fails_d_i(spare_fails_d),
+      .take_i(spare_take),
+      .mshr_i(s3_op_q.mshr),
+      .replay_i(s3_valid_q && s3_op_q.replay),
+      .replay_last_i(replay_last_i),
+      .fill_mask_i(spare_fill_mask),
+      .fill_data_i(fill_head_i.data),
+      .write_i(spare_write),
+      .entry_i(s3_op_q.entry),
+      .line_data_o(spare_line_o)
+  );
+
+  // a way's line with updates beside unknown entries comes before the spare line's
+  always_comb begin
+    incomplete_granule = '0;
+    if (spare_in_set && spare_incomplete) begin
+      incomplete_granule[GranuleW-1:2] = spare_line_q;
+      for (int e = EntriesPerLine - 1; e >= 0; e--) begin
+        if (spare_unknown[e]) begin
+          incomplete_granule[1:0] = 2'(e);
+        end
+      end
+    end
+    if (incomplete_vec != '0) begin
+      incomplete_granule = {incomplete_tag, s3_set, incomplete_idx};
+    end
+  end
+
   assign spare_more = spare_in_set && ((spare_writing_q && (spare_dirty_q != '0)) ||
                                        (spare_writable && (dirty_vec != '0)));
 
   assign bresp_mask = s3_op_q.entry[EntriesPerLine-1:0];
+  assign slot_more = slot_flush_more ||
+                     (slot_flush_found && ((dirty_vec != '0) || (spare_in_set && spare_writable)));
+
+  // only a FORMAT sends UnitZero, and it ends the fatal state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+    end else if (lost_o) begin
+      fatal_q <= 1'b1;
+    end else if (s3_valid_q && (s3_op_q.kind == OpZero)) begin
+      fatal_q <= 1'b0;
+    end
+  end
   assign s3_bypass = s3_valid_q && s3_op_q.replay && bypass_active_q &&
                      (s3_op_q.mshr == bypass_mshr_q);
+  // The entry a read would take from flops is chosen from the compares alone, off the path of
+  // the stage 3 decisions. Way reads ignore it.
+  assign read_entry = slot_held ? slot_held_entry : spare_hit ? spare_entry : bypass_entry;
   assign bypass_entry = bypass_written_q[s3_idx] ? bypass_entry_q[s3_idx] :
                         jg_stt_entry_t'(fill_head_i.data[EntryW*s3_idx+:EntryW]);
 
@@ -582,6 +520,15 @@ module jg_stt_lookup
     mq_push_o = 1'b0;
     mq_data_o = '0;
     mq_mask_o = '0;
+    mq_slot_o = 1'b0;
+    slot_keep = 1'b0;
+    slot_keep_write = 1'b0;
+    slot_keep_poison = 1'b0;
+    slot_release = 1'b0;
+    slot_release_mask = EntriesPerLine'(1) << s3_idx;
+    slot_flush_write = 1'b0;
+    slot_bresp = 1'b0;
+    lost_o = 1'b0;
     mshr_alloc_o = 1'b0;
     park_o = 1'b0;
     park_idx_o = mshr_match_idx_i;
@@ -613,7 +560,9 @@ module jg_stt_lookup
         poison: '0,
         bypass: 1'b0,
         spare: 1'b0,
-        entry: bypass_entry
+        refused: 1'b0,
+        slot: slot_flush_slot,
+        entry: read_entry
     };
     bypass_start = 1'b0;
     bypass_write = 1'b0;
@@ -636,18 +585,29 @@ module jg_stt_lookup
             replay_done_o = 1'b1;
           end
           if (s3_bypass) begin
-            // each update goes to DRAM in a write of the whole line, fill and updates merged
-            s4_next_valid_o  = 1'b1;
+            // Each update goes to DRAM in a write of the whole line, fill and updates merged, and
+            // stays in a slot until a write succeeds. After a failed fill it is kept poisoned.
             s4_next_o.bypass = 1'b1;
             if (s3_op_q.kind == OpRead) begin
-              s4_next_o.kind = OutRsp;
+              s4_next_valid_o = 1'b1;
+              s4_next_o.kind  = OutRsp;
+              s4_next_o.err   = s3_op_q.failed && !bypass_written_q[s3_idx];
             end else begin
-              bypass_write    = 1'b1;
-              s4_next_o.kind  = OutLine;
-              mq_push_o       = 1'b1;
-              mq_data_o.we    = 1'b1;
-              mq_data_o.addr  = line_addr(stt_base_i, s3_line);
-              mq_mask_o       = bypass_written_q | (EntriesPerLine'(1) << s3_idx);
+              slot_keep = 1'b1;
+              lost_o    = !slot_room;
+              if (s3_op_q.failed) begin
+                slot_keep_poison = 1'b1;
+              end else begin
+                slot_keep_write = 1'b1;
+                mq_slot_o       = slot_room;
+                bypass_write    = 1'b1;
+                s4_next_valid_o = 1'b1;
+                s4_next_o.kind  = OutLine;
+                mq_push_o       = 1'b1;
+                mq_data_o.we    = 1'b1;
+                mq_data_o.addr  = line_addr(stt_base_i, s3_line);
+                mq_mask_o       = bypass_written_q | (EntriesPerLine'(1) << s3_idx);
+              end
             end
           end else if (!s3_op_q.replay && mshr_match_i) begin
             park_o        = 1'b1;
@@ -657,13 +617,13 @@ module jg_stt_lookup
               s4_next_valid_o  = 1'b1;
               s4_next_o.kind   = OutRsp;
               s4_next_o.bypass = 1'b1;
-              s4_next_o.entry  = spare_entry_q[s3_idx];
               s4_next_o.err    = spare_unknown[s3_idx];
               s4_next_o.poison = spare_lost_q & spare_dirty_q;
             end else begin
-              spare_write                 = 1'b1;
-              spare_dirty_d[s3_idx]       = 1'b1;
-              spare_lost_d[s3_idx]        = s3_op_q.replay && s3_op_q.failed;
+              spare_write           = 1'b1;
+              slot_release          = 1'b1;
+              spare_dirty_d[s3_idx] = 1'b1;
+              spare_lost_d[s3_idx]  = s3_op_q.replay && s3_op_q.failed;
             end
           end else if (hit && (s3_op_q.replay || !entry_unknown)) begin
             // replays of a line whose fill failed twice find unknown entries: reads get an error
@@ -680,6 +640,7 @@ module jg_stt_lookup
             end else begin
               data_req_d[s3_idx] = 1'b1;
               data_we_d = 1'b1;
+              slot_release = 1'b1;
               tag_we = 1'b1;
               tag_wdata[hit_way].dirty[s3_idx] = 1'b1;
               tag_wdata[hit_way].lost[s3_idx] = s3_op_q.replay && s3_op_q.failed;
@@ -697,8 +658,7 @@ module jg_stt_lookup
         end
 
         OpInstall: begin
-          if (fill_head_i.err && (!retried_q[s3_op_q.mshr] ||
-                                  (!hit && !spare_hit && install_stuck && spare_refusing))) begin
+          if (fill_head_i.err && !retried_q[s3_op_q.mshr]) begin
             fill_retry_o   = 1'b1;
             install_pop    = 1'b1;
             mq_push_o      = 1'b1;
@@ -769,8 +729,13 @@ module jg_stt_lookup
             s4_next_o.spare  = 1'b1;
             s4_next_o.poison = spare_lost_q & spare_dirty_q;
           end else if (install_stuck && !spare_waits) begin
+            // a line read that failed twice is served too: reads fail and updates stay poisoned
             fill_done_o  = 1'b1;
             bypass_start = 1'b1;
+            if (fill_head_i.err) begin
+              fill_failed_o = 1'b1;
+              install_err_o = 1'b1;
+            end
           end else if (clean_found) begin
             data_req_d                   = '1;
             data_addr_d                  = {s3_set, clean_way};
@@ -791,7 +756,7 @@ module jg_stt_lookup
           // a line with updates beside unknown entries is read again, and the next pass writes it
           refill_post    = ((incomplete_vec != '0) || (spare_in_set && spare_incomplete)) &&
                            !refill_valid_q;
-          s3_scan_done_o = !dirty_more && !spare_more &&
+          s3_scan_done_o = !dirty_more && !spare_more && !slot_more &&
                            !(((incomplete_vec != '0) || (spare_in_set && spare_incomplete)) &&
                              refill_valid_q);
           if ((dirty_vec == '0) && spare_in_set && spare_writable) begin
@@ -805,6 +770,18 @@ module jg_stt_lookup
             s4_next_o.kind   = OutLine;
             s4_next_o.spare  = 1'b1;
             s4_next_o.poison = spare_lost_q & spare_dirty_q;
+          end
+          if ((dirty_vec == '0) && !(spare_in_set && spare_writable) && slot_flush_found) begin
+            slot_flush_write  = 1'b1;
+            mq_slot_o         = 1'b1;
+            mq_push_o         = 1'b1;
+            mq_data_o.we      = 1'b1;
+            mq_data_o.addr    = line_addr(stt_base_i, slot_flush_line);
+            mq_mask_o         = slot_flush_mask;
+            s4_next_valid_o   = 1'b1;
+            s4_next_o.kind    = OutLine;
+            s4_next_o.refused = 1'b1;
+            s4_next_o.poison  = slot_flush_poison;
           end
           if (dirty_vec != '0) begin
             data_req_d = '1;
@@ -857,18 +834,24 @@ module jg_stt_lookup
           if (spare_hit) begin
             spare_valid_d = 1'b0;
           end
-          mq_push_o       = 1'b1;
-          mq_data_o.we    = 1'b1;
-          mq_data_o.addr  = line_addr(stt_base_i, s3_line);
-          s4_next_valid_o = 1'b1;
-          s4_next_o.kind  = OutZero;
+          slot_release      = 1'b1;
+          slot_release_mask = '1;
+          mq_push_o         = 1'b1;
+          mq_data_o.we      = 1'b1;
+          mq_data_o.addr    = line_addr(stt_base_i, s3_line);
+          s4_next_valid_o   = 1'b1;
+          s4_next_o.kind    = OutZero;
         end
 
         // A failed write marks its entries dirty again. The third failure in a row poisons them,
         // so later reads fail instead of returning the older entry that DRAM still holds. Only
         // newly poisoned entries are reported.
         OpBresp: begin
-          if (hit && hit_writing) begin
+          // the id of a B response tells whether it answers a slot write
+          if (s3_op_q.id[0]) begin
+            slot_bresp = 1'b1;
+            give_up_o  = slot_give_up;
+          end else if (hit && hit_writing) begin
             tag_we = 1'b1;
             tag_wdata[hit_way].writing = 1'b0;
             tag_wdata[hit_way].fails = '0;
@@ -896,13 +879,23 @@ module jg_stt_lookup
               end
             end
           end else if (s3_op_q.failed && (bresp_mask != '0)) begin
-            // a line written from a bypass has no way to keep it, so its updates are lost
+            // a bypass write that found no slot, in the fatal state
             give_up_o = 1'b1;
           end
         end
 
         default: ;
       endcase
+    end
+
+    // a slot holds the newest copy of its entries, and the fatal state fails every read
+    if (s3_valid_q && (s3_op_q.kind == OpRead) && (s4_next_o.kind == OutRsp) && slot_held) begin
+      s4_next_o.bypass = 1'b1;
+      s4_next_o.err    = 1'b0;
+      s4_next_o.poison = EntriesPerLine'(slot_held_poison) << s3_idx;
+    end
+    if (fatal_q && (s4_next_o.kind == OutRsp)) begin
+      s4_next_o.err = 1'b1;
     end
 
     if (install_write) begin
@@ -925,8 +918,9 @@ module jg_stt_lookup
     end
   end
 
-  assign fill_pop_o = install_wr_q || (s3_valid_q && (s3_op_q.kind == OpInstall) && install_pop) ||
-                      bypass_pop;
+  // An install that writes no line pops the fill and frees stage 0 a cycle late, off the path
+  // of its decision.
+  assign fill_pop_o = install_wr_q || install_pop_q || bypass_pop;
 
   // bypass: the fill stays at the queue head until the last replay and its line writes are out
   assign bypass_pop = bypass_active_q && bypass_last_q && (bypass_line_q == '0);
@@ -938,35 +932,17 @@ module jg_stt_lookup
       bypass_line_q    <= '0;
       bypass_written_q <= '0;
       bypass_mshr_q    <= '0;
+      bypass_at_q      <= '0;
       refill_valid_q   <= 1'b0;
       refill_granule_q <= '0;
-      spare_valid_q    <= 1'b0;
-      spare_line_q     <= '0;
-      spare_dirty_q    <= '0;
-      spare_lost_q     <= '0;
-      spare_writing_q  <= 1'b0;
-      spare_fails_q    <= '0;
-      spare_pinned_q   <= 1'b0;
-      spare_mshr_q     <= '0;
     end else begin
-      spare_valid_q   <= spare_valid_d;
-      spare_dirty_q   <= spare_dirty_d;
-      spare_lost_q    <= spare_lost_d;
-      spare_writing_q <= spare_writing_d;
-      spare_fails_q   <= spare_fails_d;
-      if (spare_take) begin
-        spare_line_q   <= s3_line;
-        spare_pinned_q <= 1'b1;
-        spare_mshr_q   <= s3_op_q.mshr;
-      end else if (s3_valid_q && s3_op_q.replay && (s3_op_q.mshr == spare_mshr_q) && replay_last_i) begin
-        spare_pinned_q <= 1'b0;
-      end
       bypass_line_q <= {bypass_line_q[1:0], bypass_write};
       if (bypass_start) begin
         bypass_active_q  <= 1'b1;
         bypass_last_q    <= 1'b0;
         bypass_written_q <= '0;
         bypass_mshr_q    <= s3_op_q.mshr;
+        bypass_at_q      <= s3_line;
       end else if (bypass_pop) begin
         bypass_active_q <= 1'b0;
       end
@@ -989,14 +965,6 @@ module jg_stt_lookup
     if (bypass_write) begin
       bypass_entry_q[s3_idx] <= s3_op_q.entry;
     end
-    for (int e = 0; e < EntriesPerLine; e++) begin
-      if (spare_fill_mask[e]) begin
-        spare_entry_q[e] <= jg_stt_entry_t'(fill_head_i.data[EntryW*e+:EntryW]);
-      end
-    end
-    if (spare_write) begin
-      spare_entry_q[s3_idx] <= s3_op_q.entry;
-    end
   end
 
   assign refill_pending_o = refill_valid_q;
@@ -1015,46 +983,28 @@ module jg_stt_lookup
     end
   end
 
-  // install slot and tag write forwarding
+  // install slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_wr_q   <= 1'b0;
+      install_pop_q  <= 1'b0;
+      install_done_q <= 1'b0;
       data_req_q     <= '0;
       data_we_q      <= 1'b0;
-      install_busy_q <= 1'b0;
-      bubble_q       <= 1'b0;
-      victim_ptr_q   <= '0;
-      fwd1_valid_q   <= 1'b0;
-      fwd2_valid_q   <= 1'b0;
     end else begin
-      install_wr_q <= install_write;
+      install_wr_q   <= install_write;
+      install_pop_q  <= s3_valid_q && (s3_op_q.kind == OpInstall) && install_pop;
+      install_done_q <= s3_valid_q && (s3_op_q.kind == OpInstall) && !install_write;
       data_req_q   <= data_req_d;
       data_we_q    <= data_we_d;
-      bubble_q     <= pick_install;
-      if (pick_install) begin
-        install_busy_q <= 1'b1;
-      end else if (install_wr_q || (s3_valid_q && (s3_op_q.kind == OpInstall) && !install_write)) begin
-        install_busy_q <= 1'b0;
-      end
-      if (s3_valid_q && (s3_op_q.kind == OpInstall)) begin
-        victim_ptr_q <= victim_ptr_q + 1'b1;
-      end
-      fwd1_valid_q <= tag_we;
-      fwd2_valid_q <= fwd1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     data_addr_q  <= data_addr_d;
     data_entry_q <= s3_op_q.entry;
-    fwd1_set_q   <= tag_waddr;
-    fwd1_row_q   <= tag_wdata;
-    fwd2_row_q   <= fwd1_row_q;
   end
 
-  assign rd_issue_o = (pick_req && req_valid_i && req_is_read) || (pick_replay && !replay_data_i.write);
-  assign s1_valid_o = s1_valid_q;
-  assign s2_valid_o = s2_valid_q;
   assign s3_valid_o = s3_valid_q;
   assign s3_line_o = s3_line;
   assign s3_idx_o = s3_idx;
@@ -1068,12 +1018,12 @@ module jg_stt_lookup
 `ifndef SYNTHESIS
   a_replay_hits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && s3_op_q.replay && !s3_bypass |-> hit || spare_hit);
+    s3_valid_q && s3_op_q.replay && !s3_bypass && (s3_op_q.kind inside {OpRead, OpWrite}) |->
+    hit || spare_hit);
   a_spare_not_in_ways :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && spare_hit |-> !hit);
   a_bypass_fill_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bypass_active_q |-> fill_valid_i && !fill_head_i.err);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_active_q |-> fill_valid_i);
   a_bypass_not_cached :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_bypass |-> !hit && !spare_hit);
   a_one_way_per_line :
@@ -1085,19 +1035,10 @@ module jg_stt_lookup
     s3_valid_q && (s3_op_q.kind == OpInstall) && install_found |-> !s3_row[install_way].writing);
 
   // cover points
-  logic [Ways-1:0] writing_vec;
-
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      writing_vec[w] = s3_row[w].valid && s3_row[w].writing;
-    end
-  end
-
   cp_forward_last :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && fwd1_valid_q && fwd1_same_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && fwd1_used);
   cp_forward_second :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && fwd2_valid_q && fwd2_same_q && !(fwd1_valid_q && fwd1_same_q));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q && fwd2_used && !fwd1_used);
   cp_install_present :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q && (s3_op_q.kind == OpInstall) && hit && install_write);
@@ -1130,13 +1071,12 @@ module jg_stt_lookup
   cover property (@(posedge clk_i) disable iff (!rst_ni) s3_bypass && (s3_op_q.kind == OpRead));
   cp_bypass_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bypass_write);
-  // the index is taken outside the property, which the coverage build cannot compile otherwise
-  logic fill_retried;
-  assign fill_retried = retried_q[s3_op_q.mshr];
-
   cp_install_stuck_fill_retry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && (s3_op_q.kind == OpInstall) && fill_retry_o && fill_retried);
+    s3_valid_q && (s3_op_q.kind == OpInstall) && fill_retry_o && !hit && !spare_hit &&
+    install_stuck);
+  cp_bypass_failed_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bypass_start && fill_head_i.err);
   cp_flush_refill :
   cover property (@(posedge clk_i) disable iff (!rst_ni) refill_post);
   cp_refill_read :

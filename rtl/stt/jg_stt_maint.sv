@@ -87,7 +87,15 @@ module jg_stt_maint
   logic                      done_q;
 
   assign scan_last = (scan_set_q == set_t'(Sets - 1));
-  assign alloc_mask = mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
+  // allocations are taken a cycle late, off the path of the stage 3 decisions, and the settling
+  // time covers that cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_mask <= '0;
+    end else begin
+      alloc_mask <= mshr_alloc_i ? NumMshr'(1) << mshr_alloc_idx_i : '0;
+    end
+  end
   assign scan_advance = s3_flush_i && s3_scan_done_i;
   assign drain_exit = (mnt_state_q == MntDrain) && !s0_valid_i && !s1_valid_i && !s2_valid_i &&
                       !s3_valid_i && !s4_valid_i && !s5_valid_i && writes_idle_i && bresp_idle_i &&
@@ -152,7 +160,7 @@ module jg_stt_maint
                 flush_again_q  <= 1'b0;
                 refill_seen_q  <= 1'b0;
                 flush_wait_q   <= mshr_active_i | alloc_mask;
-                flush_settle_q <= 3'd4;
+                flush_settle_q <= 3'd5;
                 mnt_state_q    <= MntFlushWait;
               end
               UnitDrop: mnt_state_q <= MntDropWait;

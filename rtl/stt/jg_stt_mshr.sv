@@ -203,11 +203,15 @@ module jg_stt_mshr #(
         tail_q[m]    <= '0;
       end
     end else begin
+      // The free entry takes the line of every stage 3 op, so the write needs no decision. An
+      // entry's line is read only while it is active.
+      if (!active_q[alloc_idx_o]) begin
+        line_q[alloc_idx_o] <= alloc_line_i;
+      end
       if (alloc_i) begin
         active_q[alloc_idx_o] <= 1'b1;
         filled_q[alloc_idx_o] <= 1'b0;
         failed_q[alloc_idx_o] <= 1'b0;
-        line_q[alloc_idx_o]   <= alloc_line_i;
       end
 
       if (fill_i) begin

@@ -20,6 +20,7 @@ module jg_stt_out
     input  jg_stt_entry_t                  data_rdata_i   [EntriesPerLine],
     input  jg_data_t                       bypass_line_i,
     input  jg_data_t                       spare_line_i,
+    input  jg_data_t                       slot_line_i    [      SttSlots],
     output logic                           s4_valid_o,
     output logic                           s5_valid_o,
     // responses and line data
@@ -38,6 +39,7 @@ module jg_stt_out
     input  logic                           mb_err_i,
     input  logic          [     LineW-1:0] mq_write_line_i,
     input  logic          [           3:0] mq_write_mask_i,
+    input  logic                           mq_write_slot_i,
     input  logic          [ReqQCountW-1:0] mq_count_i,
     output logic                           mq_room_o,
     output logic                           mw_room_o,
@@ -117,7 +119,9 @@ module jg_stt_out
     end else if (s6_out_q.kind == OutLine) begin
       for (int e = 0; e < EntriesPerLine; e++) begin
         mw_data_o.data[EntryW*e+:EntryW] = s6_out_q.spare ? spare_line_i[EntryW*e+:EntryW] :
-                                                            data_rdata_i[e];
+                                           s6_out_q.refused ?
+                                           slot_line_i[s6_out_q.slot][EntryW*e+:EntryW] :
+                                           data_rdata_i[e];
         if (s6_out_q.poison[e]) begin
           mw_data_o.data[EntryW*e+PoisonBit] = 1'b1;
         end
@@ -130,6 +134,7 @@ module jg_stt_out
 
   // credits and write accounting
   logic [RspCountW:0] rsp_reserved_q;
+  logic               rsp_release_q;
   logic [ MwCountW:0] wdata_pending_q;
   logic [ WrOutW-1:0] writes_queued_q;
   logic [ WrOutW-1:0] writes_out_q;
@@ -137,12 +142,15 @@ module jg_stt_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_reserved_q  <= '0;
+      rsp_release_q   <= 1'b0;
       wdata_pending_q <= '0;
       writes_queued_q <= '0;
       writes_out_q    <= '0;
     end else begin
+      // a stage 3 release is counted a cycle late, so the count waits on no stage 3 decision
+      rsp_release_q <= rsp_release_i;
       rsp_reserved_q <= rsp_reserved_q + (RspCountW + 1)'(rd_issue_i) -
-                        (RspCountW + 1)'(rsp_release_i) - (RspCountW + 1)'(rsp_pop_i);
+                        (RspCountW + 1)'(rsp_release_q) - (RspCountW + 1)'(rsp_pop_i);
       wdata_pending_q <= wdata_pending_q + (MwCountW + 1)'(mq_write_i) - (MwCountW + 1)'(mw_pop_i);
       writes_queued_q <= writes_queued_q + WrOutW'(mq_write_i) - WrOutW'(mq_write_sent_i);
       writes_out_q <= writes_out_q + WrOutW'(mq_write_sent_i) - WrOutW'(mb_valid_i);
@@ -171,14 +179,19 @@ module jg_stt_out
       .rst_ni(rst_ni),
       .push_valid_i(mq_write_i),
       .push_ready_o(wline_ready),
-      .push_data_i('{line: mq_write_line_i, mask: mq_write_mask_i}),
+      .push_data_i('{line: mq_write_line_i, mask: mq_write_mask_i, slot: mq_write_slot_i}),
       .pop_valid_o(wline_valid),
       .pop_ready_i(mb_valid_i),
       .pop_data_o(wline_head),
       .count_o(wline_count)
   );
 
-  assign bresp_in = '{line: wline_head.line, mask: wline_head.mask, err: mb_err_i};
+  assign bresp_in = '{
+          line: wline_head.line,
+          mask: wline_head.mask,
+          slot: wline_head.slot,
+          err: mb_err_i
+      };
 
   jg_fifo #(
       .T(bresp_t),
