@@ -25,9 +25,25 @@ sectors, which are held in five places:
    * - untouched range
      - sectors ``BUMP`` to ``DATA_LAST``
 
-The unit is split into the counters, claims and allocation (``jg_sec``), the
-list engine that reads and writes list sectors (``jg_sec_list``), and a
-flushable queue used for both on-chip pools (``jg_sec_queue``).
+The unit is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``jg_sec``
+     - allocation offer, return buffer and pool, spill sources and the
+       rewrite of a listed offer
+   * - ``jg_sec_count``
+     - free count, claim count, available count, watermarks and claim grant
+   * - ``jg_sec_mnt``
+     - maintenance steps, the registered format decodes and the region size
+   * - ``jg_sec_list``
+     - list engine that reads and writes list sectors
+   * - ``jg_sec_queue``
+     - flushable queue used for both on-chip pools
 
 Every output that goes to another unit is driven by a flop. The offer,
 ``free_ready_o``, ``claim_ready_o``, ``demand_o``, ``mnt_ready_o``,
@@ -112,6 +128,17 @@ cycles after each of these events, and it falls one cycle after
 cycle later, and ``crit_o`` pulses once for each refused request. ``claim_rel_gbuf_i`` and ``claim_rel_tag_i`` each release one
 claim and may pulse in the same cycle.
 
+A refused request may be withdrawn without a grant. The buffer withdraws it
+only while the command sequence holds the host for INVALIDATE or FORMAT, and
+its own assertions check that rule, because ``jg_sec`` does not see that hold.
+
+Two assertions in ``jg_sec_count`` guard against a claim that fits and is
+never granted. The first compares the threshold with
+``AVAILABLE - 4 >= WM_CRIT``, computed from the count that ``AVAILABLE`` shows
+and the ``WM_CRIT`` of the cycle before. The second requires
+``claim_ready_o`` after three cycles in which a fitting claim is requested with
+no hold, grant, allocation or loss.
+
 Maintenance
 -----------
 
@@ -162,14 +189,14 @@ The decodes of the format states that load or clear most of the unit
 (``dropping_q`` and ``drop_set_q``) are registers of their own, so the
 allocation path does not decode the maintenance state.
 
-At full size the unit has 20,391 cells and 5,418 registers after synthesis
-(``make synth SYN_TOP=jg_sec``), and the worst setup slack at the slow corner
-is 338 ps. The longest paths update ``free_delta`` from ``alloc_ready_i``
-and the list engine's stack count. No path into the claim count is among the 200
-worst endpoints of the report. After layout (``make pnr-jg_sec``) the
-worst setup slack is 660 ps at the slow corner and 1,205 ps at the fast corner,
-the worst hold slack is 65 ps and 19 ps, no net is left unrouted, the router
-reports no violation, and the routed netlist is equivalent to the RTL.
+At full size the unit has 20,409 cells and 5,418 registers after synthesis
+(the synthesis step of ``make pnr-jg_sec``, the same as ``make synth
+SYN_TOP=jg_sec``), and the worst setup slack at the slow corner is 353 ps. The
+longest paths update ``free_delta`` from ``alloc_ready_i``. After layout
+(``make pnr-jg_sec``) the worst setup slack is 665 ps at the slow corner and
+1,248 ps at the fast corner, the worst hold slack is 29 ps and 19 ps with 33
+hold buffers, no net is left unrouted, the router reports no violation, and the
+routed netlist is equivalent to the RTL.
 
 Verification
 ------------
@@ -204,6 +231,12 @@ a model of the allocator written from this page.
    * - sec_list_error
      - a failed beat on the head list sector, ErrListRead with its address,
        loss counted exactly, allocation continues
+   * - sec_loss_rewrite
+     - a spill lists the offered sector and its list write fails, and the
+       offer is allocated while the error is pending, so its rewrite is due in
+       the cycle the loss drops the chain: no list write after the loss, no
+       ``FREE_HEAD``, free count exact with the offer counted as taken,
+       allocation continues (its own run, ``+test=sec_loss_rewrite``)
 
 The proofs of the allocator are described on the formal verification page.
 They found the rewrite that started as a list error dropped the chain.
@@ -212,7 +245,8 @@ Cover points
 ------------
 
 The cover points of the test plan that are seen inside the unit are SVA
-``cover property`` statements at the end of ``jg_sec`` and ``jg_sec_list``.
+``cover property`` statements at the end of ``jg_sec``, ``jg_sec_count`` and
+``jg_sec_list``.
 
 .. list-table::
    :header-rows: 1

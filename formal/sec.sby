@@ -16,9 +16,9 @@ cover: depth 26
 smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_SAFETY jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
-bmc: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_LIVENESS jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
-cover: read_slang -D SYNTHESIS -D FORMAL -D COVER jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
+prove: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_SAFETY jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec_mnt.sv jg_sec_count.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
+bmc: read_slang -D SYNTHESIS -D FORMAL -D FORMAL_LIVENESS jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec_mnt.sv jg_sec_count.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
+cover: read_slang -D SYNTHESIS -D FORMAL -D COVER jg_pkg.sv jg_sec_queue.sv jg_sec_list.sv jg_sec_mnt.sv jg_sec_count.sv jg_sec.sv sec_props.sv sec_harness.sv --top jg_sec_harness
 prep -top jg_sec_harness
 flatten
 techmap t:$shiftx t:$bmux t:$pmux
@@ -29,6 +29,8 @@ setundef -anyseq
 ../rtl/common/jg_pkg.sv
 ../rtl/sec/jg_sec_queue.sv
 ../rtl/sec/jg_sec_list.sv
+../rtl/sec/jg_sec_mnt.sv
+../rtl/sec/jg_sec_count.sv
 ../rtl/sec/jg_sec.sv
 sec_props.sv
 sec_harness.sv

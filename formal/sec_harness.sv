@@ -327,9 +327,9 @@ module jg_sec_harness
   logic                list_err_q;
 
   assign list_state = 4'(u_sec.u_list.state_q);
-  assign mnt_state = 3'(u_sec.mnt_state_q);
+  assign mnt_state = 3'(u_sec.u_mnt.mnt_state_q);
   assign formatted = u_props.formatted_q && !u_props.format_q;
-  assign live = u_props.formatted_q && !((mnt_state == MntDone) && (u_sec.mnt_op_q == UnitDrop));
+  assign live = u_props.formatted_q && !((mnt_state == MntDone) && (u_sec.u_mnt.mnt_op_q == UnitDrop));
   assign x_link = jg_list_word_t'(u_sec.x_beat_q[31:0]);
 
   always_comb begin
@@ -566,40 +566,40 @@ module jg_sec_harness
   `SEC_INVARIANT(a_pool_queue, 1'b1,
                  (u_sec.pool_count <= 2'd2) &&
                  (u_sec.u_pool.tail_q == (u_sec.u_pool.head_q ^ (u_sec.pool_count == 2'd1))))
-  `SEC_INVARIANT(a_free_ready, u_sec.free_ready_q, (u_sec.ret_count != 2'd2) && !u_sec.dropping_q)
+  `SEC_INVARIANT(a_free_ready, u_sec.free_ready_q, (u_sec.ret_count != 2'd2) && !u_sec.u_mnt.dropping_q)
 
   // registered decodes and the claim count
   `SEC_INVARIANT(a_drop_flags, 1'b1,
-                 (u_sec.dropping_q == ((mnt_state >= MntDropWait) && (mnt_state <= MntDropSet))) &&
-                 (u_sec.drop_set_q == (mnt_state == MntDropSet)))
+                 (u_sec.u_mnt.dropping_q == ((mnt_state >= MntDropWait) && (mnt_state <= MntDropSet))) &&
+                 (u_sec.u_mnt.drop_set_q == (mnt_state == MntDropSet)))
   `SEC_INVARIANT(a_claim_steps, 1'b1,
-                 (u_sec.claims_up_q == u_sec.claims_high_q + 1'b1) &&
-                 (u_sec.claims_down_q == u_sec.claims_high_q - 1'b1))
+                 (u_sec.u_count.claims_up_q == u_sec.u_count.claims_high_q + 1'b1) &&
+                 (u_sec.u_count.claims_down_q == u_sec.u_count.claims_high_q - 1'b1))
 
   // maintenance and format
   `SEC_INVARIANT(a_mnt_ready, 1'b1,
-                 (u_sec.mnt_ready_q == (!u_sec.mnt_pending_q && (mnt_state == MntIdle))) &&
-                 (!u_sec.mnt_pending_q || (mnt_state == MntIdle)))
+                 (u_sec.u_mnt.mnt_ready_q == (!u_sec.u_mnt.mnt_pending_q && (mnt_state == MntIdle))) &&
+                 (!u_sec.u_mnt.mnt_pending_q || (mnt_state == MntIdle)))
   `SEC_INVARIANT(a_mnt_op, (mnt_state == MntSpill) || (mnt_state == MntSpillWait),
-                 u_sec.mnt_op_q == UnitSpill)
-  `SEC_INVARIANT(a_drop_op, u_sec.dropping_q, u_sec.mnt_op_q == UnitDrop)
-  `SEC_INVARIANT(a_op_known, 1'b1, (u_sec.mnt_op_q == UnitDrop) || (u_sec.mnt_op_q == UnitSpill))
+                 u_sec.u_mnt.mnt_op_q == UnitSpill)
+  `SEC_INVARIANT(a_drop_op, u_sec.u_mnt.dropping_q, u_sec.u_mnt.mnt_op_q == UnitDrop)
+  `SEC_INVARIANT(a_op_known, 1'b1, (u_sec.u_mnt.mnt_op_q == UnitDrop) || (u_sec.u_mnt.mnt_op_q == UnitSpill))
   `SEC_INVARIANT(a_format_window, 1'b1,
-                 u_props.format_q == ((u_sec.mnt_op_q == UnitDrop) &&
-                                      (u_sec.mnt_pending_q || u_sec.dropping_q ||
+                 u_props.format_q == ((u_sec.u_mnt.mnt_op_q == UnitDrop) &&
+                                      (u_sec.u_mnt.mnt_pending_q || u_sec.u_mnt.dropping_q ||
                                        (mnt_state == MntDone))))
   `SEC_INVARIANT(a_format_region, u_props.formatted_q || u_props.format_q,
                  (u_props.first_q == jg_sector_t'(DataFirst)) && (u_props.size_q == RegionSize))
   `SEC_INVARIANT(a_drop_region, (mnt_state >= MntDropSize) && (mnt_state <= MntDropSet),
-                 (u_sec.region_first_q == jg_sector_t'(DataFirst)) &&
-                 (u_sec.region_last_q == jg_sector_t'(DataFirst + RegionSize - 1)))
+                 (u_sec.u_mnt.region_first_q == jg_sector_t'(DataFirst)) &&
+                 (u_sec.u_mnt.region_last_q == jg_sector_t'(DataFirst + RegionSize - 1)))
   `SEC_INVARIANT(a_drop_diff, (mnt_state == MntDropCount) || (mnt_state == MntDropSet),
-                 u_sec.region_diff_q == (SectorW + 2)'(RegionSize - 1))
+                 u_sec.u_mnt.region_diff_q == (SectorW + 2)'(RegionSize - 1))
   `SEC_INVARIANT(a_drop_size, mnt_state == MntDropSet,
-                 u_sec.region_size_q == (SectorW + 1)'(RegionSize))
+                 u_sec.u_mnt.region_size_q == (SectorW + 1)'(RegionSize))
   `SEC_INVARIANT(a_drop_list_idle,
                  ((mnt_state >= MntDropSize) && (mnt_state <= MntDropSet)) ||
-                 ((mnt_state == MntDone) && (u_sec.mnt_op_q == UnitDrop)),
+                 ((mnt_state == MntDone) && (u_sec.u_mnt.mnt_op_q == UnitDrop)),
                  (list_state == StIdle) && !u_sec.u_list.mreq_pending_q &&
                  (u_sec.u_list.writes_q == '0) && !u_sec.u_list.write_err_q)
   `SEC_INVARIANT(a_unformatted, !u_props.formatted_q,
@@ -609,23 +609,23 @@ module jg_sec_harness
                  (u_sec.bump_left_q == '0) && !u_sec.u_list.head_valid_q &&
                  (list_state == StIdle) && !u_sec.u_list.mreq_pending_q &&
                  (u_sec.u_list.writes_q == '0) && !u_sec.u_list.write_err_q &&
-                 (u_sec.free_count_q == '0) &&
-                 (u_sec.free_delta_q == '0) && (u_sec.claimed == '0) &&
-                 (u_sec.claim_delta_q == '0) && !u_sec.x_listed_q &&
-                 (u_sec.available_q == '0) && !u_sec.claim_ready_q)
+                 (u_sec.u_count.free_count_q == '0) &&
+                 (u_sec.u_count.free_delta_q == '0) && (u_sec.u_count.claimed == '0) &&
+                 (u_sec.u_count.claim_delta_q == '0) && !u_sec.x_listed_q &&
+                 (u_sec.u_count.available_q == '0) && !u_sec.u_count.claim_ready_q)
   `SEC_INVARIANT(a_held_count, 1'b1, u_props.held_count_q == int'(held_total))
 
   // counts seen from outside
   `SEC_INVARIANT(a_free_exact, live && !u_props.lost_q,
-                 int'(u_sec.free_count_q) + int'(u_sec.free_delta_q) ==
+                 int'(u_sec.u_count.free_count_q) + int'(u_sec.u_count.free_delta_q) ==
                  u_props.size_q - u_props.held_count_q)
   `SEC_INVARIANT(a_claims_exact, live && !u_props.lost_q,
-                 (int'(u_sec.claimed) + 4 * int'(u_sec.claim_delta_q) == 4 * u_props.claims_q) &&
+                 (int'(u_sec.u_count.claimed) + 4 * int'(u_sec.u_count.claim_delta_q) == 4 * u_props.claims_q) &&
                  (u_props.claims_q <= RegionSize / 4))
   `SEC_INVARIANT(a_crit_level, u_props.formatted_q,
-                 u_sec.crit_level_q == (SectorW + 1)'(wm_crit_i) + (SectorW + 1)'(ClaimSectors))
+                 u_sec.u_count.crit_level_q == (SectorW + 1)'(wm_crit_i) + (SectorW + 1)'(ClaimSectors))
   `SEC_INVARIANT(a_claims_positive, 1'b1, u_props.claims_q >= 0)
-  `SEC_INVARIANT(a_claim_ready_locked, u_sec.claim_ready_q, u_sec.claim_lock_q == '0)
+  `SEC_INVARIANT(a_claim_ready_locked, u_sec.u_count.claim_ready_q, u_sec.u_count.claim_lock_q == '0)
 
   // spill sources
   `SEC_INVARIANT(a_spill_idle, mnt_state != MntSpill,

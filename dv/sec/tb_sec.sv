@@ -120,6 +120,8 @@ module tb;
   dreq_t       dreq_q      [$];
   jg_mrdata_t  rd_q        [$];
   int unsigned b_due_q     [$];
+  bit          b_err_q     [$];
+  bit          fail_writes;
   int unsigned wbeat;
   logic        ready_toss;
   int unsigned list_reads;
@@ -136,6 +138,7 @@ module tb;
       dreq_q.delete();
       rd_q.delete();
       b_due_q.delete();
+      b_err_q.delete();
       wbeat = 0;
     end else begin
       if (mreq_valid && mreq_ready) begin
@@ -163,6 +166,7 @@ module tb;
           if (wbeat == dreq_q[0].beats_m1) begin
             wbeat = 0;
             b_due_q.push_back(cycle + 4 + $urandom_range(0, 20));
+            b_err_q.push_back(fail_writes);
             list_writes++;
             void'(dreq_q.pop_front());
           end else begin
@@ -175,6 +179,7 @@ module tb;
       end
       if (mb_valid) begin
         void'(b_due_q.pop_front());
+        void'(b_err_q.pop_front());
       end
     end
   end
@@ -183,14 +188,15 @@ module tb;
     mr_valid = (rd_q.size() != 0) && ready_toss;
     mr       = (rd_q.size() != 0) ? rd_q[0] : '0;
     mb_valid = (b_due_q.size() != 0) && (b_due_q[0] <= cycle);
-    mb_err   = 1'b0;
+    mb_err   = mb_valid && b_err_q[0];
     mw_ready = (dreq_q.size() != 0) && dreq_q[0].we && ready_toss;
   end
 
   // allocation consumer and returns; the model owns every sector handed out
-  bit          owned   [int unsigned];
-  jg_sector_t  ret_q   [$];
+  bit          owned             [int unsigned];
+  jg_sector_t  ret_q             [$];
   bit          take_en;
+  bit          take_on_write_err;
   int unsigned allocs;
   int unsigned frees;
 
@@ -209,7 +215,9 @@ module tb;
         owned[alloc_sector] = 1'b1;
         allocs++;
       end
-      alloc_ready <= take_en && ($urandom_range(0, 2) != 0);
+      alloc_ready <= (take_en && ($urandom_range(
+          0, 2
+      ) != 0)) || (take_on_write_err && mb_valid && mb_err);
     end
   end
 
@@ -259,6 +267,19 @@ module tb;
       err_events++;
       last_err = err;
     end
+  end
+
+  // loss of the chain while an allocated listed offer waits for its rewrite
+  int unsigned loss_events;
+  int unsigned patch_at_loss;
+  int unsigned writes_after_loss;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.loss_valid) begin
+      loss_events++;
+      if (dut.x_patch_q && !dut.x_capture_q && dut.list_idle) patch_at_loss++;
+    end
+    if (rst_n && (loss_events != 0) && mreq_valid && mreq_ready && mreq.we) writes_after_loss++;
   end
 
   // free a random owned sector
@@ -420,35 +441,140 @@ module tb;
     return count;
   endfunction
 
-  initial begin
-    int unsigned start_errors;
-    bit granted;
-    int unsigned claims_held;
-    jg_sector_t free_head_at_error;
+  // sectors named by a whole chain, list sectors included, less the owned ones
+  function automatic int unsigned chain_sectors(logic [31:0] link);
+    bit          named [int unsigned];
+    int unsigned hops;
+    int unsigned count;
+    hops = 0;
+    while (link[31] && (hops < RegionSize)) begin
+      addr_t base;
+      base = {link[SectorW-1:0], 8'h00};
+      named[link[SectorW-1:0]] = 1'b1;
+      for (int w = 1; w < 64; w++) begin
+        jg_data_t line;
+        line = dram_line(base + addr_t'(64 * (w / 16)));
+        if (line[32*(w%16)+31]) named[line[32*(w%16)+:SectorW]] = 1'b1;
+      end
+      link = dram_line(base) [31:0];
+      hops++;
+    end
+    count = 0;
+    foreach (named[k]) begin
+      if (!owned.exists(k)) count++;
+    end
+    return count;
+  endfunction
 
-    errors          = 0;
-    cycle           = 0;
-    lost            = 0;
-    allocs          = 0;
-    frees           = 0;
-    crit_pulses     = 0;
-    err_events      = 0;
-    list_reads      = 0;
-    list_writes     = 0;
-    take_en         = 1'b0;
-    rst_n           = 1'b0;
-    mnt_valid       = 1'b0;
-    mnt             = '0;
-    claims_asked    = 0;
-    claims_issued   = 0;
-    claims_granted  = 0;
-    claim_rel_gbuf  = 1'b0;
-    claim_rel_tag   = 1'b0;
-    regs            = '0;
-    regs.data_first = jg_sector_t'(DataFirst);
-    regs.data_last  = jg_sector_t'(DataLast);
-    regs.wm_low     = jg_sector_t'(100);
-    regs.wm_crit    = jg_sector_t'(40);
+  // A spill lists the offered sector and its list write fails. The offer is taken while the
+  // engine waits out the error, so its rewrite is due in the cycle the loss drops the chain.
+  task automatic loss_with_rewrite_due();
+    int unsigned start_errors;
+    int unsigned target;
+    logic [31:0] head_at_error;
+    start_errors = errors;
+
+    // an offer from the return buffer with five more sectors on chip
+    take_en = 1'b1;
+    while (owned.size() < 20) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    give_back(6);
+    settle();
+    target  = allocs + 1;
+    take_en = 1'b1;
+    while (allocs < target) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    if (!alloc_valid || dut.offer_bump_q) begin
+      $error("FAIL sec_loss_rewrite offer valid %0b from the untouched range %0b", alloc_valid,
+             dut.offer_bump_q);
+      errors++;
+    end
+
+    // the spill's list write fails, and the offer is taken with the error response
+    fail_writes = 1'b1;
+    take_on_write_err = 1'b1;
+    target = allocs + 1;
+    fork
+      maintenance(UnitSpill);
+      begin
+        while (!(mb_valid && mb_err)) @(negedge clk);
+        head_at_error = free_head;
+        fail_writes   = 1'b0;
+        @(negedge clk);
+        take_on_write_err = 1'b0;
+      end
+    join
+    settle();
+
+    // every sector of the chain is lost except the offer, which is already taken
+    lost = lost + chain_sectors(head_at_error);
+    if (allocs != target) begin
+      $error("FAIL sec_loss_rewrite %0d allocations during the spill, expected 1",
+             allocs - target + 1);
+      errors++;
+    end
+    if ((loss_events != 1) || (patch_at_loss != 1)) begin
+      $error("FAIL sec_loss_rewrite %0d losses, %0d with the rewrite due, expected 1 and 1",
+             loss_events, patch_at_loss);
+      errors++;
+    end
+    if (writes_after_loss != 0) begin
+      $error("FAIL sec_loss_rewrite %0d list writes after the loss", writes_after_loss);
+      errors++;
+    end
+    if (free_head[31] || !head_at_error[31]) begin
+      $error("FAIL sec_loss_rewrite head %h after the loss, %h before", free_head, head_at_error);
+      errors++;
+    end
+    check_count("sec_loss_rewrite");
+
+    // allocation continues from the pools and the untouched range
+    take_en = 1'b1;
+    repeat (100) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    check_count("sec_loss_rewrite after");
+    $display("sec_loss_rewrite: %0d sectors lost", lost);
+    report("sec_loss_rewrite", start_errors);
+  endtask
+
+  initial begin
+    string       test_name;
+    int unsigned start_errors;
+    bit          granted;
+    int unsigned claims_held;
+    jg_sector_t  free_head_at_error;
+
+    errors            = 0;
+    cycle             = 0;
+    lost              = 0;
+    allocs            = 0;
+    frees             = 0;
+    crit_pulses       = 0;
+    err_events        = 0;
+    list_reads        = 0;
+    list_writes       = 0;
+    take_en           = 1'b0;
+    take_on_write_err = 1'b0;
+    fail_writes       = 1'b0;
+    loss_events       = 0;
+    patch_at_loss     = 0;
+    writes_after_loss = 0;
+    rst_n             = 1'b0;
+    mnt_valid         = 1'b0;
+    mnt               = '0;
+    claims_asked      = 0;
+    claims_issued     = 0;
+    claims_granted    = 0;
+    claim_rel_gbuf    = 1'b0;
+    claim_rel_tag     = 1'b0;
+    regs              = '0;
+    regs.data_first   = jg_sector_t'(DataFirst);
+    regs.data_last    = jg_sector_t'(DataLast);
+    regs.wm_low       = jg_sector_t'(100);
+    regs.wm_crit      = jg_sector_t'(40);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -462,6 +588,17 @@ module tb;
       errors++;
     end
     report("sec_format", start_errors);
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tb_sec";
+    if (test_name == "sec_loss_rewrite") begin
+      loss_with_rewrite_due();
+      if (errors == 0) begin
+        $display("PASS sec_loss_rewrite");
+      end else begin
+        $fatal(1, "sec_loss_rewrite failed");
+      end
+      $finish;
+    end
 
     // allocate and return in waves: returns overflow the ret buffer and spill,
     // later allocations refill from the DRAM stack
