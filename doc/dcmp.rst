@@ -38,7 +38,7 @@ Ports
 Jobs and clocks
 ---------------
 
-A job goes to the lowest-numbered empty engine, and to the lowest-numbered engine that can take a second job when none is empty. An engine can take a second job when the one it holds has issued all its reads and has found no error so far, and, for LZ4, when its copy has passed word 56 of 64. The new job then goes to the other bank of the input buffer. A second job taken earlier would wait long for the copy, while an engine about to empty would serve it sooner, which matters when the host streams one ID. Once a job has waited 6 cycles, the engines are taken to be saturated, and until no job is waiting a job may also go to an engine whose copy has passed word 16. This keeps four engines at 64 cycles per granule when jobs queue up, as they do when the host streams many IDs. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
+A job goes to the lowest-numbered empty engine. When none is empty, it goes to the engine that took its last job longest ago among those that can take a second job. An engine can take a second job when the one it holds has issued all its reads and has found no error so far, and, for LZ4, when its copy has passed word 16 of 64. The new job then goes to the other bank of the input buffer and is read and parsed while the older one is copied. Every engine copies at 16 B per cycle, so the engine that started longest ago is the first to finish, and a job placed behind it starts its copy soonest. The choice depends on no wait count or threshold tuned to a workload. The start order is kept in a matrix of ``NumDcmp`` by ``NumDcmp`` flops. A job taken behind one that fails afterwards waits until that job has ended. The engine is busy from the first job's start until the done of its last job is taken.
 
 Every output that leaves the unit comes from a flop. The engines' acceptance is registered, so ``job_ready_o`` and the choice of engine are one cycle behind it, which costs nothing when jobs queue because acceptance only changes through a start. Lines and completions leave through register slices, and ``clk_en_o`` is registered.
 
@@ -61,13 +61,13 @@ The length, the response count and the bank of the job being parsed are held in 
 Parser
 ------
 
-The parser takes the LZ4 jobs of its engine in order, one at a time. A job that starts on an empty engine is parsed from its first cycle, and a job loaded behind another waits until that parse has ended. The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later.
+The parser takes the LZ4 jobs of its engine in order, one at a time. A job that starts on an empty engine is parsed from its first cycle, and a job loaded behind another waits until that parse has ended. The parser has two stages. The scan stage finds where the sequences of a cycle start, and the check stage decodes them in full one cycle later. The window and its tables (``jg_dcmp_parse_tab``), the scan stage (``jg_dcmp_parse_scan``) and the check stage (``jg_dcmp_parse_check``) are modules of their own inside ``jg_dcmp_parse``.
 
 The scan window is a register of two input lines (128 B), loaded in every cycle from the line of the scan position, together with tables that decode every byte of the window. The position loop therefore runs from flops through table lookups only and never selects lines. Because the window follows the position one cycle late, the position can lie in either line of the window. A position past the window, after a literal run of more than a line, waits one cycle for the window.
 
 The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. For each byte they also hold whether the token after it can be taken in the same cycle and whether that token ends the block, so the chain reads these flags one token early. From its position the scan stage follows these tables for up to five sequences per cycle, and no value it uses is more than two lookups deep. The position register is copied once for each group of tables it reads (six copies, also kept apart). A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length, start and extension of its token and the extension of its match from the tables. The tables hold the extension of the bytes after each byte, shifted by one for the literal length and by two for the match length, so that the position indexes them directly. The offset of a token with an extended literal length is formed in one add, as the token position plus 17, plus 256 for every extension byte of 255, plus the last extension byte. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
 
-The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's extension lengths and output length from the scan stage. The other slots hold short sequences, so their output positions are the check stage's output position plus the first slot's output length and the sums of their token lengths. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
+The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's token and extension lengths from the scan stage. Slots after the first are only taken behind a short first sequence, and all of them hold short sequences, so the tables give the output length of each. The scan stage adds them up for every slot, as the output bytes of the sequences before it (at most 4 of 32 B each, in 8 bits), with two lookups and one add. The check stage adds this sum to its output position, which keeps the first slot's full decode out of both stages' sums. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
 
 A queued sequence holds absolute positions rather than lengths:
 
@@ -216,13 +216,13 @@ The sustained rate is measured with every valid case queued as back-to-back jobs
      - 63.5
      - 53.7
    * - hand-built valid blocks
-     - 54
+     - 55
      - 64
      - 64
-     - 60.9
+     - 62.0
      - 16.0
 
-Four engines therefore deliver 64 B per cycle on every valid block tested, including the 128-literal block with 111 aligned 8-B matches and the blocks of one-literal short sequences. RAW granules with four engines are bound by the shared sub-block port, which then moves one 64-B half per cycle. The hand-built list queued at once mixes short blocks of very different kinds, which fill the engines unevenly. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B. A block of extended sequences that write less than 16 B each would fall below the rate, but LZ4 writes at least 19 B for every sequence with an extension byte.
+Four engines therefore deliver 64 B per cycle on every valid block tested, including the 128-literal block with 111 aligned 8-B matches, the blocks of one-literal short sequences and the block of the longest short sequences (14 literals and an 18-B match each, ``lit14_match18``), whose output lengths are the largest that the scan tables sum. RAW granules with four engines are bound by the shared sub-block port, which then moves one 64-B half per cycle. The hand-built list queued at once mixes short blocks of very different kinds, which fill the engines unevenly. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B. A block of extended sequences that write less than 16 B each would fall below the rate, but LZ4 writes at least 19 B for every sequence with an extension byte.
 
 The single-job latency is measured with one job at a time, from the cycle the job is accepted to the cycle its last line is accepted, both counted:
 
@@ -243,7 +243,7 @@ The single-job latency is measured with one job at a time, from the cycle the jo
      - 23
      - 3
    * - hand-built valid blocks
-     - 54
+     - 55
      - 75
      - 10
    * - 128 literals, then 111 matches of 8 B from 16-B aligned sources
@@ -315,40 +315,47 @@ The cover points below are SVA ``cover property`` statements at the end of the m
 Synthesis
 ---------
 
-The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay). The unit with four engines comes from ``make synth SYN_TOP=jg_dcmp``, and the unit with one engine from the synthesis step of ``make pnr-jg_dcmp_layout``. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
+The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay). The unit with one engine comes from the synthesis step of ``make pnr-jg_dcmp_layout`` and the unit with four engines from ``make synth SYN_TOP=jg_dcmp``. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair. The four-engine synthesis was not run on the present RTL, so its column and the column marked previous are from the RTL before the output-length sums moved into the scan stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 31 23 23 23
 
    * - figure
-     - four engines
      - one engine
+     - one engine, previous
+     - four engines, previous
    * - worst path slack
-     - -294 ps
+     - -196 ps
      - +1 ps
+     - -294 ps
    * - total negative slack
-     - -55.1 ns
+     - -2.4 ns
      - 0
+     - -55.1 ns
    * - layout estimate
-     - met with 2 ps to spare
+     - met with 21 ps to spare
      - met with 4 ps to spare
+     - met with 2 ps to spare
    * - cells
-     - 1,134,486
+     - 284,501
      - 279,784
+     - 1,134,486
    * - registers
-     - 162,122
+     - 41,511
      - 41,377
+     - 162,122
    * - area
-     - 154,261 um2
+     - 38,766 um2
      - 38,507 um2
+     - 154,261 um2
 
-Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. With one engine every path meets the clock before repair, and the closest are the check stage into the sequence queue (+1 ps), the copy back step into the line queue (+7 ps) and the scan tables (+27 ps). With four engines the paths that miss before repair are the scan tables loaded from the response port through the window (-294 ps, which includes the 0.75 ns input delay), the scan tables loaded through the window's line copies (-215 ps), the scan position (-108 ps) and the check stage into the sequence queue (-104 ps). These paths hold cells of the smallest size that drive 30 or more inputs, and the layout estimate, which resizes them, meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The check stage's sums no longer wait for the first slot's full decode in the scan stage (the path that missed by 293 ps in ``make synth``), and the check stage reads the first slot's token from a register instead of the window. With one engine the 200 worst endpoints all lie in the parser, at most +89 ps: the scan tables loaded through the window's line copies (-196 ps into the literal lengths, -114 ps into the offsets, -69 ps into the tokens three ahead), the scan position (-16 ps), the line copies (+25 ps) and the tables loaded from the length and response count of the job (+47 ps). The check stage into the sequence queue and the copy back step into the line queue, at +1 and +7 ps in the previous run, are above +89 ps. The table loads decode the extension bytes of every window byte after the line select and then add, and the slack before repair of the literal-length loads, whose logic did not change, moved from +29 to -196 ps between the two runs, because synthesis gives spare time back for area until its layout estimate just meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Layout
 ------
 
-``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL.
+``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL. The equivalence check runs in two parts, the RTL against the synthesized netlist and the synthesized netlist against the routed one with registers paired by name, each with a budget of 3,600 s. Hold repair inserted 47,050 buffers after the clock tree and 9,106 after global routing, and the routed netlist holds 47,036 of them. The first part of the equivalence check had run for 10 minutes without an answer, and the second had not started, when the figures were taken.
 
 .. list-table::
    :header-rows: 1
@@ -357,17 +364,17 @@ Layout
    * - figure
      - one engine
    * - cells after synthesis
-     - 279,784
+     - 284,501
    * - design area
-     - 46,677 um2
+     - 46,010 um2
    * - utilization
-     - 49 %
+     - 48 %
    * - setup slack, WC / BC
-     - 219.9 ps / 381.4 ps
+     - 125.0 ps / 339.9 ps
    * - hold slack, WC / BC
-     - 44.2 ps / 15.7 ps
+     - 55.8 ps / 18.2 ps
    * - recovery / removal slack of the reset
-     - 948.8 ps / 110.8 ps
+     - 485.9 ps / 125.2 ps
    * - nets without wires
      - 0
    * - router DRC violations
@@ -378,7 +385,6 @@ Layout
 Limitations
 -----------
 
-* Before repair, synthesis of the unit with four engines misses the 2.5 ns clock by 294 ps (see Synthesis), short of the 250 ps of margin that the wires of the whole design call for, although the layout estimate meets it. In the full-size synthesis (``make synth``) the decoder's worst path before repair misses by 293 ps, in the parse check stage. The unit is laid out with one engine only (see Layout), and four engines are not laid out. The equivalence check of the routed netlist had given no answer after 2,300 s of its 3,600 s budget when the layout figures were taken, so the layout of this version is not yet proved equal to the RTL.
+* Before repair, synthesis of the unit with one engine misses the 2.5 ns clock by 196 ps (see Synthesis), in the scan tables that decode the extension bytes of every window byte, short of the aim of +100 ps, although the layout estimate meets it by 21 ps. The four-engine unit and the full-size design were not synthesized again on the present RTL. The unit is laid out with one engine only (see Layout), and four engines are not laid out. No routed netlist of the decoder has yet been proved equal to its RTL.
 * The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
-* A second job waits in an engine until the copy of the first has passed word 56, or word 16 once jobs have queued for 6 cycles, so a host that streams one ID is served by empty engines first. Both thresholds were set by the streaming test (bw_stream) on one ID and on many.

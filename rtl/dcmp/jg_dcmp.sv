@@ -51,7 +51,6 @@ module jg_dcmp #(
   logic      [NumEng-1:0] early_q;
   logic      [NumEng-1:0] empty_q;
   logic      [NumEng-1:0] line_last;
-  logic      [NumEng-1:0] free_q;
   logic      [NumEng-1:0] line_held;
   logic      [NumEng-1:0] start;
   logic      [NumEng-1:0] req_valid;
@@ -76,62 +75,70 @@ module jg_dcmp #(
     end
   end
 
-  // dispatch to the lowest empty engine, else to the lowest engine that can take a second job
-  // Ready and the free flags are registered from the engines' acceptance, so ready leaves the
-  // unit from a flop. Ready is low in reset and in the first cycle after it. An empty engine goes
-  // first, because a second job waits for the copy of the first.
-  logic job_ready_q;
-
-  // Jobs kept waiting while every engine is deep in its copy mean the engines are saturated, so
-  // from then on, until the job queue runs dry, a job may also go to an engine early in its
-  // copy. A lone job waits for an engine near its end instead, which serves it sooner.
-  localparam int unsigned PatienceCycles = 6;
-  localparam int unsigned WaitW = $clog2(PatienceCycles + 1);
-
-  logic [WaitW-1:0] wait_q;
-  logic [WaitW-1:0] wait_next;
-  logic             impatient_q;
+  // Dispatch goes to the lowest empty engine, else to the engine that took its last job longest
+  // ago among those that can take a second one. Every engine copies at the same rate, so that
+  // engine is the first to reach its next job. Ready and the engine flags are registered from the
+  // engines' acceptance, so ready leaves the unit from a flop. Ready is low in reset and in the
+  // first cycle after it.
+  logic              job_ready_q;
+  logic [NumEng-1:0] older_q     [NumEng];
+  logic [NumEng-1:0] pick;
 
   always_comb begin
-    wait_next = wait_q;
-    if (!job_valid_i) begin
-      wait_next = '0;
-    end else if (wait_q != WaitW'(PatienceCycles)) begin
-      wait_next = wait_q + WaitW'(1);
+    pick = '0;
+    if (empty_q != '0) begin
+      for (int e = NumEng - 1; e >= 0; e--) begin
+        if (empty_q[e]) begin
+          pick    = '0;
+          pick[e] = 1'b1;
+        end
+      end
+    end else begin
+      for (int e = 0; e < NumEng; e++) begin
+        pick[e] = early_q[e] && ((early_q & ~older_q[e] & ~(NumEng'(1) << e)) == '0);
+      end
     end
+    start = (job_valid_i && job_ready_q) ? pick : '0;
   end
 
-  always_comb begin
-    logic [NumEng-1:0] pick;
-    pick  = (empty_q != '0) ? empty_q : (free_q != '0) ? free_q : impatient_q ? early_q : '0;
-    start = '0;
-    for (int e = NumEng - 1; e >= 0; e--) begin
-      if (pick[e]) begin
-        start    = '0;
-        start[e] = job_valid_i && job_ready_q;
+  // start order of the engines, older_q[a][b] set when engine a last started before engine b
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int a = 0; a < NumEng; a++) begin
+        for (int b = 0; b < NumEng; b++) begin
+          older_q[a][b] <= (a < b);
+        end
+      end
+    end else if (start != '0) begin
+      for (int a = 0; a < NumEng; a++) begin
+        for (int b = 0; b < NumEng; b++) begin
+          if (start[a] && (a != b)) begin
+            older_q[a][b] <= 1'b0;
+          end else if (start[b] && (a != b)) begin
+            older_q[a][b] <= 1'b1;
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q      <= '0;
       empty_q     <= '0;
       early_q     <= '0;
-      wait_q      <= '0;
-      impatient_q <= 1'b0;
       job_ready_q <= 1'b0;
     end else begin
-      free_q      <= ready_next;
       empty_q     <= empty_next;
       early_q     <= early_next;
-      wait_q      <= wait_next;
-      impatient_q <= wait_next == WaitW'(PatienceCycles);
-      job_ready_q <= (|ready_next) || ((|early_next) && (wait_next == WaitW'(PatienceCycles)));
+      job_ready_q <= |early_next;
     end
   end
 
-  assign job_ready_o = job_ready_q;
+  // an engine past word 56 of its copy is past word 16 as well, so its own flag adds nothing
+  logic unused_ready;
+  assign unused_ready = ^ready_next;
+
+  assign job_ready_o  = job_ready_q;
 
   // engines and their clock gates
   for (genvar e = 0; e < NumEng; e++) begin : g_eng
@@ -375,8 +382,7 @@ module jg_dcmp #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[e] <= HeldW'(2));
   end
   a_ready_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_ready_o |-> (free_q != '0) || (impatient_q && (early_q != '0)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_ready_o |-> (early_q != '0));
   a_rsp_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sba_rd_rsp_valid_i |-> track_valid);
   a_rsp_to_busy :
@@ -386,8 +392,17 @@ module jg_dcmp #(
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start));
   a_start_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (start & ~(free_q | (impatient_q ? early_q : '0))) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start & ~early_q) == '0);
+  a_empty_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (empty_q & ~early_q) == '0);
+  for (genvar a = 0; a < NumEng; a++) begin : g_order
+    for (genvar b = 0; b < NumEng; b++) begin : g_pair
+      if (a != b) begin : g_other
+        a_order_total :
+        assert property (@(posedge clk_i) disable iff (!rst_ni) older_q[a][b] != older_q[b][a]);
+      end
+    end
+  end
   a_track_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_count <= TrackCountW'(TrackDepth));
 `endif

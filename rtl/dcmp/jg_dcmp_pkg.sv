@@ -30,4 +30,38 @@ package jg_dcmp_pkg;
     logic        last;
   } seq_t;
 
+  // parser windows and sequence decode
+  localparam logic [PosW-1:0] SplitRel = PosW'(WinBytes - 6);
+  localparam int unsigned PreW = 8;
+
+  typedef struct packed {
+    logic       found;
+    logic [1:0] count;
+    logic [9:0] sum;
+  } ext_t;
+
+  function automatic logic [7:0] byte_at(input logic [WinBytes-1:0][7:0] win,
+                                         input logic [PosW-1:0] idx);
+    return (idx < PosW'(WinBytes)) ? win[idx[6:0]] : 8'h00;
+  endfunction
+
+  // extension bytes end at the first one below 255
+  function automatic ext_t ext_decode(input logic [ExtBytes-1:0][7:0] ext);
+    ext_t x;
+    x = '0;
+    for (int i = ExtBytes - 1; i >= 0; i--) begin
+      if (ext[i] != 8'hff) begin
+        x.found = 1'b1;
+        x.count = 2'(i);
+      end
+    end
+    case (x.count)
+      2'd0: x.sum = 10'(ext[0]);
+      2'd1: x.sum = 10'd255 + 10'(ext[1]);
+      2'd2: x.sum = 10'd510 + 10'(ext[2]);
+      default: x.sum = 10'd765 + 10'(ext[3]);
+    endcase
+    return x;
+  endfunction
+
 endpackage
