@@ -61,33 +61,42 @@ cycle. The pipeline has the following stages.
    with every earlier position of the same chunk, and keeps the longest match
    (the nearest on a tie). The comparisons within the chunk and the room left
    before the block end are worked out while the banks read.
-6. Select. Matches are taken greedily in position order, at most two new
-   matches per chunk. Where a match from each position ends, and where the
-   next match after it starts, are worked out from the candidates alone. A
-   match of 8 bytes or more stays open and is extended 8 bytes per cycle by
-   comparing the input with the bytes at its offset. The position of those
-   bytes for the next chunk is kept in a register. The walk is worked out in
-   parallel for each byte at which the open match can stop, for an open match
-   that goes on and for no open match, and the compare only selects one of
-   these results. The hash stage marks the first chunk of a granule and the
-   chunk after a skip, where the parse starts afresh.
-7. Count. The bytes that the chunk's sequences add and the literals still
+6. Walk. Matches are taken greedily in position order, at most two new
+   matches per chunk, the second starting at byte 4 of the chunk or later. A
+   match of 8 bytes stays open. The facts of each byte (the first candidate at
+   or after it, where its match ends, and the position of the bytes at its
+   offset for the next chunk) are worked out from the candidates before the
+   register slice in front of the stage. For each byte at which the walk can
+   start, the stage then follows them to the matches the walk closes, the
+   match it leaves open and the byte where its literals resume. The eight walks
+   are registered with the chunk's own bytes.
+7. Select. The parse state chooses one of the registered walks and adds the
+   literal lengths. While a match is open it is extended 8 bytes per chunk by
+   comparing the chunk with the bytes at its offset, whose position is kept in
+   a register so that the fetch starts from a flop. The walk starts at the byte
+   where the open match stops, or at the first byte not covered by the matches
+   of the previous chunk, and a match that covers the whole chunk takes no
+   walk. The first uncovered byte and the start of the compare are kept
+   relative to the next chunk, so that the choice needs no adder. The hash
+   stage marks the first chunk of a granule and the chunk after a skip, where
+   the parse starts afresh.
+8. Count. The bytes that the chunk's sequences add and the literals still
    pending are summed in a cycle of their own. The next cycle adds them to the
    block size and takes the raw decision (below).
-8. Records. Sequences of successive chunks are gathered into records of up to
+9. Records. Sequences of successive chunks are gathered into records of up to
    four. A record is offered when it is full, when it holds a sequence of more
    than 16 literals, at the end of the granule, or when the next chunk does not
    fit. The record queue holds 16 records.
-9. Pack. Each cycle one sequence with up to 16 literals is packed, followed by
-   the next sequence of the record when its literals fit in 16, and by up to
-   two more that are bare matches of three bytes (no literals, no length bytes).
-   A sequence with more than 16 literals fills both halves of the piece
-   instead, 32 literals per cycle, and its offset and match length follow the
-   last literals in the same cycle. The choice is registered, then the literals
-   are fetched and the two halves of the piece are built, then the halves are
-   joined. The piece is appended to a staging register, which writes the output
-   buffer one 64-byte word at a time.
-10. Hold. A finished granule waits in a two-entry queue until 48 cycles
+10. Pack. Each cycle one sequence with up to 16 literals is packed, followed by
+    the next sequence of the record when its literals fit in 16, and by up to
+    two more that are bare matches of three bytes (no literals, no length bytes).
+    A sequence with more than 16 literals fills both halves of the piece
+    instead, 32 literals per cycle, and its offset and match length follow the
+    last literals in the same cycle. The choice is registered, then the literals
+    are fetched and the two halves of the piece are built, then the halves are
+    joined. The piece is appended to a staging register, which writes the output
+    buffer one 64-byte word at a time.
+11. Hold. A finished granule waits in a two-entry queue until 48 cycles
     (``HoldCycles``) have passed since its last chunk was issued. The packer
     then already works on the next granule. The hold evens out the packer's
     tail, so granules leave the engine at the pace of the hash stage as long
@@ -97,7 +106,8 @@ cycle. The pipeline has the following stages.
     it delays every write-back and with it the compressed-cache hit of
     ``dr05`` (110 cycles at most).
 
-The end-of-block rules of the LZ4 block format are applied in the select stage.
+The end-of-block rules of the LZ4 block format are applied in the walk and
+select stages.
 A match starts at byte 1,012 or earlier and ends at byte 1,018 or earlier, so
 the last five bytes are literals. The minimum match is 4 bytes.
 
@@ -269,35 +279,52 @@ Seed 1, in the simulator (``make sim SUITE=cmp_e2`` and ``SUITE=cmp_e1``):
 At the top level the corpus alone is stored at 1.023 times the library's
 (``make sim SUITE=top_full TEST=uc2_corpus``).
 
-Synthesis of the two-engine unit at the slow corner (``make synth SYN_TOP=jg_cmp``):
+Synthesis of the unit with one engine at the slow corner, before repair
+(``make synth SYN_TOP=jg_cmp_layout``), on the RTL before and after the split
+of the match selection into the walk and select stages:
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Before the split
+     - After the split
    * - Cells
-     - 481,496
+     - 230,287
+     - 233,783
    * - Registers
-     - 62,591
-   * - Register-file macros
-     - 152
+     - 31,926
+     - 32,498
    * - Area
-     - 77,759 µm²
+     - 37,745 µm²
+     - 38,328 µm²
    * - Worst setup slack at 2.5 ns, ideal clock
-     - −184 ps (parse stage, from the candidates to the back-reference position)
+     - −285 ps (select, from the chunk index to the back-reference position)
+     - +117 ps (walk, from the candidates to the registered walks)
    * - Slack on the synthesis estimate of the layout
-     - 3 ps
+     - not recorded
+     - 56 ps
+
+The figures after the split are of the RTL whose walk stage starts straight
+from the candidates. Every path of that unit had 100 ps or more to spare
+before repair. The facts of each byte were then moved ahead of the register
+slice in front of the walk stage to shorten it further, and that RTL has not
+been synthesized yet.
 
 Synthesis trades the time that a path has to spare for area until its own
-estimate of the layout just meets the clock, so the slacks above do not show
-the depth of the logic. A build for speed would have about 1,100 ps to spare
-by the estimate of synthesis (about 680 ps before the parse was split into
-parallel walks).
+estimate of the layout just meets the clock, so the slack before repair moves
+by up to about 200 ps from run to run and does not show the depth of the
+logic.
+
+The unit with two engines (``make synth SYN_TOP=jg_cmp``) was last synthesized
+before the split, with 481,496 cells, 62,591 registers, 152 register-file
+macros, an area of 77,759 µm² and a worst slack of −184 ps before repair. It
+has not been synthesized since.
 
 The unit is laid out with one engine through the wrapper ``jg_cmp_layout``
 (``make pnr-jg_cmp_layout``), from the same layout settings and constraints as
-the other units.
+the other units. The figures below are of the RTL before the split of the match
+selection. The layout has not been run on the split RTL.
 
 .. list-table::
    :header-rows: 1
@@ -330,9 +357,8 @@ Known limitations
   the corpus or testbench granules comes near.
 * The insert hold adds up to 48 cycles to the write-back of a granule whose
   packer finished early.
-* The input buffers are flops (16,384 per engine) because the hash, select and
-  pack stages read them at unaligned offsets in the same cycle.
-* Before repair, synthesis of the unit misses the 2.5 ns clock by 184 ps in
-  the parse stage (see Measured results), although its estimate of the layout
-  meets it. The layout with one engine meets it with 220.6 ps between
-  registers. Two engines are not laid out.
+* The input buffers are flops (16,384 per engine) because the hash, walk, select
+  and pack stages read them at unaligned offsets in the same cycle.
+* The layout with one engine meets the clock with 220.6 ps between registers
+  on the RTL before the split of the match selection, and has not been run on
+  the split RTL. Two engines are not laid out.

@@ -8,6 +8,7 @@
 ../../rtl/common/jg_ram_1r1w.sv
 ../../rtl/common/jg_ram_rf_tile.sv
 ../../rtl/cmp/jg_cmp_hash.sv
+../../rtl/cmp/jg_cmp_walk.sv
 ../../rtl/cmp/jg_cmp_sel.sv
 ../../rtl/cmp/jg_cmp_pack.sv
 ../../rtl/cmp/jg_cmp_eng.sv

@@ -1,5 +1,6 @@
 jg_cmp_pkg.sv
 jg_cmp_hash.sv
+jg_cmp_walk.sv
 jg_cmp_sel.sv
 jg_cmp_pack.sv
 jg_cmp_eng.sv

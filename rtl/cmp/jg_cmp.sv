@@ -54,6 +54,7 @@ module jg_cmp #(
   logic             [ NumEng-1:0] eng_ins_ready;
   ins_t             [ NumEng-1:0] eng_ins;
   logic             [ NumEng-1:0] eng_obuf_rd;
+  logic             [ NumEng-1:0] gate_obuf_rd;
   jg_pkg::jg_data_t [ NumEng-1:0] eng_obuf_data;
   jg_pkg::jg_len_t  [ NumEng-1:0] eng_obuf_len;
   logic             [ NumEng-1:0] eng_release;
@@ -269,6 +270,7 @@ module jg_cmp #(
   for (genvar e = 0; e < NumEng; e++) begin : g_route
     assign eng_rsp_valid[e] = gbuf_rd_rsp_valid_i && (gbuf_rd_rsp_i.eng == jg_pkg::CmpEngIdW'(e));
     assign eng_obuf_rd[e] = obuf_rd_valid_i && active_q && (obuf_rd_i.eng == jg_pkg::CmpEngIdW'(e));
+    assign gate_obuf_rd[e] = obuf_rd_valid_i && (obuf_rd_i.eng == jg_pkg::CmpEngIdW'(e));
     assign eng_release[e] = release_valid_i && (release_eng_i == jg_pkg::CmpEngIdW'(e));
   end
 
@@ -359,7 +361,9 @@ module jg_cmp #(
   // engines, each on its own gated clock
   for (genvar e = 0; e < NumEng; e++) begin : g_eng
     // the engines are also clocked in reset, so that checks in flight see the reset at an edge
-    assign clk_en[e] = eng_busy[e] || eng_job_valid[e] || eng_obuf_rd[e] || obuf_pending[e] ||
+    // the read term leaves out active_q, whose low already forces the enable, so that the gate
+    // does not wait behind the heavily loaded enable of the read registers
+    assign clk_en[e] = eng_busy[e] || eng_job_valid[e] || gate_obuf_rd[e] || obuf_pending[e] ||
         !active_q || cg_force_i;
 
     jg_clk_gate u_clk_gate (

@@ -211,9 +211,6 @@ module jg_cmp_eng
   logic        info_pop_valid;
   logic        info_pop_ready;
   chunk_info_t info_head;
-  logic        info_sel_valid;
-  logic        info_sel_ready;
-  chunk_info_t info_sel;
 
   jg_cmp_hash u_hash (
       .clk_i          (clk_i),
@@ -256,27 +253,13 @@ module jg_cmp_eng
   logic rec_pack_ready;
   rec_t rec_pack;
 
-  // register slice so the selection starts from flops, not from the fifo read mux
-  jg_skid #(
-      .T(chunk_info_t)
-  ) u_info_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (info_pop_valid),
-      .in_ready_o (info_pop_ready),
-      .in_data_i  (info_head),
-      .out_valid_o(info_sel_valid),
-      .out_ready_i(info_sel_ready),
-      .out_data_o (info_sel)
-  );
-
   jg_cmp_sel u_sel (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .inbuf_i     (inbuf_q),
-      .info_valid_i(info_sel_valid),
-      .info_ready_o(info_sel_ready),
-      .info_i      (info_sel),
+      .info_valid_i(info_pop_valid),
+      .info_ready_o(info_pop_ready),
+      .info_i      (info_head),
       .rec_valid_o (rec_push_valid),
       .rec_ready_i (rec_push_ready),
       .rec_o       (rec_push),

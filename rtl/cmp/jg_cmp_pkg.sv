@@ -61,6 +61,34 @@ package jg_cmp_pkg;
     cand_t [WordBytes-1:0] cand;
   } chunk_info_t;
 
+  // the greedy walk through one chunk from one start byte, taken from the candidates alone
+  typedef struct packed {
+    logic            valid;
+    logic [2:0]      pos;
+    logic [3:0]      len;
+    logic [OffW-1:0] off;
+  } step_t;
+
+  typedef struct packed {
+    step_t [1:0]       step;
+    logic              long_match;
+    logic [2:0]        long_pos;
+    logic [OffW-1:0]   long_off;
+    logic [OffW-1:0]   back_pos;
+    logic [ChunkW-1:0] back_next;
+    logic [3:0]        lit_end;
+    logic [2:0]        cursor;
+  } walk_t;
+
+  typedef struct packed {
+    logic                      slot;
+    logic                      restart;
+    logic [ChunkW-1:0]         chunk;
+    logic [WordBytes-1:0]      at_end;
+    logic [WordBytes-1:0][7:0] here;
+    walk_t [WordBytes-1:0]     walk;
+  } chunk_walk_t;
+
   typedef struct packed {
     logic            valid;
     logic            has_match;

@@ -16,12 +16,29 @@ module jg_cmp_sel
 
   localparam int unsigned CountW = PosW + 2;
 
-  // parse state carried from chunk to chunk
+  // candidates worked out into walks, one cycle ahead of the choice
+  logic        walk_valid;
+  logic        walk_ready;
+  chunk_walk_t walk_in;
+
+  jg_cmp_walk u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inbuf_i     (inbuf_i),
+      .info_valid_i(info_valid_i),
+      .info_ready_o(info_ready_o),
+      .info_i      (info_i),
+      .walk_valid_o(walk_valid),
+      .walk_ready_i(walk_ready),
+      .walk_o      (walk_in)
+  );
+
+  // parse state carried from chunk to chunk, with the positions of the next chunk kept relative
   logic [  PosW-1:0] lit_start_q;
-  logic [  PosW-1:0] covered_q;
+  logic [       2:0] cursor_q;
   logic              long_q;
   logic [  PosW-1:0] long_start_q;
-  logic [  PosW-1:0] long_next_q;
+  logic [       2:0] from_q;
   logic [  OffW-1:0] long_off_q;
   logic [  OffW-1:0] back_pos_q;
   logic [ChunkW-1:0] back_next_q;
@@ -31,230 +48,146 @@ module jg_cmp_sel
   logic              last;
   logic              take;
 
-  assign base  = {1'b0, info_i.chunk, 3'b000};
-  assign first = (info_i.chunk == '0);
-  assign last  = (info_i.chunk == ChunkW'(LastChunk));
+  assign base  = {1'b0, walk_in.chunk, 3'b000};
+  assign first = (walk_in.chunk == '0);
+  assign last  = (walk_in.chunk == ChunkW'(LastChunk));
 
   logic [PosW-1:0] chunk_end;
   assign chunk_end = base + PosW'(WordBytes);
 
   // a granule cut short by the raw decision jumps to its last chunk, which starts afresh
-  logic restart;
-
-  assign restart = info_i.restart;
-
-  // state as seen by this chunk
+  logic            restart;
   logic [PosW-1:0] lit_start;
-  logic [PosW-1:0] covered;
+  logic [     2:0] cursor;
   logic            long_match;
   logic [PosW-1:0] long_start;
-  logic [PosW-1:0] long_next;
   logic [OffW-1:0] long_off;
+
+  assign restart = walk_in.restart;
 
   always_comb begin
     if (restart) begin
       lit_start  = '0;
-      covered    = '0;
+      cursor     = '0;
       long_match = 1'b0;
       long_start = '0;
-      long_next  = '0;
       long_off   = '0;
     end else begin
       lit_start  = lit_start_q;
-      covered    = covered_q;
+      cursor     = cursor_q;
       long_match = long_q;
       long_start = long_start_q;
-      long_next  = long_next_q;
       long_off   = long_off_q;
     end
   end
 
-  // earlier bytes at the long match's offset
-  logic [OffW-1:0] back_pos;
-  logic [ChunkW-1:0] back_word;
+  // earlier bytes at the long match's offset, fetched from the position kept in a register
+  logic [     ChunkW-1:0]      back_word;
   logic [2*WordBytes-1:0][7:0] back_pair;
-  logic [WordBytes-1:0][7:0] back_bytes;
-  logic [WordBytes-1:0][7:0] here_bytes;
+  logic [  WordBytes-1:0][7:0] back_bytes;
 
-  // the position behind the next chunk is kept in a register, so the fetch starts from a flop
-  assign back_pos = back_pos_q;
-  assign back_word = back_pos[OffW-1:3];
-  assign back_pair[WordBytes-1:0] = inbuf_i[info_i.slot][back_word];
-  assign back_pair[2*WordBytes-1:WordBytes] = inbuf_i[info_i.slot][back_next_q];
-  assign back_bytes = back_pair[back_pos[2:0]+:WordBytes];
-  assign here_bytes = inbuf_i[info_i.slot][info_i.chunk];
-
-  // landing point of the greedy walk from each start, worked out from the candidates alone
-  localparam int unsigned Starts = 2 * WordBytes;
-
-  logic [Starts-1:0][3:0] first_from;
-  logic [WordBytes-1:0][3:0] first_after;
-
-  always_comb begin
-    for (int start = 0; start < Starts; start++) begin
-      first_from[start] = 4'(WordBytes);
-      for (int j = WordBytes - 1; j >= start; j--) begin
-        if (info_i.cand[j].valid) begin
-          first_from[start] = 4'(j);
-        end
-      end
-    end
-  end
-
-  logic [WordBytes-1:0][  OffW-1:0] next_back;
-  logic [WordBytes-1:0][ChunkW-1:0] next_back_next;
-  logic [WordBytes-1:0][  PosW-1:0] open_len;
-  logic [WordBytes-1:0][       3:0] after;
-  logic [WordBytes-1:0][  PosW-1:0] end_pos;
-
-  for (genvar j = 0; j < WordBytes; j++) begin : g_after
-    assign after[j] = 4'(j) + info_i.cand[j].len;
-    assign end_pos[j] = base + PosW'(after[j]);
-    assign first_after[j] = first_from[after[j]];
-    assign next_back[j] = chunk_end[OffW-1:0] - info_i.cand[j].off;
-    assign next_back_next[j] = next_back[j][OffW-1:3] + 1'b1;
-    assign open_len[j] = base + PosW'(j) - lit_start;
-  end
-
-  // The greedy walk is worked out for every point where the long match can stop, for a long match
-  // that goes on and for no long match, so that the compare of the long match only selects one.
-  typedef struct packed {
-    seq_t [ChunkSeqs-1:0] seq;
-    logic [PosW-1:0]      lit_start;
-    logic [PosW-1:0]      covered;
-    logic                 long_match;
-    logic [PosW-1:0]      long_start;
-    logic [PosW-1:0]      long_next;
-    logic [OffW-1:0]      long_off;
-    logic [OffW-1:0]      back_pos;
-    logic [ChunkW-1:0]    back_next;
-  } walk_t;
-
-  localparam int unsigned Continued = WordBytes;
-  localparam int unsigned Plain = WordBytes + 1;
-  localparam int unsigned Walks = WordBytes + 2;
-
-  walk_t [Walks-1:0] walks;
-
-  always_comb begin
-    for (int v = 0; v < Walks; v++) begin
-      seq_t        [ChunkSeqs-1:0] seq;
-      logic        [     PosW-1:0] lit_start_n;
-      logic        [     PosW-1:0] covered_n;
-      logic        [          3:0] cursor;
-      logic        [          3:0] pick;
-      logic                        stopped;
-      logic                        open;
-      int unsigned                 count;
-
-      seq                 = '0;
-      count               = 0;
-      stopped             = (v < WordBytes);
-      lit_start_n         = lit_start;
-      covered_n           = base;
-      walks[v].long_match = long_match;
-      walks[v].long_start = long_start;
-      walks[v].long_next  = long_start + PosW'(KeyBytes);
-      walks[v].long_off   = long_off;
-      walks[v].back_pos   = back_pos_q + OffW'(WordBytes);
-      walks[v].back_next  = back_next_q + 1'b1;
-      cursor              = '0;
-
-      if (stopped) begin
-        seq[0].valid        = 1'b1;
-        seq[0].has_match    = 1'b1;
-        seq[0].lit_start    = lit_start;
-        seq[0].lit_len      = long_start - lit_start;
-        seq[0].off          = long_off;
-        seq[0].match_len    = base + PosW'(v) - long_start;
-        count               = 1;
-        lit_start_n         = base + PosW'(v);
-        covered_n           = base + PosW'(v);
-        walks[v].long_match = 1'b0;
-        cursor              = 4'(v);
-      end else if (v == Continued) begin
-        covered_n          = chunk_end;
-        walks[v].long_next = chunk_end;
-        cursor             = 4'(WordBytes);
-      end else if (covered > base) begin
-        covered_n = covered;
-        cursor    = 4'(covered - base);
-      end
-
-      // closing literals; no match starts in the last chunk, so nothing is added after them
-      if (last) begin
-        seq[count].valid     = 1'b1;
-        seq[count].has_match = 1'b0;
-        seq[count].lit_start = lit_start_n;
-        seq[count].lit_len   = PosW'(jg_pkg::GranuleBytes) - lit_start_n;
-      end
-
-      // at most two new matches fit in a chunk, the second starting at position 4 or later
-      pick = (v == Continued) ? 4'(WordBytes) : first_from[cursor];
-      open = 1'b1;
-      for (int step = 0; step < 2; step++) begin
-        if (open && !pick[3]) begin
-          if (info_i.cand[pick[2:0]].len == 4'(KeyBytes)) begin
-            walks[v].long_match = 1'b1;
-            walks[v].long_start = base + PosW'(pick[2:0]);
-            walks[v].long_next  = chunk_end + PosW'(pick[2:0]);
-            walks[v].long_off   = info_i.cand[pick[2:0]].off;
-            walks[v].back_pos   = next_back[pick[2:0]];
-            walks[v].back_next  = next_back_next[pick[2:0]];
-            open                = 1'b0;
-          end else begin
-            seq[count].valid = 1'b1;
-            seq[count].has_match = 1'b1;
-            seq[count].lit_start = lit_start_n;
-            seq[count].lit_len   = ((step == 0) && !stopped) ? open_len[pick[2:0]] :
-                PosW'(pick[2:0] - cursor[2:0]);
-            seq[count].off = info_i.cand[pick[2:0]].off;
-            seq[count].match_len = PosW'(info_i.cand[pick[2:0]].len);
-            count = count + 1;
-            lit_start_n = end_pos[pick[2:0]];
-            covered_n = end_pos[pick[2:0]];
-            cursor = after[pick[2:0]];
-            pick = first_after[pick[2:0]];
-          end
-        end
-      end
-
-      walks[v].seq       = seq;
-      walks[v].lit_start = lit_start_n;
-      walks[v].covered   = covered_n;
-    end
-  end
+  assign back_word = back_pos_q[OffW-1:3];
+  assign back_pair[WordBytes-1:0] = inbuf_i[walk_in.slot][back_word];
+  assign back_pair[2*WordBytes-1:WordBytes] = inbuf_i[walk_in.slot][back_next_q];
+  assign back_bytes = back_pair[back_pos_q[2:0]+:WordBytes];
 
   // the long match stops at the first byte that differs from the bytes at its offset, or at the
   // block end
-  logic [3:0] from;
   logic       found;
   logic [2:0] stop_at;
-  walk_t      chosen;
-
-  assign from = 4'(long_next_q - base);
 
   always_comb begin
     found   = 1'b0;
     stop_at = '0;
     for (int j = WordBytes - 1; j >= 0; j--) begin
-      if ((4'(j) >= from) &&
-          ((here_bytes[j] != back_bytes[j]) || (base + PosW'(j) >= PosW'(MatchEndMax)))) begin
+      if ((3'(j) >= from_q) && ((walk_in.here[j] != back_bytes[j]) || walk_in.at_end[j])) begin
         found   = 1'b1;
         stop_at = 3'(j);
       end
     end
   end
 
+  // the compare only picks the walk: from the stop, from the first uncovered byte, or none while
+  // the long match goes on
+  logic  stopped;
+  logic  continued;
+  walk_t chosen;
+
+  assign stopped   = long_match && found;
+  assign continued = long_match && !found;
+
   always_comb begin
-    if (!long_match) begin
-      chosen = walks[Plain];
-    end else if (found) begin
-      chosen = walks[stop_at];
+    if (continued) begin
+      chosen = '0;
+    end else if (stopped) begin
+      chosen = walk_in.walk[stop_at];
     end else begin
-      chosen = walks[Continued];
+      chosen = walk_in.walk[cursor];
     end
   end
+
+  // sequences of the chunk: the stopped long match, the closing literals of the last chunk and up
+  // to two new matches
+  seq_t [ChunkSeqs-1:0] seq;
+  logic [     PosW-1:0] lit_start_n;
+
+  always_comb begin
+    int unsigned count;
+
+    seq         = '0;
+    count       = 0;
+    lit_start_n = lit_start;
+
+    if (stopped) begin
+      seq[0].valid     = 1'b1;
+      seq[0].has_match = 1'b1;
+      seq[0].lit_start = lit_start;
+      seq[0].lit_len   = long_start - lit_start;
+      seq[0].off       = long_off;
+      seq[0].match_len = base + PosW'(stop_at) - long_start;
+      count            = 1;
+      lit_start_n      = base + PosW'(stop_at);
+    end
+
+    // no match starts in the last chunk, so nothing is added after the closing literals
+    if (last) begin
+      seq[count].valid     = 1'b1;
+      seq[count].has_match = 1'b0;
+      seq[count].lit_start = lit_start_n;
+      seq[count].lit_len   = PosW'(jg_pkg::GranuleBytes) - lit_start_n;
+    end
+
+    for (int step = 0; step < 2; step++) begin
+      if (chosen.step[step].valid) begin
+        seq[count].valid     = 1'b1;
+        seq[count].has_match = 1'b1;
+        seq[count].lit_start = lit_start_n;
+        seq[count].lit_len   = base + PosW'(chosen.step[step].pos) - lit_start_n;
+        seq[count].off       = chosen.step[step].off;
+        seq[count].match_len = PosW'(chosen.step[step].len);
+        count                = count + 1;
+        lit_start_n          = base + PosW'(chosen.step[step].pos) + PosW'(chosen.step[step].len);
+      end
+    end
+  end
+
+  // state for the next chunk
+  logic [  PosW-1:0] lit_start_next;
+  logic              long_next;
+  logic [  PosW-1:0] long_start_next;
+  logic [       2:0] from_next;
+  logic [  OffW-1:0] long_off_next;
+  logic [  OffW-1:0] back_pos_next;
+  logic [ChunkW-1:0] back_next_next;
+
+  assign lit_start_next = chosen.step[0].valid ? base + PosW'(chosen.lit_end) :
+      stopped ? base + PosW'(stop_at) : lit_start;
+  assign long_next = continued || chosen.long_match;
+  assign long_start_next = chosen.long_match ? base + PosW'(chosen.long_pos) : long_start;
+  assign from_next = chosen.long_match ? chosen.long_pos : 3'd0;
+  assign long_off_next = chosen.long_match ? chosen.long_off : long_off;
+  assign back_pos_next = chosen.long_match ? chosen.back_pos : back_pos_q + OffW'(WordBytes);
+  assign back_next_next = chosen.long_match ? chosen.back_next : back_next_q + 1'b1;
 
   // the chunk's sequences pass two skid registers, so that the ready of the parse comes from a
   // flop and the byte sums get a cycle of their own
@@ -291,13 +224,13 @@ module jg_cmp_sel
 
   always_comb begin
     parsed_in            = '0;
-    parsed_in.slot       = info_i.slot;
+    parsed_in.slot       = walk_in.slot;
     parsed_in.first      = first;
     parsed_in.last       = last;
-    parsed_in.seq        = chosen.seq;
-    parsed_in.lit        = chosen.lit_start;
-    parsed_in.long_match = chosen.long_match;
-    parsed_in.long_start = chosen.long_start;
+    parsed_in.seq        = seq;
+    parsed_in.lit        = lit_start_next;
+    parsed_in.long_match = long_next;
+    parsed_in.long_start = long_start_next;
     parsed_in.chunk_end  = chunk_end;
   end
 
@@ -306,15 +239,15 @@ module jg_cmp_sel
   ) u_parsed (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (info_valid_i),
-      .in_ready_o (info_ready_o),
+      .in_valid_i (walk_valid),
+      .in_ready_o (walk_ready),
       .in_data_i  (parsed_in),
       .out_valid_o(parsed_valid),
       .out_ready_i(parsed_ready),
       .out_data_o (parsed)
   );
 
-  assign take = info_valid_i && info_ready_o;
+  assign take = walk_valid && walk_ready;
 
   // bytes the chunk's sequences add, and literals not yet in a sequence, which will be stored
   // whatever follows
@@ -445,10 +378,10 @@ module jg_cmp_sel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lit_start_q  <= '0;
-      covered_q    <= '0;
+      cursor_q     <= '0;
       long_q       <= 1'b0;
       long_start_q <= '0;
-      long_next_q  <= '0;
+      from_q       <= '0;
       long_off_q   <= '0;
       back_pos_q   <= '0;
       back_next_q  <= '0;
@@ -456,14 +389,14 @@ module jg_cmp_sel
       aborted_q    <= 1'b0;
     end else begin
       if (take) begin
-        lit_start_q  <= chosen.lit_start;
-        covered_q    <= chosen.covered;
-        long_q       <= chosen.long_match;
-        long_start_q <= chosen.long_start;
-        long_next_q  <= chosen.long_next;
-        long_off_q   <= chosen.long_off;
-        back_pos_q   <= chosen.back_pos;
-        back_next_q  <= chosen.back_next;
+        lit_start_q  <= lit_start_next;
+        cursor_q     <= chosen.cursor;
+        long_q       <= long_next;
+        long_start_q <= long_start_next;
+        from_q       <= from_next;
+        long_off_q   <= long_off_next;
+        back_pos_q   <= back_pos_next;
+        back_next_q  <= back_next_next;
       end
       if (advance) begin
         bytes_q   <= bytes_n;
@@ -473,16 +406,14 @@ module jg_cmp_sel
   end
 
 `ifndef SYNTHESIS
-  a_no_match_in_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> first_from[0] == 4'(WordBytes));
   a_no_long_at_end :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> !chosen.long_match);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> !long_next);
   a_lit_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take |-> chosen.lit_start <= PosW'(jg_pkg::GranuleBytes));
-  a_long_next_in_chunk :
+    take |-> lit_start_next <= PosW'(jg_pkg::GranuleBytes));
+  a_long_in_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take && long_match |-> (long_next >= base) && (long_next < chunk_end));
+    take && long_next |-> (long_start_next < chunk_end) && (lit_start_next <= long_start_next));
   a_record_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
@@ -498,7 +429,7 @@ module jg_cmp_sel
   cp_raw_decision :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort_o);
   cp_long_match_to_end :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) take && last && long_match && !chosen.long_match);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) take && last && long_match && !long_next);
 `endif
 
 endmodule
