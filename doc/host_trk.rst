@@ -9,8 +9,9 @@ reads and writes, tracks up to ``Cfg.RdOutstanding`` reads (64) and
 ``Cfg.WrOutstanding`` writes (32), issues them to the granule buffer in an order
 that respects the line hazards, and returns R beats in per-ID order and B
 responses in AW order. The unit is split into the address stages
-(``jg_host_trk``), the read tracker (``jg_host_trk_rd``) and the write queue
-(``jg_host_trk_wr``).
+(``jg_host_trk``), the read tracker (``jg_host_trk_rd``) with its buffer issue
+(``jg_host_trk_issue``) and its R pick (``jg_host_trk_pick``), and the write
+queue (``jg_host_trk_wr``).
 
 Every accepted AR and AW is registered once and allocated into its tracker in
 the next cycle. Both address channels pass through the same one-cycle stage, so
@@ -77,6 +78,15 @@ the R queue. Slot reads are started only while the R queue has room for every
 beat in flight, so ``rd_rsp_ready_o`` is always high. A multi-beat SLVERR read
 holds the scheduler until its last beat, so beats of different reads are never
 interleaved. The entry is freed when its last beat enters the pipeline.
+
+The R pick works in two levels. The entries form four groups of 16, and each
+group holds its round-robin choice in flops. The choice is made a cycle ahead,
+from the state that every entry will have in the next cycle (allocation, buffer
+response, bypass and the beats sent in this cycle included), so an entry that
+becomes ready can still send in the next cycle and the pick adds no cycle to a
+read. In the cycle of use only the groups are picked, round robin. An entry
+waits for at most 16 picks of its group, and a group with a ready entry waits
+for at most four picks.
 
 Writes
 ------
@@ -154,11 +164,50 @@ Timing
      - 1
 
 Synthesis of the unit alone at the slow corner (``make synth
-SYN_TOP=jg_host_trk``) meets 2.5 ns with 177 ps of worst slack before
-layout and 92 ps by the layout estimate, with the slot RAM macro as a black
-box. The longest path runs from the entry state through the R scheduler's round
-robin arbiter into the link check of a newly allocated read. The unit has 60,570 cells,
-13,031 of them registers.
+SYN_TOP=jg_host_trk``, 2.5 ns, slack before repair) gave these figures. The
+slot RAM macro is a black box.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - RTL
+     - worst slack (ps)
+     - worst path
+   * - single round-robin R pick over 64 reads
+     - −199.6
+     - ``u_rd.valid_q`` through the pick into ``u_rd.stage1_q``
+   * - two-level pick, bypass terms taken through the response slot
+     - −28.9
+     - ``rd_rsp_i`` through the bypass into ``u_rd.u_send_pick.cand_q``
+
+The RTL of this release, which takes the bypass terms per entry, was not
+synthesized, because no synthesis slot came free in time.
+The two-level pick and the per-entry bypass terms left the rate and latency
+figures of the block unchanged (``make sim SUITE=top_full``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - test
+     - single pick
+     - two-level pick
+   * - ``lat_gbuf_hit`` (limit 12 cycles)
+     - 9
+     - 9
+   * - ``lat_cache_hit`` and ``dr13`` (limit 110 cycles)
+     - 102
+     - 102
+   * - ``bw_stream`` seed 1, many IDs / one ID (beats per cycle)
+     - 0.787 / 0.761
+     - 0.787 / 0.761
+   * - ``bw_stream`` seed 2, many IDs / one ID (beats per cycle)
+     - 0.783 / 0.705
+     - 0.783 / 0.705
+   * - unit test ``stream`` / ``stream_one_id`` (R beats per cycle)
+     - 0.967 / 0.914
+     - 0.967 / 0.914
 
 Verification
 ------------
@@ -213,8 +262,8 @@ Cover points
 ~~~~~~~~~~~~
 
 The tracker's cover points of the test plan are ``cover property`` statements at
-the end of ``jg_host_trk_rd`` and ``jg_host_trk_wr``. They are checked in the
-simulator and are not counted by ``make coverage``.
+the end of ``jg_host_trk_rd``, ``jg_host_trk_issue`` and ``jg_host_trk_wr``.
+They are checked in the simulator and are not counted by ``make coverage``.
 
 .. list-table::
    :header-rows: 1

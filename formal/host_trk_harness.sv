@@ -395,9 +395,10 @@ module jg_host_trk_harness
       rd_queued[e]       = 1'b0;
       rd_queued_twice[e] = 1'b0;
       for (int i = 0; i < RdSlots; i++) begin
-        if ((32'(i) < 32'(u_trk.u_rd.u_order.count_q))
-            && (u_trk.u_rd.u_order.mem_q[SlotIdxW'(u_trk.u_rd.u_order.rd_ptr_q + SlotIdxW'(i))]
-                == SlotIdxW'(e))) begin
+        if ((32'(i) < 32'(u_trk.u_rd.u_issue.u_order.count_q))
+            && (u_trk.u_rd.u_issue.u_order.mem_q[
+                SlotIdxW'(u_trk.u_rd.u_issue.u_order.rd_ptr_q + SlotIdxW'(i))] == SlotIdxW'(e)))
+        begin
           rd_queued_twice[e] = rd_queued[e];
           rd_queued[e]       = 1'b1;
         end
@@ -484,8 +485,9 @@ module jg_host_trk_harness
       && (!rd_req_valid || (32'(rd_req.slot) < RdSlots));
   assign rd_links_exact = (rd_link_ok == '1) && (rd_queued_twice == '0)
       && (rd_queued == (u_trk.u_rd.valid_q & ~u_trk.u_rd.issued_q & ~u_trk.u_rd.late_q))
-      && ((u_trk.u_rd.u_order.count_q == '0)
-          || (u_trk.u_rd.u_order.head_q == u_trk.u_rd.u_order.mem_q[u_trk.u_rd.u_order.rd_ptr_q]));
+      && ((u_trk.u_rd.u_issue.u_order.count_q == '0)
+          || (u_trk.u_rd.u_issue.u_order.head_q
+              == u_trk.u_rd.u_issue.u_order.mem_q[u_trk.u_rd.u_issue.u_order.rd_ptr_q]));
   assign rd_beats_known = stage1_ok && stage2_ok && (beat_ok == '1) && !u_trk.u_rd.burst_q
       && ((u_trk.u_rd.u_beats.count_q == '0)
           || (u_trk.u_rd.u_beats.head_q == u_trk.u_rd.u_beats.mem_q[u_trk.u_rd.u_beats.rd_ptr_q]));
@@ -580,11 +582,13 @@ module jg_host_trk_harness
       && (u_trk.u_rd.u_beats.filled_q == (u_trk.u_rd.u_beats.count_q != '0))
       && (u_trk.u_rd.u_beats.wr_ptr_q
           == 2'(u_trk.u_rd.u_beats.rd_ptr_q + 2'(u_trk.u_rd.u_beats.count_q)))
-      && (32'(u_trk.u_rd.u_order.count_q) <= RdSlots)
-      && (u_trk.u_rd.u_order.room_q == (32'(u_trk.u_rd.u_order.count_q) != RdSlots))
-      && (u_trk.u_rd.u_order.filled_q == (u_trk.u_rd.u_order.count_q != '0))
-      && (u_trk.u_rd.u_order.wr_ptr_q
-          == SlotIdxW'(u_trk.u_rd.u_order.rd_ptr_q + SlotIdxW'(u_trk.u_rd.u_order.count_q)))
+      && (32'(u_trk.u_rd.u_issue.u_order.count_q) <= RdSlots)
+      && (u_trk.u_rd.u_issue.u_order.room_q
+          == (32'(u_trk.u_rd.u_issue.u_order.count_q) != RdSlots))
+      && (u_trk.u_rd.u_issue.u_order.filled_q == (u_trk.u_rd.u_issue.u_order.count_q != '0))
+      && (u_trk.u_rd.u_issue.u_order.wr_ptr_q
+          == SlotIdxW'(u_trk.u_rd.u_issue.u_order.rd_ptr_q
+              + SlotIdxW'(u_trk.u_rd.u_issue.u_order.count_q)))
       && (32'(u_trk.u_wr.u_wdata.count_q) <= 4)
       && (u_trk.u_wr.u_wdata.room_q == (32'(u_trk.u_wr.u_wdata.count_q) != 4))
       && (u_trk.u_wr.u_wdata.filled_q == (u_trk.u_wr.u_wdata.count_q != '0))

@@ -13,6 +13,8 @@
 ../dv/models/fakeregfile_32x46.sv
 ../dv/models/fakeregfile_64x64.sv
 ../dv/models/jg_sim_sram.sv
+../rtl/host_trk/jg_host_trk_pick.sv
+../rtl/host_trk/jg_host_trk_issue.sv
 ../rtl/host_trk/jg_host_trk_rd.sv
 ../rtl/host_trk/jg_host_trk_wr.sv
 ../rtl/host_trk/jg_host_trk.sv

@@ -127,110 +127,49 @@ module jg_host_trk_rd
   assign alloc_blocks   = aw_valid_i && !alloc_fake_i && (aw_line_i == alloc_line_i);
 
   // buffer request
-  // Reads that need no write go to the buffer in arrival order, from a queue of entry numbers,
-  // and a new read skips the queue when it is empty. A read that waited for a write is picked
-  // round robin once the write clears, ahead of the queue, so a stream of new reads cannot
-  // hold it back.
-  logic    [  Entries-1:0] issue_req;
-  logic    [  Entries-1:0] issue_gnt;
-  logic    [     IdxW-1:0] issue_idx;
-  logic                    issue_late;
-  logic                    issue_old;
-  logic                    issue_new;
-  logic                    issue_free;
-  logic                    issue_take;
-  logic                    issue_fire;
-  logic                    order_push;
-  logic                    order_room;
-  logic                    order_valid;
-  logic    [     IdxW-1:0] order_head;
-  logic    [       IdxW:0] order_count;
-  logic    [  Entries-1:0] issue_onehot;
-  logic                    rd_req_valid_q;
-  rd_req_t                 rd_req_q;
-  logic    [LineAddrW-1:0] issue_line;
-  logic    [  RdSlotW-1:0] issue_slot;
+  logic [Entries-1:0] late_req;
+  logic [Entries-1:0] issue_onehot;
+  logic               issue_take;
+  logic               issue_new;
+  logic               issue_fire;
+  logic [     IdxW:0] order_count;
 
-  for (genvar i = 0; i < Entries; i++) begin : g_issue_req
-    assign issue_req[i] = valid_q[i] && late_q[i] && !issued_q[i] && !wait_q[i];
-    assign issue_onehot[i] = issue_late ? issue_gnt[i] : (order_head == IdxW'(i));
+  for (genvar i = 0; i < Entries; i++) begin : g_late_req
+    assign late_req[i] = valid_q[i] && late_q[i] && !issued_q[i] && !wait_q[i];
   end
 
-  assign issue_late = issue_req != '0;
-  assign issue_old = order_valid || issue_late;
-  assign issue_new = alloc_valid_i && !alloc_fake_i && !alloc_wait_i && !issue_old;
-  assign issue_free = !rd_req_valid_q || rd_req_ready_i;
-  assign issue_take = issue_free && !park_i && issue_old;
-  assign issue_fire = issue_take || (issue_free && !park_i && issue_new);
-  assign order_push = alloc_valid_i && !alloc_fake_i && !alloc_wait_i && !(issue_fire && issue_new);
-
-  jg_fifo #(
-      .T(logic [IdxW-1:0]),
-      .Depth(Entries)
-  ) u_order (
+  jg_host_trk_issue #(
+      .Entries  (Entries),
+      .LineAddrW(LineAddrW),
+      .rd_req_t (rd_req_t)
+  ) u_issue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i(order_push),
-      .push_ready_o(order_room),
-      .push_data_i(free_idx_q),
-      .pop_valid_o(order_valid),
-      .pop_ready_i(issue_take && !issue_late),
-      .pop_data_o(order_head),
-      .count_o(order_count)
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_fake_i(alloc_fake_i),
+      .alloc_wait_i(alloc_wait_i),
+      .alloc_line_i(alloc_line_i),
+      .free_idx_i(free_idx_q),
+      .park_i(park_i),
+      .late_req_i(late_req),
+      .line_i(line_q),
+      .take_o(issue_take),
+      .new_o(issue_new),
+      .fire_o(issue_fire),
+      .onehot_o(issue_onehot),
+      .order_count_o(order_count),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o(rd_req_o)
   );
 
-  jg_rr_arb #(
-      .N(Entries)
-  ) u_issue_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(issue_req),
-      .advance_i(issue_take),
-      .gnt_o(issue_gnt),
-      .gnt_idx_o(issue_idx)
-  );
-
-  always_comb begin
-    issue_line = '0;
-    for (int i = 0; i < Entries; i++) begin
-      issue_line = issue_line | (issue_onehot[i] ? line_q[i] : '0);
-    end
-    if (!issue_old) begin
-      issue_line = alloc_line_i;
-    end
-    issue_slot = '0;
-    if (issue_late) begin
-      issue_slot[IdxW-1:0] = issue_idx;
-    end else if (order_valid) begin
-      issue_slot[IdxW-1:0] = order_head;
-    end else begin
-      issue_slot[IdxW-1:0] = free_idx_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_req_valid_q <= 1'b0;
-    end else if (issue_free) begin
-      rd_req_valid_q <= issue_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_fire) begin
-      rd_req_q.slot    <= issue_slot;
-      rd_req_q.granule <= issue_line[LineAddrW-1:LineIdxW];
-      rd_req_q.line    <= issue_line[LineIdxW-1:0];
-    end
-  end
-
-  assign rd_req_valid_o = rd_req_valid_q;
-  assign rd_req_o       = rd_req_q;
   assign rd_rsp_ready_o = 1'b1;
 
   // R scheduling
   // Only SLVERR reads have more than one beat, so a burst always sends zero data.
   logic     [    Entries-1:0] send_req;
+  logic     [    Entries-1:0] send_req_next;
+  logic                       send_valid;
   logic     [    Entries-1:0] send_gnt;
   logic     [       IdxW-1:0] send_pick;
   logic                       burst_q;
@@ -252,6 +191,7 @@ module jg_host_trk_rd
   beat_t                      beat_out;
   jg_data_t                   slot_rdata;
   logic                       bypass;
+  logic                       bypass_ok;
   logic     [       IdxW-1:0] rsp_idx;
 
   assign rsp_idx = rd_rsp_i.slot[IdxW-1:0];
@@ -260,15 +200,16 @@ module jg_host_trk_rd
     assign send_req[i] = valid_q[i] && !has_prev_q[i] && (fake_q[i] || responded_q[i]);
   end
 
-  jg_rr_arb #(
+  jg_host_trk_pick #(
       .N(Entries)
-  ) u_send_arb (
+  ) u_send_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(send_req),
+      .req_next_i(send_req_next),
       .advance_i(send_fire && !burst_q),
+      .valid_o(send_valid),
       .gnt_o(send_gnt),
-      .gnt_idx_o(send_pick)
+      .idx_o(send_pick)
   );
 
   // beats in flight through the slot read are counted against the beat queue
@@ -277,11 +218,12 @@ module jg_host_trk_rd
   assign send_idx = burst_q ? burst_idx_q : send_pick;
   assign send_last = burst_q ? (beat_q == burst_len_q) : ((send_gnt & single_q) != '0);
   assign send_zero = burst_q || ((send_gnt & (fake_q | err_q)) != '0);
-  assign send_fire = send_room && (burst_q || (send_req != '0));
+  assign send_fire = send_room && (burst_q || send_valid);
 
   // a response that is next in its ID order skips the slot when nothing is ahead of it
-  assign bypass = rd_rsp_valid_i && !has_prev_q[rsp_idx] && !stage1_valid_q && !stage2_valid_q
-      && !burst_q && ((beat_count + QueueCountW'(send_fire)) < QueueCountW'(BeatDepth));
+  assign bypass_ok = !stage1_valid_q && !stage2_valid_q && !burst_q
+      && ((beat_count + QueueCountW'(send_fire)) < QueueCountW'(BeatDepth));
+  assign bypass = rd_rsp_valid_i && !has_prev_q[rsp_idx] && bypass_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,22 +309,35 @@ module jg_host_trk_rd
   assign s_rlast_o = beat_out.last;
 
   // an entry is done when its last beat leaves for the beat queue
+  // The bypass terms of each entry test the flags of the entry itself, or of the one it waits
+  // for, rather than those picked by the response slot. The response arrives late in the cycle,
+  // and the send pick of the next cycle depends on these terms.
   for (genvar i = 0; i < Entries; i++) begin : g_done
     assign done_onehot[i] = (send_fire && send_last
         && (burst_q ? (burst_idx_q == IdxW'(i)) : send_gnt[i]))
-        || (bypass && (rsp_idx == IdxW'(i)));
+        || (rsp_onehot[i] && !has_prev_q[i] && bypass_ok);
   end
 
   assign alloc_prev_done = (send_fire && send_last && (send_idx == alloc_prev))
       || (bypass && (rsp_idx == alloc_prev));
 
   // entry update
+  // The send pick is made a cycle ahead, so each entry also gives whether it can send next cycle.
   for (genvar i = 0; i < Entries; i++) begin : g_entry
     logic prev_done;
     logic aw_hit;
+    logic fake_next;
+    logic has_prev_next;
+    logic responded_next;
+
+    assign fake_next = alloc_onehot[i] ? alloc_fake_i : fake_q[i];
+    assign has_prev_next = alloc_onehot[i] ? alloc_has_prev
+        : (has_prev_q[i] && !prev_done && !recheck_q[i]);
+    assign responded_next = !alloc_onehot[i] && (responded_q[i] || rsp_onehot[i]);
+    assign send_req_next[i] = valid_d[i] && !has_prev_next && (fake_next || responded_next);
 
     assign prev_done = (send_fire && send_last && (send_idx == prev_q[i]))
-        || (bypass && (rsp_idx == prev_q[i]));
+        || (rd_rsp_valid_i && (rsp_idx == prev_q[i]) && !has_prev_q[prev_q[i]] && bypass_ok);
     assign aw_hit = aw_valid_i && valid_q[i] && !fake_q[i] && !responded_q[i] && !rsp_onehot[i]
         && !blocks_q[i] && (line_q[i] == aw_line_i);
 
@@ -530,29 +485,25 @@ module jg_host_trk_rd
   a_rsp_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_rsp_valid_i |-> int'(rd_rsp_i.slot) < Entries);
-  a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
-      rd_req_o
-  ));
   a_beat_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> beat_ready);
+  a_bypass_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsp_valid_i |-> done_onehot[rsp_idx] == (bypass || (send_fire && send_last
+        && (send_idx == rsp_idx))));
   a_bypass_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bypass |-> !stage2_valid_q);
+  a_send_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (send_valid == (send_req != '0)) && ((send_gnt & ~send_req) == '0));
   a_send_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     send_fire |-> valid_q[send_idx] && !has_prev_q[send_idx]);
   a_issue_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_fire && issue_old |-> (issue_onehot & valid_q & ~fake_q & ~wait_q & ~issued_q) != '0);
-  a_issue_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(issue_onehot));
-  a_order_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_push |-> order_room);
+    issue_take |-> (issue_onehot & valid_q & ~fake_q & ~wait_q & ~issued_q) != '0);
   a_order_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_count <= used_q);
-  a_issue_parked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_i |-> !issue_fire);
   a_burst_fake :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_q |-> fake_q[burst_idx_q]);
   a_send_last :
@@ -596,11 +547,6 @@ module jg_host_trk_rd
   cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_blocks);
   cp_write_blocked :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_blocked_o);
-  cp_issue_backlog :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_valid_i && !alloc_fake_i && !alloc_wait_i && issue_old);
-  cp_late_before_queue :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) issue_late && order_valid);
   cp_half_busy_r_stalled :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (used_q >= (IdxW + 1)'(Entries / 2)) && s_rvalid_o && !s_rready_i);
