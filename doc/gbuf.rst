@@ -19,7 +19,7 @@ Structure
    * - ``jg_gbuf_read``
      - read port skid register, read lookup, parking and issue
    * - ``jg_gbuf_issue``
-     - read issue into the banks and the four-entry response queue
+     - read issue into the banks, lines passed from the fill stage, and the four-entry response queue
    * - ``jg_gbuf_write``
      - write port skid buffer, write lookup, held write, claims and ``wr_held_o``
    * - ``jg_gbuf_commit``
@@ -39,7 +39,7 @@ Structure
    * - ``jg_gbuf_banks``
      - four banks of 128 lines of 64 B, one round-robin arbiter per bank over four ports
    * - ``jg_gbuf_rdq``
-     - looked-up reads, one per tracker slot, woken when their line is stored, and a count of parked reads per entry
+     - looked-up reads, one per tracker slot, woken or passed the line when it is stored, and a count of parked reads per entry
    * - ``jg_gbuf_lru``
      - 32 by 32 age matrix, oldest entry of a set
    * - ``jg_gbuf_expand``
@@ -85,12 +85,14 @@ An entry is pinned while a fill is wanted or running, a read of it is parked or 
 Data RAM
 --------
 
-Line ``l`` of entry ``e`` is held in bank ``l % 4`` at address ``4e + l / 4``, so the 16 lines of a fill, expansion or encoder read rotate over the banks. Each bank is a ``jg_ram_1rw`` of 128 by 512 bits with a read latency of two cycles. Four ports request banks, each with one line per cycle: the fill stage (decoded and expanded lines), the read issue stage, the host commit stage (writes and the read of a read-modify-write) and the encoder read stage. A port that loses arbitration holds its request. Line writes from the fill stage skip host-written lines without a bank access.
+Line ``l`` of entry ``e`` is held in bank ``(l + e) % 4`` at address ``4e + l / 4``, so the 16 lines of a fill, expansion or encoder read rotate over the banks. The entry offset matters when the decoders stream: four engines that run four lines apart would otherwise write their lines, and the reads parked on them would read, one bank at a time, which held the line port to four lines in six cycles. Each bank is a ``jg_ram_1rw`` of 128 by 512 bits with a read latency of two cycles. Four ports request banks, each with one line per cycle: the fill stage (decoded and expanded lines), the read issue stage, the host commit stage (writes and the read of a read-modify-write) and the encoder read stage. A port that loses arbitration holds its request. Line writes from the fill stage skip host-written lines without a bank access.
 
 Read path
 ---------
 
 A read is compared with the CAM as it arrives, registered together with its hit vector and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. The hit vectors of the lookup and skid registers are updated with every allocation and drop, so they always equal a compare of the request's granule with the CAM, and the lookup decisions start from flops. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked round-robin, reads its bank and is pushed into a four-entry response queue. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
+
+When the fill stage stores a line, the first read parked on that line takes the line's data from the fill stage in the same cycle and enters the last stage of the bank pipeline, without a bank read. This needs the stage to be free in the next cycle (no read was granted its bank in this cycle) and room in the queue for the line and for a read issued beside it. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
 
 A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
 
@@ -99,7 +101,9 @@ Write path
 
 Writes enter through a skid buffer, so ``wr_req_ready_o`` comes from a register, and are looked up in order. A write that hits a dirty entry whose job is not being prepared goes straight to the commit stage: a full-strobe write is stored in one bank access, a partial-strobe write to a valid line reads the line, merges the strobed bytes and stores it. Every other write moves to the held slot, and later writes continue as long as they hit dirty entries and are not to the held granule. A later write that needs the held slot, or is to the held granule, waits.
 
-The held write keeps its CAM match in a register in the same way. The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. ``wr_held_o`` is a register that is high in the cycle after a cycle in which the claim request was refused. A claim granted in a cycle in which ``wr_held_o`` is high is released again at once and the request stays up, so a write shown as held never keeps a claim granted in that cycle. After such a release ``wr_held_o`` rises again only after four refusals in a row, because the sector manager refuses for two cycles after every grant and the write would otherwise give back every claim it is granted. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
+The held write keeps its CAM match in a register in the same way. The held slot allocates an entry if needed (without a fill for a full strobe), waits for the line of a partial write to be filled, waits until fewer than 24 entries are dirty, and then requests a claim. When the claim is taken the entry turns dirty and the write enters the commit stage. A claim request stays up until it is granted, and a granted claim is always kept by the write.
+
+``claim_stop_i`` is high while the command sequence holds the host for INVALIDATE or FORMAT. A claim request refused while it is high is withdrawn, and no new request is made until it falls. ``wr_held_o`` is a register that is high from the cycle after such a refusal for as long as the write waits in the held slot and ``claim_stop_i`` stays high. The claim request is low in every cycle in which ``wr_held_o`` is high, so the drain of the command can end on ``wr_held_o`` and no claim is granted to the write until the hold ends. A request granted in the cycle the hold starts is kept, and its write completes as usual. The write is answered one cycle after its line is stored, so a read issued after ``wr_rsp`` always sees it.
 
 A write-back that a trigger other than FLUSH wants (DIRTY_MAX, demand or victim) marks its entry ``forced`` until its ``ins_done``. While any entry is forced, or a trigger is about to mark one, the commit stage keeps storing lines but queues their answers in store order, and the queue sends one answer per cycle once no entry is forced. The write that forced a write-back is therefore answered only after the encoders and the compressed cache have taken the granule, and the tracker holds the B of every later write behind it, so the engines are idle when the last response leaves. Writes at the dirty limit take one write-back time longer to be answered, and reads of their lines wait for the answers. Reads of other lines are not delayed.
 
@@ -171,7 +175,7 @@ Status outputs
 Verification
 ------------
 
-The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). The testbench also fails if a claim granted while ``wr_held_o`` is high is kept.
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). They also check that a granted claim is kept and that no claim is requested while ``wr_held_o`` is high, and the testbench checks the same from outside. A further assertion requires a held write that needs a claim to keep its request up until the grant, except while ``claim_stop_i`` withdraws it.
 
 .. list-table::
    :header-rows: 1
@@ -199,6 +203,8 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
      - 32 writes to distinct granules leave a clean victim, and a read miss asks for its fill within a few cycles with write-backs stopped
    * - ``gbuf_demand``
      - with sectors for four claims only, held writes obtain claims by writing back dirty entries
+   * - ``gbuf_claim_handshake``
+     - held writes complete against a sector manager that follows every grant with four to seven refusals, a write refused during a hold is shown held, takes no claim and completes after the hold, and with claims granted only when they fit under a limit of three every held write completes
    * - ``gbuf_read_flood``
      - 300 reads over 40 granules with the read response almost always back-pressured
    * - ``gbuf_random``, ``gbuf_random_pressure``
@@ -243,7 +249,7 @@ Synthesis
    * - worst setup slack
      - +165 ps
 
-The worst path runs from the ready flags of the parked reads through their round-robin pick and the entry multiplexer into the one-hot entry register of the read issue stage. The next runs from the maintenance state through the drop mask into the line flags. No CAM compare lies on a path into the allocation any more. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist.
+The worst path runs from the ready flags of the parked reads through their round-robin pick and the entry multiplexer into the one-hot entry register of the read issue stage. The next runs from the maintenance state through the drop mask into the line flags. No CAM compare lies on a path into the allocation any more. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist. With the claim stop of the write path the unit synthesized at +137 ps (95,123 cells, 20,561 registers), with its worst path from the maintenance state through the drop mask into the line flags. The bank offset and the line passed to a parked read came later and have not been synthesized or laid out, so the figures of this section and the next are those of the earlier RTL.
 
 Layout
 ------
@@ -270,7 +276,7 @@ Layout
 Limitations
 -----------
 
-The buffer does not know which command a maintenance step belongs to. During INVALIDATE a write held on its claim can take the claim between the FLUSH steps and UnitDrop, and UnitDrop then discards an acknowledged write. The hold must come from the command sequence, which keeps the held write from being granted a claim until the command ends.
+The buffer does not know which command a maintenance step belongs to. A held write is kept from taking a claim between the FLUSH steps and UnitDrop of INVALIDATE only by ``claim_stop_i``, so a step sequence that ran UnitDrop without that hold could discard an acknowledged write.
 
 UnitZero drops the entry and finishes before the tag unit zeroes the granule. A read or held write that misses in that interval requests a fill, and a fill served before the tag step returns the old data, which then stays in the buffer after the command.
 

@@ -45,6 +45,7 @@ module tb;
   logic                         claim_valid;
   logic                         claim_ready;
   logic                         claim_rel;
+  logic                         claim_stop;
   logic                         mnt_valid;
   logic                         mnt_ready;
   jg_mnt_req_t                  mnt;
@@ -93,6 +94,7 @@ module tb;
       .ins_done_i(ins_done),
       .claim_valid_o(claim_valid),
       .claim_ready_i(claim_ready),
+      .claim_stop_i(claim_stop),
       .claim_rel_o(claim_rel),
       .mnt_valid_i(mnt_valid),
       .mnt_ready_o(mnt_ready),
@@ -179,6 +181,7 @@ module tb;
   int ins_delay_max;
   bit claim_block;
   int claim_limit;
+  int claim_refusals;
   bit wb_block;
   bit ins_block;
 
@@ -759,10 +762,24 @@ module tb;
     end
   end
 
-  // sector manager model: claims granted at random, or refused while blocked
+  // sector manager model: claims granted at random, or refused while blocked. With
+  // claim_refusals set, every grant is followed by that many refusals and the ready is high
+  // otherwise. With claim_limit set, a claim is granted only when it fits under the limit.
+  int claim_quiet;
+
   always @(posedge clk) begin
-    claim_ready <= rst_n && !claim_block && chance(claim_ready_pct) &&
-        (claim_limit == 0 || claims_held < claim_limit);
+    if (claim_valid && claim_ready) begin
+      claim_quiet <= claim_refusals;
+    end else if (claim_quiet > 0) begin
+      claim_quiet <= claim_quiet - 1;
+    end
+    if (claim_refusals > 0) begin
+      claim_ready <= rst_n && !claim_block && !(claim_valid && claim_ready) && claim_quiet <= 1 &&
+          (claim_limit == 0 || claims_held < claim_limit);
+    end else begin
+      claim_ready <= rst_n && !claim_block && chance(claim_ready_pct) &&
+          (claim_limit == 0 || claims_held < claim_limit);
+    end
   end
 
   always @(posedge clk) begin
@@ -900,6 +917,8 @@ module tb;
     ins_delay_max = 20;
     claim_block = 0;
     claim_limit = 0;
+    claim_refusals = 0;
+    claim_stop = 0;
     wb_block = 0;
     ins_block = 0;
     measure_latency = 0;
@@ -924,6 +943,7 @@ module tb;
   task automatic reset_dut();
     rst_n = 1'b0;
     mnt_valid = 1'b0;
+    claim_stop = 1'b0;
     repeat (5) @(posedge clk);
     rd_free = {};
     wr_free = {};
@@ -1307,15 +1327,15 @@ module tb;
     d = random_line(2);
     void'(push_op(1, g, 4'd4, '1, d, 0, 1));
     start = cycle;
-    while (!wr_held && cycle - start < 1000) @(posedge clk);
-    if (!wr_held) fail("write not held on its claim");
+    while (!claim_valid && cycle - start < 1000) @(posedge clk);
+    if (!claim_valid) fail("write not held on its claim");
     // the zero completes while the write still waits, and the write lands after it
     mnt_step(UnitZero, g, 2000);
     store[g] = '0;
     store_poison[g] = 0;
     ref_mem[g] = '0;
     ref_mem[g][512*4+:512] = d;
-    if (!wr_held) fail("held write finished before the zero");
+    if (!claim_valid) fail("held write finished before the zero");
     claim_block = 0;
     wait_ops();
     for (int l = 0; l < Lines; l++) read_line(g, jg_line_idx_t'(l));
@@ -1335,15 +1355,89 @@ module tb;
     end_test();
   endtask
 
-  // the drain of INVALIDATE and FORMAT ends on a held write, which must not keep a claim
-  // granted while it is shown as held: the claim goes back and the write stays without it
-  logic held_grant_q;
+  // A claim granted to the held write is kept by it, and a write shown as held has no request
+  // up, so the drain of INVALIDATE and FORMAT never ends on a write that is being granted.
+  logic claim_grant_q;
+  logic claim_stop_q;
+  int   claim_grants;
 
   always @(posedge clk) begin
-    held_grant_q <= rst_n && wr_held && claim_valid && claim_ready && !dut.claim_own_q;
-    if (rst_n && held_grant_q && dut.claim_own_q)
-      fail("write shown as held kept the claim granted in that cycle");
+    claim_grant_q <= rst_n && claim_valid && claim_ready;
+    claim_stop_q  <= claim_stop;
+    if (rst_n && claim_valid && claim_ready) claim_grants++;
+    if (rst_n && claim_grant_q && !dut.claim_own_q)
+      fail("a granted claim was not kept by the held write");
+    if (rst_n && wr_held && claim_valid) fail("claim requested while the write is shown as held");
+    if (rst_n && wr_held && !claim_stop_q) fail("write shown as held outside a hold");
   end
+
+  // Held writes against a sector manager that follows each grant with four to seven refusals,
+  // then during a hold as in the drain of INVALIDATE, then against one that grants only when
+  // the claim fits under its sector limit.
+  task automatic t_claim_handshake();
+    jg_granule_t base;
+    jg_granule_t g;
+    int id;
+    int grants;
+    longint start;
+    begin_test("gbuf_claim_handshake", 600000);
+    base = 27'h7800;
+    fill_range(base, base + 39);
+    for (int refusals = 4; refusals < 8; refusals++) begin
+      claim_refusals = refusals;
+      for (int i = 0; i < 10; i++) begin
+        g = base + jg_granule_t'(10 * (refusals - 4) + i);
+        full_write(g, jg_line_idx_t'(i), random_line(2));
+      end
+      wait_ops(20000);
+      mnt_step(UnitFlush);
+      wait_idle();
+    end
+    check_store(base, base + 39);
+    check_claims();
+
+    // a write refused during the hold is held until the hold ends, and then completes
+    for (int round = 0; round < 8; round++) begin
+      claim_refusals = 4 + round % 4;
+      claim_block = (round % 2 == 1);
+      claim_stop = 1;
+      g = base + jg_granule_t'(round);
+      grants = claim_grants;
+      id = push_op(1, g, jg_line_idx_t'(round), '1, random_line(2));
+      start = cycle;
+      while (!wr_held && !op_done(id) && cycle - start < 2000) @(posedge clk);
+      if (claim_block && !wr_held) fail("write refused during the hold not shown as held");
+      if (wr_held) begin
+        repeat (300) @(posedge clk);
+        if (op_done(id)) fail("write shown as held completed during the hold");
+        if (claim_grants != grants) fail("claim granted during the hold after the write was held");
+        if (!wr_held) fail("write no longer shown as held during the hold");
+      end
+      claim_stop  = 0;
+      claim_block = 0;
+      wait_ops(20000);
+    end
+    claim_refusals = 0;
+    mnt_step(UnitFlush);
+    wait_idle();
+    check_store(base, base + 39);
+    check_claims();
+
+    // claims granted only when they fit: the held write completes once a write-back frees one
+    claim_ready_pct = 100;
+    claim_limit = 3;
+    for (int i = 0; i < 12; i++) begin
+      full_write(base + jg_granule_t'(i), jg_line_idx_t'(i), random_line(2));
+    end
+    wait_ops(50000);
+    if (claims_held > 3) fail("claims above the sector limit");
+    claim_limit = 0;
+    mnt_step(UnitFlush);
+    wait_idle();
+    check_store(base, base + 39);
+    check_claims();
+    end_test();
+  endtask
 
   // selection and direct write to the same entry in one cycle
   int select_meets;
@@ -1456,6 +1550,7 @@ module tb;
     t_select_meets_write();
     t_dirty_max();
     t_demand();
+    t_claim_handshake();
     t_read_flood();
     t_random("gbuf_random", 27'h10000, 4000, 48, 0);
     t_random("gbuf_random_pressure", 27'h20000, 3000, 40, 1);

@@ -53,6 +53,7 @@ module jg_gbuf
     // claims
     output logic                      claim_valid_o,
     input  logic                      claim_ready_i,
+    input  logic                      claim_stop_i,
     output logic                      claim_rel_o,
     // maintenance
     input  logic                      mnt_valid_i,
@@ -319,6 +320,7 @@ module jg_gbuf
       .fs_store_i(fs_store),
       .fs_entry_i(fs_entry_q),
       .fs_line_i(fs_line_q),
+      .fs_data_i(port_wdata[PortFill]),
       .fill_err_i(fill_err_fire),
       .fr_entry_i(fr_entry),
       .victim_found_i(victim_found),
@@ -363,6 +365,7 @@ module jg_gbuf
       .rsp_hold_i(rsp_hold),
       .claim_valid_o(claim_valid_o),
       .claim_ready_i(claim_ready_i),
+      .claim_stop_i(claim_stop_i),
       .wr_held_o(wr_held_o),
       .claim_fire_o(claim_fire),
       .claim_return_o(claim_return),

@@ -32,9 +32,11 @@ module jg_gbuf_banks
   logic     [NumPorts-1:0]               read_d1;
   logic     [NumPorts-1:0]               read_d2;
 
-  // lines of one entry are spread over the banks by their low index bits
+  // Lines of one entry are spread over the banks by their low index bits, offset by the low
+  // entry bits. Decoders that run a fixed number of lines apart then write, and their parked
+  // reads read, different banks rather than queueing on one.
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_bank
-    assign port_bank[p] = addr_i[p][BankW-1:0];
+    assign port_bank[p] = addr_i[p][BankW-1:0] + addr_i[p][LineIdxW+:BankW];
   end
 
   always_comb begin

@@ -21,6 +21,10 @@ module jg_gbuf_rdq
     input  jg_line_idx_t               wake_line_i,
     input  logic                       fail_valid_i,
     input  jg_gbuf_idx_t               fail_entry_i,
+    // a waiting read answered from the stored line itself
+    output logic                       fwd_valid_o,
+    input  logic                       fwd_ready_i,
+    output logic         [RdSlotW-1:0] fwd_slot_o,
     // reads ready for the data RAM
     output logic                       out_valid_o,
     input  logic                       out_ready_i,
@@ -45,6 +49,9 @@ module jg_gbuf_rdq
   logic         [ CountW-1:0] count_q    [Entries];
   logic         [Entries-1:0] park_vec_q;
   logic                       took_q;
+  logic         [  Slots-1:0] waiting;
+  logic                       fwd_take;
+  logic         [Entries-1:0] fwd_vec_q;
 
   jg_rr_arb #(
       .N(Slots)
@@ -65,6 +72,24 @@ module jg_gbuf_rdq
   assign out_err_o   = err_q[pick_idx];
   assign empty_o     = (used_q == '0);
 
+  // The first read waiting for the line being stored takes the line from the fill stage in the
+  // cycle it is stored, when the issue stage has room. Other reads of that line are woken.
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      waiting[s] = used_q[s] && !ready_q[s] && entry_q[s] == wake_entry_i &&
+                   line_q[s] == wake_line_i;
+    end
+    fwd_slot_o = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (waiting[s]) begin
+        fwd_slot_o = RdSlotW'(s);
+      end
+    end
+  end
+
+  assign fwd_valid_o = wake_valid_i && !fail_valid_i && (waiting != '0);
+  assign fwd_take    = fwd_valid_o && fwd_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q  <= '0;
@@ -76,10 +101,13 @@ module jg_gbuf_rdq
         if (used_q[s] && fail_valid_i && entry_q[s] == fail_entry_i) begin
           ready_q[s] <= 1'b1;
           err_q[s]   <= 1'b1;
-        end else if (used_q[s] && !ready_q[s] && wake_valid_i && entry_q[s] == wake_entry_i &&
-                     line_q[s] == wake_line_i) begin
+        end else if (wake_valid_i && waiting[s]) begin
           ready_q[s] <= 1'b1;
         end
+      end
+      if (fwd_take) begin
+        used_q[fwd_slot_o]  <= 1'b0;
+        ready_q[fwd_slot_o] <= 1'b0;
       end
       if (take) begin
         used_q[pick_idx]  <= 1'b0;
@@ -107,14 +135,17 @@ module jg_gbuf_rdq
     if (!rst_ni) begin
       park_vec_q <= '0;
       took_q     <= 1'b0;
+      fwd_vec_q  <= '0;
       for (int e = 0; e < Entries; e++) begin
         count_q[e] <= '0;
       end
     end else begin
       park_vec_q <= park_valid_i ? (Entries'(1) << park_entry_i) : '0;
       took_q     <= take;
+      fwd_vec_q  <= fwd_take ? (Entries'(1) << wake_entry_i) : '0;
       for (int e = 0; e < Entries; e++) begin
-        count_q[e] <= count_q[e] + CountW'(park_vec_q[e]) - CountW'(took_q && issued_vec_i[e]);
+        count_q[e] <= count_q[e] + CountW'(park_vec_q[e]) - CountW'(took_q && issued_vec_i[e]) -
+                      CountW'(fwd_vec_q[e]);
       end
     end
   end
@@ -141,7 +172,7 @@ module jg_gbuf_rdq
   for (genvar e = 0; e < Entries; e++) begin : g_count
     logic [CountW-1:0] parked;
     always_comb begin
-      parked = CountW'(took_q && took_entry_q == jg_gbuf_idx_t'(e));
+      parked = CountW'(took_q && took_entry_q == jg_gbuf_idx_t'(e)) + CountW'(fwd_vec_q[e]);
       for (int s = 0; s < Slots; s++) begin
         parked = parked + CountW'(used_q[s] && entry_q[s] == jg_gbuf_idx_t'(e));
       end
@@ -150,6 +181,11 @@ module jg_gbuf_rdq
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       count_q[e] + CountW'(park_vec_q[e]) == parked);
   end
+  a_fwd_not_picked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_take |-> !(take && pick_idx == fwd_slot_o));
+  a_fwd_vec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fwd_vec_q));
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o);

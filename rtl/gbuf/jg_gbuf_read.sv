@@ -26,6 +26,7 @@ module jg_gbuf_read
     input  logic                                    fs_store_i,
     input  jg_gbuf_idx_t                            fs_entry_i,
     input  jg_line_idx_t                            fs_line_i,
+    input  jg_data_t                                fs_data_i,
     input  logic                                    fill_err_i,
     input  jg_gbuf_idx_t                            fr_entry_i,
     // allocation
@@ -194,6 +195,10 @@ module jg_gbuf_read
 `endif
 
   // parked reads, one per tracker slot
+  logic               fwd_valid;
+  logic               fwd_ready;
+  logic [RdSlotW-1:0] fwd_slot;
+
   jg_gbuf_rdq #(
       .Cfg(Cfg)
   ) u_rdq (
@@ -210,6 +215,9 @@ module jg_gbuf_read
       .wake_line_i(fs_line_i),
       .fail_valid_i(fill_err_i),
       .fail_entry_i(fr_entry_i),
+      .fwd_valid_o(fwd_valid),
+      .fwd_ready_i(fwd_ready),
+      .fwd_slot_o(fwd_slot),
       .out_valid_o(rdq_out_valid),
       .out_ready_i(rdq_out_ready),
       .out_slot_o(rdq_out_slot),
@@ -233,6 +241,10 @@ module jg_gbuf_read
       .rdq_entry_i(rdq_out_entry),
       .rdq_line_i(rdq_out_line),
       .rdq_err_i(rdq_out_err),
+      .fwd_valid_i(fwd_valid),
+      .fwd_ready_o(fwd_ready),
+      .fwd_slot_i(fwd_slot),
+      .fwd_data_i(fs_data_i),
       .ram_req_o(ram_req_o),
       .ram_addr_o(ram_addr_o),
       .ram_gnt_i(ram_gnt_i),

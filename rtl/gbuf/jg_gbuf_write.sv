@@ -20,6 +20,7 @@ module jg_gbuf_write
     // claims
     output logic                                    claim_valid_o,
     input  logic                                    claim_ready_i,
+    input  logic                                    claim_stop_i,
     output logic                                    wr_held_o,
     output logic                                    claim_fire_o,
     output logic                                    claim_return_o,
@@ -105,58 +106,56 @@ module jg_gbuf_write
   endfunction
 
   // write lookup
-  logic               wr_in_valid;
-  logic               wr_in_ready;
-  wr_req_t            wr_in;
-  logic               wq_valid_q;
-  wr_req_t            wq;
-  entry_vec_t         wr_hit_vec;
-  entry_vec_t         wr_line_vec;
-  logic               wq_full;
-  logic               wq_same_held;
-  logic               wq_owned;
-  logic               wq_direct;
-  logic               wq_to_held;
-  logic               wq_new_dirty;
-  logic               wq_err;
+  logic         wr_in_valid;
+  logic         wr_in_ready;
+  wr_req_t      wr_in;
+  logic         wq_valid_q;
+  wr_req_t      wq;
+  entry_vec_t   wr_hit_vec;
+  entry_vec_t   wr_line_vec;
+  logic         wq_full;
+  logic         wq_same_held;
+  logic         wq_owned;
+  logic         wq_direct;
+  logic         wq_to_held;
+  logic         wq_new_dirty;
+  logic         wq_err;
 
   // held write
-  logic               held_valid_q;
-  wr_req_t            held_q;
-  logic               held_bound_q;
-  jg_gbuf_idx_t       held_entry_q;
-  entry_vec_t         held_bound_vec_q;
-  logic               held_err_q;
-  logic               held_full;
-  entry_vec_t         held_hit_q;
-  jg_granule_t        held_next;
-  entry_vec_t         held_line_vec;
-  entry_vec_t         held_sel;
-  logic               held_hit;
-  logic               held_has;
-  logic               held_line_ok;
-  logic               held_poison;
-  logic               held_dirty;
-  logic               held_active;
-  logic               held_to_cm;
-  logic               held_wants_claim;
-  logic               held_wants_fill;
-  logic               held_new_dirty;
-  logic               held_unbind;
-  logic               held_err;
+  logic         held_valid_q;
+  wr_req_t      held_q;
+  logic         held_bound_q;
+  jg_gbuf_idx_t held_entry_q;
+  entry_vec_t   held_bound_vec_q;
+  logic         held_err_q;
+  logic         held_full;
+  entry_vec_t   held_hit_q;
+  jg_granule_t  held_next;
+  entry_vec_t   held_line_vec;
+  entry_vec_t   held_sel;
+  logic         held_hit;
+  logic         held_has;
+  logic         held_line_ok;
+  logic         held_poison;
+  logic         held_dirty;
+  logic         held_active;
+  logic         held_to_cm;
+  logic         held_wants_claim;
+  logic         held_wants_fill;
+  logic         held_new_dirty;
+  logic         held_unbind;
+  logic         held_err;
 
   // commit stage
-  logic               cm_free;
-  logic               rsp_waiting;
+  logic         cm_free;
+  logic         rsp_waiting;
 
   // claims
-  logic               claim_req_q;
-  logic               claim_own_q;
-  logic               claim_keep;
-  logic               claim_back;
-  logic               claim_release;
-  logic         [1:0] refuse_q;
-  logic               backed_q;
+  logic         claim_req_q;
+  logic         claim_own_q;
+  logic         claim_release;
+  logic         stopped_q;
+  logic         stopped_next;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -351,56 +350,54 @@ module jg_gbuf_write
   // claims: the request stays up until taken, and a claim left over is released
   assign claim_valid_o = claim_req_q;
   assign claim_fire_o = claim_req_q && claim_ready_i;
-  assign claim_keep = claim_fire_o && !wr_held_o;
-  assign claim_back = claim_fire_o && wr_held_o;
   assign claim_release = claim_own_q && !held_valid_q;
-  assign claim_return_o = claim_release || claim_back;
+  assign claim_return_o = claim_release;
   assign claim_own_o = claim_own_q;
   assign busy_o = wr_in_valid || wq_valid_q || held_valid_q || claim_req_q || claim_own_q ||
                   cm_valid_o || rsp_waiting || wr_rsp_valid_o;
 
-  // wr_held_o follows a refusal by one cycle, so a claim granted while it is high is given
-  // back at once and the request stays up. The drain of INVALIDATE and FORMAT ends on it.
-  // After a give-back it waits for four refusals in a row, because the sector manager
-  // refuses for two cycles after each grant and would otherwise take every claim back.
+  // While the command sequence holds the host, a refused claim request is withdrawn and no new
+  // one is made until the hold ends, and only then is the write shown as held. A claim that is
+  // granted is always kept, so the drain of INVALIDATE and FORMAT can end on wr_held_o without
+  // racing a grant.
+  assign stopped_next = claim_stop_i && (stopped_q || (claim_req_q && !claim_ready_i));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       claim_req_q <= 1'b0;
       claim_own_q <= 1'b0;
+      stopped_q   <= 1'b0;
       wr_held_o   <= 1'b0;
-      refuse_q    <= '0;
-      backed_q    <= 1'b0;
     end else begin
-      if (claim_keep) begin
+      if (claim_fire_o || stopped_next) begin
         claim_req_q <= 1'b0;
       end else if (held_wants_claim && !claim_own_q) begin
         claim_req_q <= 1'b1;
       end
-      if (claim_keep) begin
+      if (claim_fire_o) begin
         claim_own_q <= 1'b1;
       end else if (consume_o || claim_release) begin
         claim_own_q <= 1'b0;
       end
-      if (claim_req_q && !claim_ready_i) begin
-        refuse_q <= refuse_q + 2'(refuse_q != 2'd3);
-      end else begin
-        refuse_q <= '0;
-      end
-      if (claim_back) begin
-        backed_q <= 1'b1;
-      end else if (claim_keep || !held_valid_q) begin
-        backed_q <= 1'b0;
-      end
-      wr_held_o <= claim_req_q && held_valid_q && !claim_ready_i && (!backed_q || refuse_q == 2'd3);
+      stopped_q <= stopped_next;
+      wr_held_o <= stopped_next && held_valid_q && !held_to_cm;
     end
   end
 
 `ifndef SYNTHESIS
   a_claim_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    claim_valid_o && !claim_ready_i |=> claim_valid_o);
-  a_one_return :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(claim_release && claim_back));
+    claim_valid_o && !claim_ready_i |=> claim_valid_o || stopped_q);
+  a_claim_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim_fire_o |=> claim_own_q);
+  a_held_no_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_held_o |-> !claim_valid_o);
+  a_stopped_no_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopped_q |-> !claim_valid_o);
+  // a held write that needs a claim asks for it until granted, unless the hold stops it
+  a_held_requests :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_wants_claim && !stopped_next |=> claim_valid_o || claim_own_q);
 
   a_held_bound_vec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

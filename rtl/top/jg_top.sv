@@ -388,6 +388,7 @@ module jg_top
       .ins_done_i(ins_done),
       .claim_valid_o(claim_valid),
       .claim_ready_i(claim_ready),
+      .claim_stop_i(trk_hold),
       .claim_rel_o(claim_rel_gbuf),
       .mnt_valid_i(gbuf_mnt_valid),
       .mnt_ready_o(gbuf_mnt_ready),
