@@ -75,14 +75,15 @@ at most one tag.
    * - issue
      - picks a chain hop, a pending RAM write, a replay, or a new operation
        (round robin over 11 requesters), in that order, and reads the match and
-       head RAMs
+       head RAMs. The home set of every requester is hashed ahead of the grant
    * - wait
      - RAM access. The linked flags of the row read and the head flag of the set
        are copied from the tag flops into the pipeline register here, together
-       with the decision of this cycle
+       with the pending decision of the cycle before
    * - compare
-     - compares the four ways with the granule, or one chain entry, and sends a
-       chain hop straight back to the issue stage
+     - applies the decision of the cycle before to the linked flags, compares
+       the four ways with the granule, or one chain entry, and sends a chain
+       hop straight back to the issue stage
    * - decide
      - checks the flops, answers the requester, allocates, marks busy, unlinks,
        queues at most one RAM write, and starts the payload read of a hit
@@ -93,10 +94,12 @@ operation of that set still in flight is marked stale and restarts from its
 home row, and so is any operation that read the row in which an entry was just
 allocated. New passes are not issued while the RAM write is pending.
 
-A decision reaches the tag flops one cycle later, from a register. Every other
-pass of the same set is stale by then, and so is every pass that read the row
-of a new entry. Three readers can still meet the pending change, and see it
-through a bypass: the free-list head and the home-way check of an allocation
+A decision reaches the tag flops one cycle later, from a register. Each stage
+checks its pass against that register, and the compare stage corrects the
+linked flags of its row from it, so no decision feeds a pipeline register in
+the cycle it is made. Every other pass of the same set is stale once the
+decision is registered, and so is every pass that read the row of a new entry.
+Three readers can still meet the pending change, and see it through a bypass: the free-list head and the home-way check of an allocation
 (whose chain walk did not read the home row) see a pending allocation, and the
 decide stage sees a pending busy flag, because a hit marks no pass stale.
 
@@ -120,8 +123,10 @@ Structure
    * - ``jg_tag``
      - the units below, the insert sequencer and the status outputs
    * - ``jg_tag_lookup``
-     - match and head RAMs, pipeline registers, tag flops, clear sequence and
-       replacement events
+     - match and head RAMs, pipeline registers and stale checks
+   * - ``jg_tag_state``
+     - pending decision register, tag flops, clear sequence and replacement
+       events
    * - ``jg_tag_issue``
      - issue stage: requester arbitration and RAM controls
    * - ``jg_tag_compare``
@@ -146,7 +151,8 @@ Structure
        ``jg_tag_maint``, ``jg_tag_release``
      - the sequencers
    * - ``jg_tag_arb``, ``jg_tag_idx_fifo``
-     - round-robin arbiter that holds its winner, index FIFO in a 1R1W RAM
+     - round-robin arbiter that holds its winner while the port stalls and then
+       moves priority past it, index FIFO in a 1R1W RAM
 
 Unit boundary
 -------------
@@ -360,6 +366,18 @@ compressed-cache hit.
 Synthesis
 ---------
 
+In the full-size synthesis of the block (``make synth``) the worst path of the
+unit ran from a decision (``u_lookup.s3_q``) into the linked flags of the
+compare stage (``u_lookup.s2_linked_q``), at −242 ps before repair. The
+decision now reaches the stages only from the pending register. The layout
+configuration (``make synth SYN_TOP=jg_tag_layout``) then met 2.5 ns with
++106.9 ps before repair. Its worst path ran from a fill sequencer's state
+through the port grant and the set hash into the row address of a flop way RAM,
+and the set hash was then moved ahead of the grant. Neither that RTL nor the
+full-size unit was synthesized again, because no synthesis slot came free in
+time. The table below is the last full-size run of the unit alone, on the RTL
+before these changes.
+
 ``make synth SYN_TOP=jg_tag`` at the slow corner (full build, 2,048 tags):
 
 .. list-table::
@@ -381,6 +399,8 @@ Layout
 
 The unit is laid out at the layout configuration (``JgCfgLayout``: 64 sets, 256
 tags) through the wrapper ``jg_tag_layout``, with ``make pnr-jg_tag_layout``.
+The figures below are from the RTL before the registered stale checks. The
+layout was not rerun on this release.
 Cells exclude fill and tap cells, and slacks are taken on the extracted
 parasitics of the final layout.
 
@@ -446,6 +466,12 @@ is checked at every allocation.
    * - ``tag_scatter_err``
      - DRAM write errors under random traffic, a flush in which every write
        fails (must end with ``mnt_err_o``), then a clean flush and read back
+   * - ``tag_stats``
+     - one hit or miss pulse per fill of inserted and dropped granules
+   * - ``tag_arb_order``
+     - a stand-alone ``jg_tag_arb`` with three requesters and random ready:
+       strict round-robin order, also for requests that arrive while the winner
+       is held
 
 .. list-table::
    :header-rows: 1

@@ -911,18 +911,24 @@ module tb;
     int served;
     int transfers;
     int stalls;
+    int arrivals;
     last      = 2;
     offered   = -1;
     served    = -1;
     transfers = 0;
     stalls    = 0;
+    arrivals  = 0;
     for (int c = 0; c < 2000 && errors == 0; c++) begin
       @(negedge clk);
       if (served >= 0) arb_req[served] = chance(50);
       served = -1;
-      // new requests only between stalls, because the priority after a stalled transfer
-      // rotates past the current pick rather than the held winner
-      if (offered < 0) for (int i = 0; i < 3; i++) if (!arb_req[i]) arb_req[i] = chance(30);
+      // new requests also arrive while the winner is held
+      for (int i = 0; i < 3; i++) begin
+        if (!arb_req[i]) begin
+          arb_req[i] = chance(30);
+          if (arb_req[i] && offered >= 0) arrivals++;
+        end
+      end
       arb_ready = chance(50);
       #1;
       if (arb_valid != (arb_req != '0))
@@ -956,9 +962,15 @@ module tb;
     @(negedge clk);
     arb_req   = '0;
     arb_ready = 1'b0;
-    if (transfers < 500 || stalls < 200)
-      fail($sformatf("only %0d transfers and %0d stalls", transfers, stalls));
-    $display("arbiter: %0d transfers, %0d stalls", transfers, stalls);
+    if (transfers < 500 || stalls < 200 || arrivals < 50)
+      fail($sformatf(
+           "only %0d transfers, %0d stalls and %0d arrivals during a stall",
+           transfers,
+           stalls,
+           arrivals
+           ));
+    $display("arbiter: %0d transfers, %0d stalls, %0d arrivals during a stall", transfers, stalls,
+             arrivals);
   endtask
 
   // one hit or miss pulse per fill: inserted granules hit, dropped ones miss

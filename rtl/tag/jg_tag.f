@@ -7,6 +7,7 @@ jg_tag_free.sv
 jg_tag_issue.sv
 jg_tag_compare.sv
 jg_tag_decide.sv
+jg_tag_state.sv
 jg_tag_lookup.sv
 jg_tag_pay.sv
 jg_tag_ports.sv

@@ -42,6 +42,7 @@ module jg_tag_issue
   logic [NumReq-1:0] gnt;
   logic [ReqW-1:0] gnt_idx;
   tag_op_t req_op_pad[2**ReqW];
+  logic [SetW-1:0] req_set_pad[2**ReqW];
   walk_t fresh_op;
   logic new_fresh;
   logic [SetW-1:0] fresh_row;
@@ -68,11 +69,15 @@ module jg_tag_issue
   );
 
   // unused codes of the grant index read an empty operation
+  // The home set of every request is hashed ahead of the grant, to keep the hash off the path
+  // from the arbiter to the RAM rows.
   for (genvar r = 0; r < 2 ** ReqW; r++) begin : g_req_pad
     if (r < NumReq) begin : g_req
-      assign req_op_pad[r] = req_op_i[r];
+      assign req_op_pad[r]  = req_op_i[r];
+      assign req_set_pad[r] = SetW'(set_of(req_op_i[r].granule, SetW));
     end else begin : g_none
-      assign req_op_pad[r] = '0;
+      assign req_op_pad[r]  = '0;
+      assign req_set_pad[r] = '0;
     end
   end
 
@@ -90,11 +95,12 @@ module jg_tag_issue
       fresh_op.req = replay_head_i.req;
       fresh_op.op = replay_head_i.op;
       fresh_op.resolved = replay_head_i.resolved;
+      fresh_op.set = set_of(replay_head_i.op.granule, SetW);
     end else begin
       fresh_op.req = gnt_idx;
-      fresh_op.op  = req_op_pad[gnt_idx];
+      fresh_op.op = req_op_pad[gnt_idx];
+      fresh_op.set[SetW-1:0] = req_set_pad[gnt_idx];
     end
-    fresh_op.set = set_of(fresh_op.op.granule, SetW);
     fresh_op.cur = fresh_op.op.target;
     if ((fresh_op.op.kind == OpDrop || fresh_op.op.kind == OpEvict) && !fresh_op.resolved) begin
       fresh_op.phase = PhDirect;

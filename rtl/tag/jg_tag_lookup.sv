@@ -105,16 +105,13 @@ module jg_tag_lookup
   logic [NumTags-1:0] read_q;
   logic [Sets-1:0] head_valid_q;
   logic [LenCountW-1:0] chain_len_q[Sets];
+  logic ap_modify_q;
   logic ap_alloc_q;
   logic ap_unlink_q;
   logic ap_busy_set_q;
-  logic ap_read_q;
   logic [SetW-1:0] ap_set_q;
   jg_tag_idx_t ap_alloc_idx_q;
-  logic ap_alloc_chain_q;
   jg_tag_idx_t ap_unlink_idx_q;
-  logic ap_unlink_head_q;
-  logic ap_unlink_next_valid_q;
   logic [IdxW-1:0] ap_busy_idx_q;
 
   // pipeline
@@ -129,6 +126,13 @@ module jg_tag_lookup
   walk_t s2_q;
   logic s3_valid_q;
   walk_t s3_q;
+  logic s1_stale;
+  logic s2_stale;
+  logic s3_stale;
+  logic [SetW-1:0] s2_row_q;
+  logic [Ways-1:0] s2_linked;
+  walk_t s2_op;
+  walk_t s3_op;
   logic hop;
   walk_t hop_op;
   logic to_decide;
@@ -171,8 +175,6 @@ module jg_tag_lookup
   logic replay_room;
   logic [2:0] unused_replay_count;
   logic d_evt_valid;
-  logic [1:0] evt_valid;
-  gen_evt_t evt[2];
   gen_evt_t d_evt;
 
   // free list
@@ -184,7 +186,6 @@ module jg_tag_lookup
 
   // clear sequence
   logic clearing_q;
-  logic [IdxW-1:0] clear_ptr_q;
   logic clear_last;
 
   function automatic logic [SetW-1:0] row_of(jg_tag_idx_t idx);
@@ -274,10 +275,10 @@ module jg_tag_lookup
       .ent_t(ent_t)
   ) u_compare (
       .valid_i(s2_valid_q),
-      .op_i(s2_q),
+      .op_i(s2_op),
       .way_rdata_i(way_rdata),
       .head_rdata_i(head_rdata),
-      .linked_i(s2_linked_q),
+      .linked_i(s2_linked),
       .head_valid_i(s2_head_valid_q),
       .hop_o(hop),
       .hop_op_o(hop_op),
@@ -314,7 +315,7 @@ module jg_tag_lookup
       .gen_evt_t(gen_evt_t)
   ) u_decide (
       .valid_i(s3_valid_q),
-      .op_i(s3_q),
+      .op_i(s3_op),
       .used_i(used_q),
       .linked_i(linked_q),
       .busy_i(busy_q),
@@ -399,10 +400,10 @@ module jg_tag_lookup
     end
   end
 
-  // the row flags of a pass are read a stage ahead of the compare, and follow the decision made meanwhile
+  // row flags are read a stage ahead of the compare
   assign s1_row = (s1_q.phase == PhHome) ? s1_q.set[SetW-1:0] : row_of(s1_q.cur);
 
-  // a change to a set makes every pass of that set in flight stale, and so does a new entry in the row it read
+  // a change to a set makes its passes in flight stale, and so does a new entry in the row read
   function automatic logic hit_by_change(phase_e phase, logic [SetW-1:0] op_set, jg_tag_idx_t cur,
                                          logic modify, logic [SetW-1:0] set, logic alloc,
                                          jg_tag_idx_t alloc_idx);
@@ -415,20 +416,40 @@ module jg_tag_lookup
     return same_set || same_row;
   endfunction
 
+  // Each stage checks its pass, and the compare its row flags, against the decision of the cycle
+  // before, from the pending registers. A decision then feeds no pipeline register in the cycle it
+  // is made, which keeps the decision logic off the stage registers.
+  assign s1_stale = s1_q.stale || hit_by_change(
+      s1_q.phase, s1_q.set[SetW-1:0], s1_q.cur, ap_modify_q, ap_set_q, ap_alloc_q, ap_alloc_idx_q
+  );
+  assign s2_stale = s2_q.stale || hit_by_change(
+      s2_q.phase, s2_q.set[SetW-1:0], s2_q.cur, ap_modify_q, ap_set_q, ap_alloc_q, ap_alloc_idx_q
+  );
+  assign s3_stale = s3_q.stale || hit_by_change(
+      s3_q.phase, s3_q.set[SetW-1:0], s3_q.cur, ap_modify_q, ap_set_q, ap_alloc_q, ap_alloc_idx_q
+  );
+
+  always_comb begin
+    s2_op = s2_q;
+    s2_op.stale = s2_stale;
+    s3_op = s3_q;
+    s3_op.stale = s3_stale;
+    s2_linked = s2_linked_q;
+    for (int w = 0; w < Ways; w++) begin
+      if (ap_alloc_q && (ap_alloc_idx_q[IdxW-1:0] == {s2_row_q, WayW'(w)})) begin
+        s2_linked[w] = 1'b1;
+      end
+      if (ap_unlink_q && (ap_unlink_idx_q[IdxW-1:0] == {s2_row_q, WayW'(w)})) begin
+        s2_linked[w] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     s1_q <= issue_op;
-    if (hit_by_change(
-            issue_op.phase,
-            issue_op.set[SetW-1:0],
-            issue_op.cur,
-            d_modify,
-            d_set,
-            d_alloc,
-            d_alloc_idx
-        )) begin
-      s1_q.stale <= 1'b1;
-    end
     s2_q <= s1_q;
+    s2_q.stale <= s1_stale;
+    s2_row_q <= s1_row;
     s2_head_valid_q <= head_valid_q[s1_q.set[SetW-1:0]];
     for (int w = 0; w < Ways; w++) begin
       s2_linked_q[w] <= linked_q[{s1_row, WayW'(w)}];
@@ -438,184 +459,72 @@ module jg_tag_lookup
       if (ap_unlink_q && (ap_unlink_idx_q[IdxW-1:0] == {s1_row, WayW'(w)})) begin
         s2_linked_q[w] <= 1'b0;
       end
-      if (d_alloc && (d_alloc_idx[IdxW-1:0] == {s1_row, WayW'(w)})) begin
-        s2_linked_q[w] <= 1'b1;
-      end
-      if (d_unlink && (d_unlink_idx[IdxW-1:0] == {s1_row, WayW'(w)})) begin
-        s2_linked_q[w] <= 1'b0;
-      end
-    end
-    if (hit_by_change(
-            s1_q.phase, s1_q.set[SetW-1:0], s1_q.cur, d_modify, d_set, d_alloc, d_alloc_idx
-        )) begin
-      s2_q.stale <= 1'b1;
     end
     s3_q <= decide_op;
-    if (hit_by_change(
-            decide_op.phase,
-            decide_op.set[SetW-1:0],
-            decide_op.cur,
-            d_modify,
-            d_set,
-            d_alloc,
-            d_alloc_idx
-        )) begin
-      s3_q.stale <= 1'b1;
-    end
     if (d_write) begin
       wq_q <= d_wr;
     end
   end
 
-  // A decision reaches the tag flops a cycle later, from a register. Every other pass of the same
-  // set is stale by then, and so is every pass that read the row of a new entry, so only the free
-  // list and the row flags of the wait stage need to see the pending change.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ap_alloc_q    <= 1'b0;
-      ap_unlink_q   <= 1'b0;
-      ap_busy_set_q <= 1'b0;
-      ap_read_q     <= 1'b0;
-    end else begin
-      ap_alloc_q    <= d_alloc;
-      ap_unlink_q   <= d_unlink;
-      ap_busy_set_q <= d_busy_set;
-      ap_read_q     <= d_read;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    ap_set_q               <= d_set;
-    ap_alloc_idx_q         <= d_alloc_idx;
-    ap_alloc_chain_q       <= d_alloc_chain;
-    ap_unlink_idx_q        <= d_unlink_idx;
-    ap_unlink_head_q       <= d_unlink_head;
-    ap_unlink_next_valid_q <= unlink_next_valid;
-    ap_busy_idx_q          <= d_busy_idx;
-  end
-
   // tag state
-  assign clear_last = (clear_ptr_q == IdxW'(NumTags - 2));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_q       <= '0;
-      linked_q     <= '0;
-      busy_q       <= '0;
-      dirty_q      <= '0;
-      read_q       <= '0;
-      head_valid_q <= '0;
-      clearing_q   <= 1'b0;
-      clear_ptr_q  <= '0;
-      for (int s = 0; s < Sets; s++) begin
-        chain_len_q[s] <= '0;
-      end
-    end else if (clearing_q) begin
-      clear_ptr_q <= clear_ptr_q + IdxW'(2);
-      if (clear_last) begin
-        clearing_q   <= 1'b0;
-        used_q       <= '0;
-        linked_q     <= '0;
-        busy_q       <= '0;
-        dirty_q      <= '0;
-        read_q       <= '0;
-        head_valid_q <= '0;
-        for (int s = 0; s < Sets; s++) begin
-          chain_len_q[s] <= '0;
-        end
-      end
-    end else begin
-      if (clear_start_i) begin
-        clearing_q  <= 1'b1;
-        clear_ptr_q <= '0;
-      end
-
-      // decisions of the cycle before
-      if (ap_alloc_q) begin
-        used_q[ap_alloc_idx_q[IdxW-1:0]]   <= 1'b1;
-        linked_q[ap_alloc_idx_q[IdxW-1:0]] <= 1'b1;
-        dirty_q[ap_alloc_idx_q[IdxW-1:0]]  <= 1'b0;
-        read_q[ap_alloc_idx_q[IdxW-1:0]]   <= 1'b0;
-        if (ap_alloc_chain_q) begin
-          head_valid_q[ap_set_q] <= 1'b1;
-          chain_len_q[ap_set_q]  <= chain_len_q[ap_set_q] + 1'b1;
-        end
-      end
-      if (ap_unlink_q) begin
-        linked_q[ap_unlink_idx_q[IdxW-1:0]] <= 1'b0;
-        dirty_q[ap_unlink_idx_q[IdxW-1:0]]  <= 1'b0;
-        if (row_of(ap_unlink_idx_q) != ap_set_q) begin
-          chain_len_q[ap_set_q] <= chain_len_q[ap_set_q] - 1'b1;
-        end
-        if (ap_unlink_head_q) begin
-          head_valid_q[ap_set_q] <= ap_unlink_next_valid_q;
-        end
-      end
-      if (ap_busy_set_q) begin
-        busy_q[ap_busy_idx_q] <= 1'b1;
-      end
-      if (ap_read_q) begin
-        read_q[ap_busy_idx_q] <= 1'b1;
-      end
-
-      // owner updates
-      if (upd_valid_i) begin
-        if (upd_i.busy_clr) begin
-          busy_q[upd_i.idx[IdxW-1:0]] <= 1'b0;
-        end
-        if (upd_i.dirty_set) begin
-          dirty_q[upd_i.idx[IdxW-1:0]] <= 1'b1;
-        end else if (upd_i.dirty_clr) begin
-          dirty_q[upd_i.idx[IdxW-1:0]] <= 1'b0;
-        end
-      end
-
-      if (entry_free_valid_i) begin
-        used_q[entry_free_idx_i[IdxW-1:0]] <= 1'b0;
-      end
-    end
-  end
+  jg_tag_state #(
+      .Cfg(Cfg),
+      .gen_evt_t(gen_evt_t)
+  ) u_state (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .modify_i(d_modify),
+      .set_i(d_set),
+      .alloc_i(d_alloc),
+      .alloc_idx_i(d_alloc_idx),
+      .alloc_chain_i(d_alloc_chain),
+      .unlink_i(d_unlink),
+      .unlink_idx_i(d_unlink_idx),
+      .unlink_head_i(d_unlink_head),
+      .unlink_next_valid_i(unlink_next_valid),
+      .busy_set_i(d_busy_set),
+      .read_i(d_read),
+      .busy_idx_i(d_busy_idx),
+      .ap_modify_o(ap_modify_q),
+      .ap_set_o(ap_set_q),
+      .ap_alloc_o(ap_alloc_q),
+      .ap_alloc_idx_o(ap_alloc_idx_q),
+      .ap_unlink_o(ap_unlink_q),
+      .ap_unlink_idx_o(ap_unlink_idx_q),
+      .ap_busy_set_o(ap_busy_set_q),
+      .ap_busy_idx_o(ap_busy_idx_q),
+      .upd_valid_i(upd_valid_i),
+      .upd_i(upd_i),
+      .entry_free_valid_i(entry_free_valid_i),
+      .entry_free_idx_i(entry_free_idx_i),
+      .clear_start_i(clear_start_i),
+      .evt_valid_i(d_evt_valid),
+      .evt_i(d_evt),
+      .used_o(used_q),
+      .linked_o(linked_q),
+      .busy_o(busy_q),
+      .dirty_o(dirty_q),
+      .read_o(read_q),
+      .head_valid_o(head_valid_q),
+      .chain_len_o(chain_len_q),
+      .clearing_o(clearing_q),
+      .clear_last_o(clear_last),
+      .gen_evt_valid_o(gen_evt_valid_o),
+      .gen_evt_o(gen_evt_o)
+  );
 
   assign clear_done_o = clearing_q && clear_last;
   assign idle_o = !s1_valid_q && !s2_valid_q && !s3_valid_q && !replay_valid && !wq_valid_q &&
       !ap_alloc_q && !ap_unlink_q && !ap_busy_set_q;
 
-  // replacement events: decisions on one channel, owner updates on the other, sent from flops
-  always_comb begin
-    evt_valid = '0;
-    evt[0] = d_evt;
-    evt[1] = '0;
-    evt[1].idx = upd_i.idx;
-    evt[1].busy_clr = upd_i.busy_clr;
-    evt[1].dirty_set = upd_i.dirty_set;
-    evt[1].dirty_clr = upd_i.dirty_clr;
-    if (clearing_q) begin
-      evt_valid = {used_q[clear_ptr_q|IdxW'(1)], used_q[clear_ptr_q]};
-      evt[0] = '0;
-      evt[0].idx[IdxW-1:0] = clear_ptr_q;
-      evt[0].drop = 1'b1;
-      evt[1] = '0;
-      evt[1].idx[IdxW-1:0] = clear_ptr_q | IdxW'(1);
-      evt[1].drop = 1'b1;
-    end else begin
-      evt_valid = {upd_valid_i, d_evt_valid};
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_evt_valid_o <= '0;
-      lookup_o        <= 1'b0;
+      lookup_o <= 1'b0;
     end else begin
-      gen_evt_valid_o <= evt_valid;
-      lookup_o        <= new_issue && (new_kind inside {OpFill, OpInsert});
+      lookup_o <= new_issue && (new_kind inside {OpFill, OpInsert});
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    gen_evt_o[0] <= evt[0];
-    gen_evt_o[1] <= evt[1];
-  end
 
 
 `ifndef SYNTHESIS
@@ -668,19 +577,10 @@ module jg_tag_lookup
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     d_busy_set && !d_alloc |-> !busy_q[d_busy_idx]);
 
-  a_linked_used :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (linked_q & ~used_q) == '0);
-
-  a_busy_linked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_q & ~linked_q) == '0);
-
   a_chain_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q |-> chain_len_q[d_set] <= LenCountW'(ChainMax));
 
-  a_upd_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    upd_valid_i && upd_i.busy_clr |-> busy_q[upd_i.idx[IdxW-1:0]]);
 
 
 `endif
