@@ -99,15 +99,21 @@ held on sectors does not keep the drain from ending. ``claim_hold_o`` is set
 when the drain ends and cleared with ``trk_hold_o``. It keeps ``jg_sec`` from
 granting any claim in between, and it also parks the tracker's reads, which
 then complete after the command in their order behind the held write. The
-buffer raises ``gbuf_wr_held_i`` only in cycles in which its claim request is
-refused, so a write held at the end of the drain can take no claim until the
-command ends and is not discarded by UnitDrop.
+buffer takes ``trk_hold_o`` as its claim stop. It withdraws a claim request
+that is refused during the hold and raises ``gbuf_wr_held_i`` only then, so a
+write held at the end of the drain can take no claim until the command ends and
+is not discarded by UnitDrop.
 
 ZERO walks the range with a granule counter and a remaining count, and FORMAT
 with a line counter and a line count of (``RANGE_BASE`` mod 4 +
 ``RANGE_COUNT`` + 3) / 4, which is registered from the range registers in
 every cycle. Granule numbers wrap at 2^27. ZERO and FORMAT with
-``RANGE_COUNT`` of 0 run no step and end at once with ``MNT_DONE``.
+``RANGE_COUNT`` of 0 run no step and end at once with ``MNT_DONE``. A flag
+beside the remaining count marks the last item. It is loaded and stepped with
+the count, from compares of the range count, the registered line count or the
+count before the step, so the decision to end the walk reads one flop. The low
+byte of the count takes each decrement, and a borrow loads the upper part from
+a register that holds it minus one.
 ``STATUS.MNT_BUSY`` and ``CMD`` read back the command until its last cycle.
 
 Timing
@@ -117,11 +123,16 @@ Statistics pulses and the ``STAT_CLEAR`` write are registered before the
 counters, so every counter increments from flops. A read in the cycle after a
 clear returns zero.
 
-Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=jg_ctl``)
-meets 2.5 ns with 91 ps of worst slack before layout and 39 ps by the
-layout estimate. The longest path runs from the step register through the
-remaining-count decrement. The unit has 3,633 cells, 754 of them
-registers.
+Synthesis of the unit alone at the slow corner (the synthesis step of
+``make pnr-jg_ctl``, the same as ``make synth SYN_TOP=jg_ctl``) meets 2.5 ns
+with 255 ps of worst slack before layout. The longest path runs from the APB
+address into the valid register of the maintenance step. The unit has 3,778
+cells, 776 of them registers. Before the remaining count was split, synthesis
+folded the step decision into the carry of the whole 28-bit decrement, and that
+path had 21 ps of slack. After layout (``make pnr-jg_ctl``) the worst setup
+slack is 679 ps at the slow corner and 823 ps at the fast corner, the worst hold
+slack is 24 ps and 21 ps with 8 hold buffers, no net is left unrouted, the
+router reports no violation, and the routed netlist is equivalent to the RTL.
 
 Verification
 ------------

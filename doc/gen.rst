@@ -28,6 +28,11 @@ the events that jg_tag sends on its two event channels.
 
 A hit, drop, busy set or alloc also takes the tag out of the victim pool.
 
+The index of each event is decoded in two halves, the low 6 bits into 64 lines
+and the rest into one line per group of 64 tags, and a tag is selected by one
+line of each. The path from the event inputs into the per-tag state then holds
+two short decodes and no wide one.
+
 Sweeps
 ------
 
@@ -77,7 +82,8 @@ bit and makes the next pass find candidates.
 
 Lanes of the window that an event takes out, and the lane just picked, are
 cleared in the window register, so a window is never stale by more than the
-current cycle. The window is dropped whenever the scanner stops (pool full,
+current cycle. The picked lane is also kept as a one-hot mask, so clearing it
+needs no decode of the lane number. The window is dropped whenever the scanner stops (pool full,
 sweep, parked), because its register runs on the gated clock and misses events
 while it is off. A candidate is picked only while the pool has a free slot
 beyond the candidate already in the push stage.
@@ -113,22 +119,23 @@ Synthesis
    * - figure
      - value
    * - worst setup slack, 2.5 ns clock
-     - +25.8 ps
+     - +352 ps
    * - cells
-     - 116,492
+     - 98,269
    * - registers
      - 16,921
    * - area
-     - 16,169 um2
+     - 14,244 um2
+
+The worst path runs from ``cg_force_i`` into the enable of the clock gate.
+With the event index decoded in one piece, the paths from the event inputs into
+the per-tag dirty flags had +58 ps.
 
 Layout
 ------
 
 ``make pnr-jg_gen`` lays the unit out at the full build. Cells exclude fill and
 tap cells, and slacks are taken on the extracted parasitics of the final layout.
-The layout below was taken with the push stage still checking the events of the
-push cycle itself, one comparison more on the path into the pool flags than
-described above.
 
 .. list-table::
    :header-rows: 1
@@ -136,23 +143,27 @@ described above.
    * - figure
      - value
    * - cells after synthesis
-     - 120,708
+     - 98,269
    * - cells after layout
-     - 139,843
+     - 108,780
    * - timing repair buffers and inverters
-     - 16,912
+     - 7,753
+   * - hold buffers
+     - 213
    * - design area
-     - 18,093 um2
+     - 15,150 um2
    * - utilization
-     - 44 %
+     - 43 %
    * - setup slack, WC
-     - 151.5 ps
+     - 577.2 ps
    * - hold slack, WC
-     - 64.2 ps
+     - 42.1 ps
    * - setup slack, BC
-     - 346.7 ps
+     - 525.8 ps
    * - hold slack, BC
-     - 19.6 ps
+     - 19.5 ps
+   * - reset recovery and removal, WC
+     - 663.9 ps, 122.9 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - routed netlist against the RTL

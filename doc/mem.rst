@@ -83,10 +83,12 @@ Sector hazards
 Every burst is entered in its class tracker when it is issued and leaves it with
 its last R beat or its B response. A new read is compared with every write in
 flight and waits while one targets the same sector. A new write is compared
-with every read in flight in the same way. When AR and AW pick the same sector
-in one cycle, the write waits. Every pair of read and write candidates is
-compared ahead of the picks, which then only select the result. Table lines are 64 bytes, so four lines share one
-sector and can wait on each other.
+with every read in flight in the same way. A write also waits while a read
+candidate of the same sector is offered, whether or not AR picks it, so AR and
+AW never pick the same sector in one cycle. Every pair of read and write
+candidates is compared from flops, and the write pick does not depend on the
+read pick, which keeps the two arbiters out of one path. Table lines are 64
+bytes, so four lines share one sector and can wait on each other.
 
 W beats follow the AW handshakes in order. Each handshake records the class and
 length, and the W channel then takes the beats from that class's buffer.
@@ -129,8 +131,10 @@ burst is in use.
 Synthesis
 ---------
 
-``make synth SYN_TOP=jg_mem`` synthesizes the unit alone at the slow corner with
-750 ps of input and output delay.
+The unit is synthesized alone at the slow corner with 750 ps of input and
+output delay. The figures below come from the synthesis step of
+``make pnr-jg_mem``, which runs the same synthesis as ``make synth
+SYN_TOP=jg_mem``.
 
 .. list-table::
    :header-rows: 1
@@ -139,11 +143,11 @@ Synthesis
    * - figure
      - value
    * - cells
-     - 92,797
+     - 92,780
    * - registers
      - 25,809
    * - worst setup slack
-     - +176 ps
+     - +376 ps
 
 Layout
 ------
@@ -158,11 +162,15 @@ proves the routed netlist equal to the RTL.
    * - figure
      - value
    * - design area
-     - 20,365 um², 59% utilization
+     - 15,164 um², 44% utilization
+   * - hold buffers
+     - 2,569
    * - worst setup slack, slow and fast corner
-     - +682 ps, +1,235 ps
+     - +971 ps, +1,317 ps
    * - worst hold slack, slow and fast corner
-     - +62 ps, +15 ps
+     - +33 ps, +19 ps
+   * - reset recovery and removal
+     - +1,216 ps, +133 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - equivalence of the routed netlist
@@ -197,6 +205,6 @@ burst shape, WLAST and the outstanding limits.
 
 The cover points are ``cp_read_waits_on_write`` and ``cp_write_waits_on_read``
 in ``jg_mem`` (sector hazard in each direction), ``cp_write_loses_same_sector``
-in ``jg_mem_wr`` (AR and AW picking one sector in a cycle), and
+in ``jg_mem_wr`` (a write held back by a read candidate of its sector), and
 ``cp_gather_error`` and ``cp_gather_beat_dropped`` in ``jg_mem_gather`` (gather
 SLVERR and DECERR, test plan point of ``err_gather``).

@@ -692,6 +692,9 @@ module jg_ctl_tb;
     run_command(MntFormat, 8, 4);
     run_command(MntFormat, 3, 1);
     run_command(MntFormat, 5, 0);
+    // counts past one byte, so the remaining count borrows into its upper part
+    run_command(MntZero, 1000, 300);
+    run_command(MntFormat, 2, 1030);
     run_command(MntFlush, 0, 0, 1'b0, 1'b1);
     run_command(MntFlush, 0, 0);
     for (int i = 0; i < 30; i++) begin

@@ -46,6 +46,8 @@ module jg_ctl_mnt
   localparam int unsigned Tag = 1;
   localparam int unsigned Stt = 2;
   localparam int unsigned Sec = 3;
+  localparam int unsigned RemainLowW = 8;
+  localparam int unsigned RemainHighW = SectorW - RemainLowW;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -66,32 +68,41 @@ module jg_ctl_mnt
     StDone
   } step_e;
 
-  step_e                      step_q;
-  logic                       sent_q;
-  jg_mnt_cmd_e                cmd_q;
-  logic                       hold_q;
-  logic                       claim_hold_q;
-  logic                       mnt_err_q;
-  jg_granule_t                item_q;
-  logic        [ SectorW-1:0] remain_q;
-  logic        [ SectorW-1:0] line_count_q;
-  logic        [NumUnits-1:0] unit_q;
-  logic        [NumUnits-1:0] valid_q;
-  logic        [NumUnits-1:0] done_q;
-  mnt_t                       mnt_q;
-  logic                       pool_reset_q;
+  step_e                         step_q;
+  logic                          sent_q;
+  jg_mnt_cmd_e                   cmd_q;
+  logic                          hold_q;
+  logic                          claim_hold_q;
+  logic                          mnt_err_q;
+  jg_granule_t                   item_q;
+  logic        [    SectorW-1:0] remain_q;
+  // The low byte of the count takes the decrement, and its borrow loads the high part from a
+  // register that holds it minus one. That register follows the high part one cycle later,
+  // which is soon enough because items end at least three cycles apart.
+  logic        [ RemainLowW-1:0] remain_low_q;
+  logic        [RemainHighW-1:0] remain_high_q;
+  logic        [RemainHighW-1:0] remain_high_m1_q;
+  // The last-item flag is kept beside the count, so the step decision reads a flop
+  // instead of comparing the whole count.
+  logic                          last_item_q;
+  logic        [    SectorW-1:0] line_count_q;
+  logic        [   NumUnits-1:0] unit_q;
+  logic        [   NumUnits-1:0] valid_q;
+  logic        [   NumUnits-1:0] done_q;
+  mnt_t                          mnt_q;
+  logic                          pool_reset_q;
 
-  logic                       range_empty;
-  logic        [NumUnits-1:0] ready;
-  logic                       step_fire;
-  logic                       drain_end;
-  logic                       unit_end;
-  logic                       item_end;
-  logic                       step_end;
-  logic                       last_item;
-  step_e                      step_next;
+  logic                          range_empty;
+  logic        [   NumUnits-1:0] ready;
+  logic                          step_fire;
+  logic                          drain_end;
+  logic                          unit_end;
+  logic                          item_end;
+  logic                          step_end;
+  step_e                         step_next;
 
   assign range_empty = range_count_i == '0;
+  assign remain_q = {remain_high_q, remain_low_q};
   assign ready = {sec_mnt_ready_i, stt_mnt_ready_i, tag_mnt_ready_i, gbuf_mnt_ready_i};
 
   // Unit dones are registered, so a done in the handshake cycle ends the step one cycle later,
@@ -108,11 +119,16 @@ module jg_ctl_mnt
   logic [SectorW:0] line_span;
   assign line_span = {1'b0, range_count_i} + (SectorW + 1)'(range_base_i[1:0]) + (SectorW + 1)'(3);
 
+  // line count and its last-item flag
+  logic line_count_one_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_count_q <= '0;
+      line_count_q     <= '0;
+      line_count_one_q <= 1'b0;
     end else begin
-      line_count_q <= SectorW'(line_span[SectorW:2]);
+      line_count_q     <= SectorW'(line_span[SectorW:2]);
+      line_count_one_q <= line_span[SectorW:2] == (SectorW - 1)'(1);
     end
   end
 
@@ -122,7 +138,6 @@ module jg_ctl_mnt
   assign unit_end  = sent_q && ((unit_q & done_q) != '0);
   assign item_end  = unit_end && ((step_q == StGbufRezero) || (step_q == StSttZero));
   assign step_end  = drain_end || unit_end || (step_q == StSbaReset) || (step_q == StDone);
-  assign last_item = remain_q == SectorW'(1);
 
   always_comb begin
     step_next = StIdle;
@@ -139,8 +154,8 @@ module jg_ctl_mnt
       StSecDrop:    step_next = StSttZero;
       StGbufZero:   step_next = StTagZero;
       StTagZero:    step_next = StGbufRezero;
-      StGbufRezero: step_next = last_item ? StDone : StGbufZero;
-      StSttZero:    step_next = last_item ? StDone : StSttZero;
+      StGbufRezero: step_next = last_item_q ? StDone : StGbufZero;
+      StSttZero:    step_next = last_item_q ? StDone : StSttZero;
       default:      step_next = StIdle;
     endcase
   end
@@ -153,6 +168,7 @@ module jg_ctl_mnt
   logic                      claim_hold_d;
   jg_granule_t               item_d;
   logic        [SectorW-1:0] remain_d;
+  logic                      last_item_d;
 
   always_comb begin
     step_d       = step_q;
@@ -162,6 +178,7 @@ module jg_ctl_mnt
     claim_hold_d = claim_hold_q;
     item_d       = item_q;
     remain_d     = remain_q;
+    last_item_d  = last_item_q;
     if (start_i) begin
       cmd_d  = cmd_i;
       sent_d = 1'b0;
@@ -173,11 +190,13 @@ module jg_ctl_mnt
         default:       step_d = range_empty ? StDone : StDrain;
       endcase
       if (cmd_i == MntFormat) begin
-        item_d   = {range_base_i[GranuleW-1:2], 2'b00};
-        remain_d = line_count_q;
+        item_d      = {range_base_i[GranuleW-1:2], 2'b00};
+        remain_d    = line_count_q;
+        last_item_d = line_count_one_q;
       end else begin
-        item_d   = range_base_i;
-        remain_d = range_count_i;
+        item_d      = range_base_i;
+        remain_d    = range_count_i;
+        last_item_d = range_count_i == SectorW'(1);
       end
     end else begin
       if (step_fire) begin
@@ -188,8 +207,11 @@ module jg_ctl_mnt
         sent_d = 1'b0;
       end
       if (item_end) begin
-        item_d   = item_q + ((step_q == StSttZero) ? GranuleW'(4) : GranuleW'(1));
-        remain_d = remain_q - SectorW'(1);
+        item_d = item_q + ((step_q == StSttZero) ? GranuleW'(4) : GranuleW'(1));
+        remain_d = {
+          (remain_low_q == '0) ? remain_high_m1_q : remain_high_q, remain_low_q - RemainLowW'(1)
+        };
+        last_item_d = remain_q == SectorW'(2);
       end
       if (drain_end) begin
         claim_hold_d = 1'b1;
@@ -276,30 +298,36 @@ module jg_ctl_mnt
   // state and registered unit outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q       <= StIdle;
-      sent_q       <= 1'b0;
-      cmd_q        <= MntNone;
-      hold_q       <= 1'b0;
-      claim_hold_q <= 1'b0;
-      mnt_err_q    <= 1'b0;
-      item_q       <= '0;
-      remain_q     <= '0;
-      unit_q       <= '0;
-      valid_q      <= '0;
-      mnt_q        <= '0;
-      pool_reset_q <= 1'b0;
+      step_q           <= StIdle;
+      sent_q           <= 1'b0;
+      cmd_q            <= MntNone;
+      hold_q           <= 1'b0;
+      claim_hold_q     <= 1'b0;
+      mnt_err_q        <= 1'b0;
+      item_q           <= '0;
+      remain_low_q     <= '0;
+      remain_high_q    <= '0;
+      remain_high_m1_q <= '0;
+      last_item_q      <= 1'b0;
+      unit_q           <= '0;
+      valid_q          <= '0;
+      mnt_q            <= '0;
+      pool_reset_q     <= 1'b0;
     end else begin
-      step_q       <= step_d;
-      sent_q       <= sent_d;
-      cmd_q        <= cmd_d;
-      hold_q       <= hold_d;
-      claim_hold_q <= claim_hold_d;
-      item_q       <= item_d;
-      remain_q     <= remain_d;
-      unit_q       <= {unit_sec, unit_stt, unit_tag, unit_gbuf};
-      valid_q      <= sent_d ? '0 : {unit_sec, unit_stt, unit_tag, unit_gbuf};
-      mnt_q        <= mnt_d;
-      pool_reset_q <= step_d == StSbaReset;
+      step_q           <= step_d;
+      sent_q           <= sent_d;
+      cmd_q            <= cmd_d;
+      hold_q           <= hold_d;
+      claim_hold_q     <= claim_hold_d;
+      item_q           <= item_d;
+      remain_low_q     <= remain_d[RemainLowW-1:0];
+      remain_high_q    <= remain_d[SectorW-1:RemainLowW];
+      remain_high_m1_q <= remain_high_q - RemainHighW'(1);
+      last_item_q      <= last_item_d;
+      unit_q           <= {unit_sec, unit_stt, unit_tag, unit_gbuf};
+      valid_q          <= sent_d ? '0 : {unit_sec, unit_stt, unit_tag, unit_gbuf};
+      mnt_q            <= mnt_d;
+      pool_reset_q     <= step_d == StSbaReset;
       if (start_i) begin
         mnt_err_q <= 1'b0;
       end else if (tag_mnt_err_i && (step_q != StIdle)) begin
@@ -366,9 +394,14 @@ module jg_ctl_mnt
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim_hold_q |-> hold_q);
   a_pool_reset_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pool_reset_q |=> !pool_reset_q);
+  a_remain_high_m1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    item_end |-> remain_high_m1_q == remain_high_q - RemainHighW'(1));
   a_remain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (step_q inside {StGbufZero, StTagZero, StGbufRezero, StSttZero}) |-> remain_q != '0);
+  a_last_item :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) last_item_q == (remain_q == SectorW'(1)));
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> step_q == StIdle);
 

@@ -30,6 +30,10 @@ module jg_gen
   localparam int unsigned ScanWidth = (WantWidth < NumTags) ? WantWidth : NumTags;
   localparam int unsigned ScanSteps = NumTags / ScanWidth;
   localparam int unsigned ScanPtrW = (ScanSteps > 1) ? $clog2(ScanSteps) : 1;
+  localparam int unsigned EvtLowW = (IdxW > 6) ? 6 : IdxW;
+  localparam int unsigned EvtLowN = 2 ** EvtLowW;
+  localparam int unsigned EvtHighN = NumTags / EvtLowN;
+  localparam int unsigned EvtHighW = (EvtHighN > 1) ? $clog2(EvtHighN) : 1;
   localparam int unsigned ScanLaneW = (ScanWidth > 1) ? $clog2(ScanWidth) : 1;
   localparam int unsigned PoolSize = Cfg.VictimPool;
   localparam int unsigned PoolIdxW = (PoolSize > 1) ? $clog2(PoolSize) : 1;
@@ -107,6 +111,7 @@ module jg_gen
   logic cand_any;
   logic cand_multi;
   logic [ScanLaneW-1:0] pick_lane;
+  logic [ScanWidth-1:0] pick_onehot;
   logic pick;
   logic advance;
   logic scan_wrap;
@@ -138,6 +143,10 @@ module jg_gen
     return ScanPtrW'(idx[IdxW-1:0] >> ScanLaneW);
   endfunction
 
+  function automatic logic [EvtHighW-1:0] evt_high_of(jg_tag_idx_t idx);
+    return EvtHighW'(idx[IdxW-1:0] >> EvtLowW);
+  endfunction
+
   function automatic logic [ScanLaneW-1:0] lane_of(jg_tag_idx_t idx);
     return ScanLaneW'(idx[IdxW-1:0] & IdxW'(ScanWidth - 1));
   endfunction
@@ -149,23 +158,39 @@ module jg_gen
     end
   end
 
+  // Each event index is decoded in two halves, and a tag's select is the AND of one line of
+  // each, so the input-to-register path holds two short decodes instead of one wide one.
+  logic [ EvtLowN-1:0] evt_low_sel [2];
+  logic [EvtHighN-1:0] evt_high_sel[2];
+
   always_comb begin
-    ev_alloc     = '0;
-    ev_hit       = '0;
-    ev_drop      = '0;
-    ev_busy_set  = '0;
-    ev_busy_clr  = '0;
-    ev_dirty_set = '0;
-    ev_dirty_clr = '0;
     for (int c = 0; c < 2; c++) begin
-      if (evt_valid_i[c]) begin
-        ev_alloc[evt_i[c].idx[IdxW-1:0]] |= evt_i[c].alloc;
-        ev_hit[evt_i[c].idx[IdxW-1:0]] |= evt_i[c].hit;
-        ev_drop[evt_i[c].idx[IdxW-1:0]] |= evt_i[c].drop;
-        ev_busy_set[evt_i[c].idx[IdxW-1:0]] |= evt_i[c].busy_set;
-        ev_busy_clr[evt_i[c].idx[IdxW-1:0]] |= evt_i[c].busy_clr;
-        ev_dirty_set[evt_i[c].idx[IdxW-1:0]] |= evt_i[c].dirty_set;
-        ev_dirty_clr[evt_i[c].idx[IdxW-1:0]] |= evt_i[c].dirty_clr;
+      evt_low_sel[c] = '0;
+      evt_high_sel[c] = '0;
+      evt_low_sel[c][evt_i[c].idx[EvtLowW-1:0]] = 1'b1;
+      evt_high_sel[c][evt_high_of(evt_i[c].idx)] = evt_valid_i[c];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumTags; i++) begin
+      ev_alloc[i]     = 1'b0;
+      ev_hit[i]       = 1'b0;
+      ev_drop[i]      = 1'b0;
+      ev_busy_set[i]  = 1'b0;
+      ev_busy_clr[i]  = 1'b0;
+      ev_dirty_set[i] = 1'b0;
+      ev_dirty_clr[i] = 1'b0;
+      for (int c = 0; c < 2; c++) begin
+        if (evt_high_sel[c][i/EvtLowN] && evt_low_sel[c][i%EvtLowN]) begin
+          ev_alloc[i] |= evt_i[c].alloc;
+          ev_hit[i] |= evt_i[c].hit;
+          ev_drop[i] |= evt_i[c].drop;
+          ev_busy_set[i] |= evt_i[c].busy_set;
+          ev_busy_clr[i] |= evt_i[c].busy_clr;
+          ev_dirty_set[i] |= evt_i[c].dirty_set;
+          ev_dirty_clr[i] |= evt_i[c].dirty_clr;
+        end
       end
     end
     ev_leave = ev_hit | ev_drop | ev_busy_set | ev_alloc;
@@ -284,7 +309,9 @@ module jg_gen
         end
       end
     end
-    if (pick && (win_ptr_q == load_ptr)) begin
+    // A picked window is valid, so it loads again only where it is the one window of the store.
+    // Testing that instead of the pointers keeps the pick off the load path.
+    if (pick && (ScanSteps == 1)) begin
       load_mask[pick_lane] = 1'b1;
     end
     if (cand_valid_q && (window_of(cand_idx_q) == load_ptr)) begin
@@ -334,6 +361,16 @@ module jg_gen
       if (pick_mask[lane]) begin
         pick_lane = ScanLaneW'(lane);
       end
+    end
+  end
+
+  // the same lane as a one-hot mask, so clearing it needs no decode
+  always_comb begin
+    logic lower;
+    lower = 1'b0;
+    for (int lane = 0; lane < ScanWidth; lane++) begin
+      pick_onehot[lane] = pick_mask[lane] && !lower;
+      lower = lower || pick_mask[lane];
     end
   end
 
@@ -446,7 +483,7 @@ module jg_gen
       win_elig_q <= load_elig & ~load_mask;
     end else begin
       for (int lane = 0; lane < ScanWidth; lane++) begin
-        if (lane_leave[lane] || (pick && (pick_lane == ScanLaneW'(lane)))) begin
+        if (lane_leave[lane] || (pick && pick_onehot[lane])) begin
           win_elig_q[lane] <= 1'b0;
         end
       end
@@ -577,6 +614,10 @@ module jg_gen
   assign clk_en_o    = clk_en_q;
 
 `ifndef SYNTHESIS
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick |-> $onehot(
+      pick_onehot
+  ) && pick_onehot[pick_lane]);
   // test plan cover points
   cp_sweep_on_empty_scan :
   cover property (@(posedge clk_i) disable iff (!rst_ni) scan_stuck && !sweep_pending_q);

@@ -503,9 +503,8 @@ module jg_mem
       .req_i(wr_req),
       .sector_i(wr_sector),
       .burst_i(wr_burst),
-      .rd_issue_i(rd_issue),
+      .rd_cand_i(rd_cand),
       .rd_sector_i(rd_sector),
-      .rd_gnt_idx_i(rd_gnt_idx),
       .push_o(wr_track_push),
       .m_awvalid_o(m_awvalid_o),
       .m_awready_i(m_awready_i),
@@ -598,6 +597,13 @@ module jg_mem
 `ifndef SYNTHESIS
   a_no_rd_wr_overlap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> !rd_hazard[rd_gnt_idx]);
+  for (genvar r = 0; r < NumRdCls; r++) begin : g_pair_assert
+    for (genvar w = 0; w < NumWrCls; w++) begin : g_wr
+      a_no_same_cycle_pair :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_track_push[r] && wr_track_push[w] |-> rd_sector[r] != wr_sector[w]);
+    end
+  end
 
   // cover points
   cp_read_waits_on_write :

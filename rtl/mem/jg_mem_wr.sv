@@ -13,9 +13,8 @@ module jg_mem_wr
     input  logic       [   NumCls-1:0] req_i,
     input  jg_sector_t                 sector_i       [  NumCls],
     input  addr_beat_t                 burst_i        [  NumCls],
-    input  logic                       rd_issue_i,
+    input  logic       [ NumRdCls-1:0] rd_cand_i,
     input  jg_sector_t                 rd_sector_i    [NumRdCls],
-    input  logic       [          1:0] rd_gnt_idx_i,
     output logic       [   NumCls-1:0] push_o,
     // AXI4 write channels
     output logic                       m_awvalid_o,
@@ -65,7 +64,8 @@ module jg_mem_wr
 
   logic                                    issue;
   logic                                    wr_done;
-  logic                                    wr_cross;
+  logic       [  NumCls-1:0]               wr_wait;
+  logic       [  NumCls-1:0]               pick_req;
   logic       [WrCountW-1:0]               wr_out_q;
   logic       [  NumCls-1:0]               gnt;
   logic       [         1:0]               gnt_idx;
@@ -83,31 +83,26 @@ module jg_mem_wr
     end
   end
 
-  // A write loses to a read of the same sector picked in the same cycle. Every pair of
-  // candidates is compared ahead of both picks, which then only select a result.
+  // A write waits while a read candidate of the same sector is offered, so AR and AW never
+  // pick one sector in the same cycle. The compare starts from flops and does not wait for
+  // the read pick, which would put both arbiters in one path.
   always_comb begin
     for (int w = 0; w < NumCls; w++) begin
       for (int r = 0; r < NumRdCls; r++) begin
         same_sector[w][r] = (sector_i[w] == rd_sector_i[r]);
       end
-    end
-    wr_cross = 1'b0;
-    for (int w = 0; w < NumCls; w++) begin
-      for (int r = 0; r < NumRdCls; r++) begin
-        if (gnt_idx == 2'(w) && rd_gnt_idx_i == 2'(r)) begin
-          wr_cross = rd_issue_i && same_sector[w][r];
-        end
-      end
+      wr_wait[w] = (rd_cand_i & same_sector[w]) != '0;
     end
   end
-  assign issue = (|req_i) && aw_in_ready && !wr_cross && (wr_out_q < WrCountW'(Cfg.DramWrMax));
+  assign pick_req = req_i & ~wr_wait;
+  assign issue = (|pick_req) && aw_in_ready && (wr_out_q < WrCountW'(Cfg.DramWrMax));
 
   jg_rr_arb #(
       .N(NumCls)
   ) u_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(req_i),
+      .req_i(pick_req),
       .advance_i(issue),
       .gnt_o(gnt),
       .gnt_idx_o(gnt_idx)
@@ -247,7 +242,7 @@ module jg_mem_wr
 
   // cover points
   cp_write_loses_same_sector :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (|req_i) && wr_cross);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (req_i & wr_wait) != '0);
 `endif
 
 endmodule
