@@ -10,6 +10,8 @@ common/jg_ram_tile.sv
 common/jg_ram_rf_tile.sv
 common/jg_ram_1rw.sv
 common/jg_ram_1r1w.sv
+host_trk/jg_host_trk_pick.sv
+host_trk/jg_host_trk_issue.sv
 host_trk/jg_host_trk_rd.sv
 host_trk/jg_host_trk_wr.sv
 host_trk/jg_host_trk.sv
@@ -38,6 +40,7 @@ tag/jg_tag_free.sv
 tag/jg_tag_issue.sv
 tag/jg_tag_compare.sv
 tag/jg_tag_decide.sv
+tag/jg_tag_state.sv
 tag/jg_tag_lookup.sv
 tag/jg_tag_pay.sv
 tag/jg_tag_ports.sv
@@ -53,6 +56,11 @@ tag/jg_tag.sv
 gen/jg_gen.sv
 stt/jg_stt_pkg.sv
 stt/jg_stt_mshr.sv
+stt/jg_stt_pick.sv
+stt/jg_stt_tags.sv
+stt/jg_stt_ways.sv
+stt/jg_stt_spare.sv
+stt/jg_stt_slots.sv
 stt/jg_stt_lookup.sv
 stt/jg_stt_out.sv
 stt/jg_stt_maint.sv
@@ -61,6 +69,8 @@ sba/jg_sba_pool.sv
 sba/jg_sba.sv
 sec/jg_sec_queue.sv
 sec/jg_sec_list.sv
+sec/jg_sec_mnt.sv
+sec/jg_sec_count.sv
 sec/jg_sec.sv
 mem/jg_mem_pkg.sv
 mem/jg_mem_track.sv
@@ -71,12 +81,16 @@ mem/jg_mem_scatter.sv
 mem/jg_mem_rd.sv
 mem/jg_mem_wr.sv
 mem/jg_mem.sv
+dcmp/jg_dcmp_parse_tab.sv
+dcmp/jg_dcmp_parse_scan.sv
+dcmp/jg_dcmp_parse_check.sv
 dcmp/jg_dcmp_parse.sv
 dcmp/jg_dcmp_seq_fifo.sv
 dcmp/jg_dcmp_copy.sv
 dcmp/jg_dcmp_engine.sv
 dcmp/jg_dcmp.sv
 cmp/jg_cmp_hash.sv
+cmp/jg_cmp_walk.sv
 cmp/jg_cmp_sel.sv
 cmp/jg_cmp_pack.sv
 cmp/jg_cmp_eng.sv

@@ -249,6 +249,7 @@ module jg_tb;
 `include "jg_tb_power.svh"
 `include "jg_tb_image.svh"
 `include "jg_tb_tests.svh"
+`include "jg_tb_tests_errors.svh"
 
   // reset falls at time zero so that the asynchronous reset acts before the first clock edge. The
   // fall waits for #0 because the simulator loads its random start state after the first

@@ -42,6 +42,7 @@ module jg_tb_dram (
     int        beats_done;
     longint    due;
     bit [1:0]  resp;
+    bit [1:0]  refused;
   } burst_t;
 
   // storage, one entry per 64-B beat
@@ -60,6 +61,20 @@ module jg_tb_dram (
   bit [27:0] data_first = 0;
   bit [27:0] data_last = 0;
   bit [4:0] stt_base = 0;
+
+  // random refusal of one burst in refuse_one_in, inside an address range and a cycle window
+  int refuse_one_in = 0;
+  bit [35:0] refuse_low = 0;
+  bit [35:0] refuse_high = 0;
+  longint refuse_from = 0;
+  longint refuse_until = 0;
+  int unsigned rd_refused = 0;
+  int unsigned wr_refused = 0;
+  bit refused_line[bit [29:0]];
+  bit [29:0] refusal_line[$];
+  longint refusal_cycle[$];
+  int refused_run[bit [29:0]];
+  bit refused_thrice[bit [29:0]];
 
   // counters
   longint cycle = 0;
@@ -136,6 +151,29 @@ module jg_tb_dram (
     return addr[35:31] == stt_base;
   endfunction
 
+  // the random stream is drawn only while refusals are on, so that other tests see the same stream
+  function automatic bit [1:0] refuse(bit [35:0] addr, bit [7:0] len, bit write);
+    bit [1:0] resp;
+    if (refuse_one_in <= 0 || cycle < refuse_from || cycle >= refuse_until) return 0;
+    if (addr < refuse_low || addr > refuse_high) return 0;
+    resp = 0;
+    if (rnd() % refuse_one_in == 0) resp = rnd() % 2 == 0 ? 2'd2 : 2'd3;
+    for (int b = 0; b <= int'(len); b++) begin
+      bit [29:0] line;
+      line = addr[35:6] + 30'(b);
+      if (resp != 0) begin
+        refused_line[line] = 1;
+        refusal_line.push_back(line);
+        refusal_cycle.push_back(cycle);
+      end
+      if (write) begin
+        refused_run[line] = resp != 0 ? (refused_run.exists(line) ? refused_run[line] + 1 : 1) : 0;
+        if (refused_run[line] >= 3) refused_thrice[line] = 1;
+      end
+    end
+    return resp;
+  endfunction
+
   function automatic void check_burst(string kind, bit [35:0] addr, bit [7:0] len, bit [2:0] size,
                                       bit [1:0] burst);
     if (len > 3) proto_err($sformatf("%s len %0d", kind, len));
@@ -179,6 +217,8 @@ module jg_tb_dram (
       aw_q[k].resp = wr_err[addr[35:8]];
     end else if (wr_err_table != 0 && in_table(addr)) begin
       aw_q[k].resp = wr_err_table;
+    end else if (aw_q[k].refused != 0) begin
+      aw_q[k].resp = aw_q[k].refused;
     end else begin
       beat = read_beat(addr);
       for (int b = 0; b < 64; b++) if (strb[b]) beat[8*b+:8] = data[8*b+:8];
@@ -243,6 +283,8 @@ module jg_tb_dram (
         t.beats_done = 0;
         t.due = cycle + longint'(rd_latency) + longint'(jitter > 0 ? rnd() % jitter : 0);
         t.resp = 0;
+        t.refused = refuse(araddr, arlen, 0);
+        if (t.refused != 0) rd_refused++;
         rd_q.push_back(t);
         if (rd_q.size() > RdMax) proto_err($sformatf("%0d reads outstanding", rd_q.size()));
         if (rd_q.size() > rd_outstanding_max) rd_outstanding_max = rd_q.size();
@@ -256,6 +298,8 @@ module jg_tb_dram (
         t.beats_done = 0;
         t.due = 0;
         t.resp = 0;
+        t.refused = refuse(awaddr, awlen, 1);
+        if (t.refused != 0) wr_refused++;
         aw_q.push_back(t);
         if (aw_q.size() + b_q.size() > WrMax)
           proto_err($sformatf("%0d writes outstanding", aw_q.size() + b_q.size()));
@@ -297,6 +341,9 @@ module jg_tb_dram (
           rlast <= rd_q[rd_active].beats_done + 1 == rd_q[rd_active].beats;
           if (rd_err.exists(r_addr[35:8])) begin
             rresp <= rd_err[r_addr[35:8]];
+            rdata <= {16{32'hdead_beef}};
+          end else if (rd_q[rd_active].refused != 0) begin
+            rresp <= rd_q[rd_active].refused;
             rdata <= {16{32'hdead_beef}};
           end else begin
             rresp <= 0;

@@ -259,21 +259,14 @@
   // corpus file lines: <class> <2048 hex digits>
   task automatic load_corpus(output granule_t corpus[$], output string classes[$]);
     string path;
-    string candidates[$];
     int fd;
     string line;
-    if ($value$plusargs("corpus=%s", path)) candidates.push_back(path);
-    path = "dv/tests/cases/corpus_granules.hex";
-    for (int up = 0; up < 6; up++) begin
-      candidates.push_back(path);
-      path = {"../", path};
+    if (!$value$plusargs("corpus=%s", path)) begin
+      if (!$value$plusargs("CORPUS_DIR=%s", path)) fail("no corpus given (+CORPUS_DIR=DIR or +corpus=FILE)");
+      path = {path, "/corpus_granules.hex"};
     end
-    fd = 0;
-    foreach (candidates[i]) begin
-      fd = $fopen(candidates[i], "r");
-      if (fd != 0) break;
-    end
-    if (fd == 0) fail("corpus file not found (+corpus=PATH)");
+    fd = $fopen(path, "r");
+    if (fd == 0) fail({"corpus file not found: ", path});
     while ($fgets(line, fd)) begin
       string cls;
       granule_t value;
@@ -2203,6 +2196,55 @@
     pass($sformatf("%0d table line writes failed with the region refused", u_dram.wr_errs_table - errors));
   endtask
 
+  // updates of four lines of a refused set while DRAM refuses every write to the table region:
+  // the first fills the spare line, the next two both slots, and the last finds none
+  task automatic test_stt_wr_err_slots_full();
+    bit [26:0] g;
+    bit [26:0] grans[$];
+    bit [26:0] member;
+    bit [26:0] stored;
+    g = 27'd24;
+    stored = 27'd40;
+    table_setup(g);
+    for (int k = 0; k < 4; k++) grans.push_back(table_conflict(g, k));
+    grans.push_back(stored);
+    store_in_dram(grans, KindText);
+    refuse_set(g);
+
+    u_dram.wr_err_table = RespSlverr;
+    for (int k = 5; k <= 7; k++) begin
+      member = table_conflict(g, k);
+      table_update_at_risk(member);
+      wr_granule(member, gen_granule(KindTrivial), 8'(k));
+      drain(100000, "writes of a granule of the set");
+      run_cmd(OpFlush, 400000, 1);
+      run_cmd(OpFlush, 400000, 1);
+    end
+    member = table_conflict(g, 8);
+    table_update_at_risk(member);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    wr_granule(member, gen_granule(KindTrivial), 8'h57);
+    drain(100000, "writes of a granule of the set");
+    run_cmd(OpFlush, 400000, 1);
+    check_table_err(4'd9, member, "update that no slot could keep");
+
+    // every read that needs a table entry fails, also of a granule that no error touched
+    poisoned[stored] = 1;
+    rd_line(stored, 2, 8'h58);
+    drain(100000, "read of a stored granule in the fatal state");
+    poisoned.delete(stored);
+
+    // FORMAT ends the fatal state
+    u_dram.wr_err_table = 0;
+    u_dram.wr_err.delete();
+    format_range(27'd0, 64);
+    for (int i = 0; i < 64; i++) model_zero(27'(i));
+    rd_line(g, 1, 8'h59);
+    rd_line(stored, 2, 8'h5a);
+    drain(100000, "reads after FORMAT");
+    pass("code 9 named the line, and reads failed until FORMAT");
+  endtask
+
   // a read of a line of a refused set whose reads fail, once the spare line is refused as well
   task automatic test_stt_rd_err_spare();
     bit [26:0] g;
@@ -2250,57 +2292,62 @@
     string bare;
     bare = name.substr(0, 4) == "test_" ? name.substr(5, name.len() - 1) : name;
     do_reset();
+    // Each test runs in a fork of its own, which Verilator compiles as a function of its own, so
+    // that the coverage build spreads the tests over many files instead of one huge coroutine.
     case (bare)
-      "smoke": test_smoke();
-      "uc1_directed": test_uc1_directed();
-      "uc1_random": test_uc1_random();
-      "uc2_corpus": test_uc2_corpus();
-      "lat_gbuf_hit": test_lat_gbuf_hit();
-      "lat_cache_hit": test_lat_cache_hit();
-      "bw_stream": test_bw_stream();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "reset_first_cycle": test_reset_first_cycle();
-      "illegal_req": test_illegal_req();
-      "disabled_slverr": test_disabled_slverr();
-      "err_gather": test_err_gather();
-      "err_malformed": test_err_malformed();
-      "uc4_watermarks": test_uc4_watermarks();
-      "uc5_idle_power": test_uc5_idle_power();
-      "zero_range": test_zero_range();
-      "flush_image": test_flush_image();
-      "invalidate_traffic": test_invalidate_traffic();
-      "dr01": test_dr01();
-      "dr02": test_dr02();
-      "dr03": test_dr03();
-      "dr04": test_dr04();
-      "dr05": test_dr05();
-      "dr07": test_dr07();
-      "dr08": test_dr08();
-      "dr10": test_dr10();
-      "dr13": test_dr13();
-      "dr15": test_dr15();
-      "rev2_1": test_rev2_1();
-      "rev2_2": test_rev2_2();
-      "rev2_3": test_rev2_3();
-      "rev2_4": test_rev2_4();
-      "rev2_6": test_rev2_6();
-      "cex_read_behind_held_write": test_cex_read_behind_held_write();
-      "cex_fill_error_after_rewrite": test_cex_fill_error_after_rewrite();
-      "cex_poison_then_full_write": test_cex_poison_then_full_write();
-      "cex_partial_merge_before_writeback": test_cex_partial_merge_before_writeback();
-      "cex_tag_same_set_misses": test_cex_tag_same_set_misses();
-      "cex_same_granule_writes": test_cex_same_granule_writes();
-      "cex_writeback_beside_write": test_cex_writeback_beside_write();
-      "cex_partial_same_line": test_cex_partial_same_line();
-      "stt_wr_err_victim": test_stt_wr_err_victim();
-      "stt_wr_err_clean_evict": test_stt_wr_err_clean_evict();
-      "stt_fill_err_parked": test_stt_fill_err_parked();
-      "stt_flush_err_invalidate": test_stt_flush_err_invalidate();
-      "stt_wr_err_full_set": test_stt_wr_err_full_set();
-      "stt_wr_err_bypass": test_stt_wr_err_bypass();
-      "stt_rd_err_bypass": test_stt_rd_err_bypass();
-      "stt_wr_err_spare": test_stt_wr_err_spare();
-      "stt_rd_err_spare": test_stt_rd_err_spare();
+      "smoke": fork test_smoke(); join
+      "uc1_directed": fork test_uc1_directed(); join
+      "uc1_random": fork test_uc1_random(); join
+      "uc2_corpus": fork test_uc2_corpus(); join
+      "lat_gbuf_hit": fork test_lat_gbuf_hit(); join
+      "lat_cache_hit": fork test_lat_cache_hit(); join
+      "bw_stream": fork test_bw_stream(); join
+      "reset_mid_traffic": fork test_reset_mid_traffic(); join
+      "reset_first_cycle": fork test_reset_first_cycle(); join
+      "illegal_req": fork test_illegal_req(); join
+      "disabled_slverr": fork test_disabled_slverr(); join
+      "err_gather": fork test_err_gather(); join
+      "err_malformed": fork test_err_malformed(); join
+      "uc4_watermarks": fork test_uc4_watermarks(); join
+      "uc5_idle_power": fork test_uc5_idle_power(); join
+      "zero_range": fork test_zero_range(); join
+      "flush_image": fork test_flush_image(); join
+      "invalidate_traffic": fork test_invalidate_traffic(); join
+      "dr01": fork test_dr01(); join
+      "dr02": fork test_dr02(); join
+      "dr03": fork test_dr03(); join
+      "dr04": fork test_dr04(); join
+      "dr05": fork test_dr05(); join
+      "dr07": fork test_dr07(); join
+      "dr08": fork test_dr08(); join
+      "dr10": fork test_dr10(); join
+      "dr13": fork test_dr13(); join
+      "dr15": fork test_dr15(); join
+      "rev2_1": fork test_rev2_1(); join
+      "rev2_2": fork test_rev2_2(); join
+      "rev2_3": fork test_rev2_3(); join
+      "rev2_4": fork test_rev2_4(); join
+      "rev2_6": fork test_rev2_6(); join
+      "cex_read_behind_held_write": fork test_cex_read_behind_held_write(); join
+      "cex_fill_error_after_rewrite": fork test_cex_fill_error_after_rewrite(); join
+      "cex_poison_then_full_write": fork test_cex_poison_then_full_write(); join
+      "cex_partial_merge_before_writeback": fork test_cex_partial_merge_before_writeback(); join
+      "cex_tag_same_set_misses": fork test_cex_tag_same_set_misses(); join
+      "cex_same_granule_writes": fork test_cex_same_granule_writes(); join
+      "cex_writeback_beside_write": fork test_cex_writeback_beside_write(); join
+      "cex_partial_same_line": fork test_cex_partial_same_line(); join
+      "stt_wr_err_victim": fork test_stt_wr_err_victim(); join
+      "stt_wr_err_clean_evict": fork test_stt_wr_err_clean_evict(); join
+      "stt_fill_err_parked": fork test_stt_fill_err_parked(); join
+      "stt_flush_err_invalidate": fork test_stt_flush_err_invalidate(); join
+      "stt_wr_err_full_set": fork test_stt_wr_err_full_set(); join
+      "stt_wr_err_bypass": fork test_stt_wr_err_bypass(); join
+      "stt_rd_err_bypass": fork test_stt_rd_err_bypass(); join
+      "stt_wr_err_spare": fork test_stt_wr_err_spare(); join
+      "stt_rd_err_spare": fork test_stt_rd_err_spare(); join
+      "stt_err_random": fork test_stt_err_random(); join
+      "held_write_progress": fork test_held_write_progress(); join
+      "stt_wr_err_slots_full": fork test_stt_wr_err_slots_full(); join
       default: fail({"unknown test ", name});
     endcase
     if (!passed) fail("test returned without a verdict");

@@ -334,6 +334,9 @@ def ok_blocks(rng):
                                               (list(rng.randbytes(0)), 5, 7)],
                                              list(rng.randbytes(5)))))
     blocks.append(("mixed_ext", ext_lengths(rng, (0, 15, 1, 300, 2), (4, 19, 255, 4, 40))))
+    # the longest short sequences, two of which give 64 output bytes; drawn from a generator of
+    # their own so that the blocks above stay as they were
+    blocks.append(("lit14_match18", short_sequences(random.Random(SEED + 1), 14, 18)))
     return blocks
 
 
