@@ -139,9 +139,11 @@ gatesim: $(BUILD)/gatesim/dpi.so
 # the host tracker's property suite uses a local variable across a variable delay, which Verilator
 # does not compile; its unit is measured by the suite host_trk
 COV_SUITES ?= $(filter-out trk_props,$(SUITES))
+# the two top-level builds compile side by side, so each takes half the jobs
+COV_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 coverage:
-	python3 dv/coverage.py --list dv/tests.list --build $(BUILD)/coverage --jobs $(JOBS) \
+	python3 dv/coverage.py --list dv/tests.list --build $(BUILD)/coverage --jobs $(JOBS) --build-jobs $(COV_BUILD_JOBS) \
 	  --exclude dv/coverage_exclude.txt --points dv/coverage_points.sv \
 	  $(foreach s,$(COV_SUITES),--suite '$(s)|$($(s)_TOP)|$($(s)_PARAMS)|$($(s)_PLUS)|$($(s)_DPI)|$($(s)_FILES)')
 

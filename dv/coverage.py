@@ -13,7 +13,7 @@ import sys
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from run_tests import parse_list  # noqa: E402
+from run_tests import parse_list, timed_run  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 # slow-path code stays at -O0: the top level's coverage tables land in one huge constructor, and
@@ -23,6 +23,9 @@ BUILD_OPTIONS = [
     "--coverage-line", "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
     "-MAKEFLAGS", "OPT_FAST=-O1", "-LDFLAGS", "-llz4",
 ]
+
+
+BUILD_TIMEOUT = 4 * 3600
 
 
 class StepError(Exception):
@@ -46,16 +49,13 @@ def build(suite, folder, jobs, extra_files):
            *extra_files, str(ROOT / "dv/common/jg_lz4_dpi.c"),
            *[str(ROOT / c) for c in suite["dpi"]]]
     log = folder / "build.log"
-    start = time.time()
-    with open(log, "w") as out:
-        out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
-        out.flush()
-        code = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=folder).returncode
+    code, seconds, processor = timed_run(cmd, log, BUILD_TIMEOUT, cwd=folder,
+                                         header=" ".join(shlex.quote(c) for c in cmd) + "\n")
     binary = obj / f"V{suite['top']}"
     if code != 0 or not binary.exists():
         tail = "".join(open(log, errors="replace").readlines()[-12:])
         raise StepError(f"build of {suite['name']} failed (exit {code}), see {log}, which ends:\n{tail}")
-    return binary, time.time() - start
+    return binary, seconds, processor
 
 
 def run(suite, test, binary, folder, timeout, random_start):
@@ -70,18 +70,12 @@ def run(suite, test, binary, folder, timeout, random_start):
     start_state = ["+verilator+rand+reset+2"] if random_start else []
     cmd = [str(binary), f"+test={test['test']}", f"+seed={seed}", *suite["plus"],
            f"+verilator+seed+{seed}", *start_state, f"+verilator+coverage+file+{data}"]
-    start = time.time()
-    try:
-        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
-                              timeout=timeout)
-        out, code = proc.stdout.decode(errors="replace"), proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n", -1
-    (work / "run.log").write_text(out)
+    code, seconds, processor = timed_run(cmd, work / "run.log", timeout, cwd=work)
+    out = (work / "run.log").read_text(errors="replace")
     passed = code == 0 and re.search(rf"^PASS {re.escape(test['test'])}\b", out, re.M) is not None
     failed = re.search(r"^(FAIL .*)$", out, re.M)
     detail = "" if passed else (failed.group(1) if failed else f"exit {code}, no PASS line")
-    return name, passed, detail, data if data.exists() else None, time.time() - start
+    return name, passed, detail, data if data.exists() else None, seconds, processor
 
 
 def read_points(path):
@@ -209,6 +203,7 @@ def build_and_run(args, suites, tests, build_root, points_file):
     # each suite runs its tests as soon as its binary exists
     known = {f"{t['suite']}.{t['test']}.{t['seed']}": t["known"] for t in tests}
     data_files, broken = [], []
+    build_processor, run_processor = 0.0, 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=3) as builders, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runners:
         order = sorted(suites, key=lambda s: not s.startswith("top"))
@@ -219,26 +214,29 @@ def build_and_run(args, suites, tests, build_root, points_file):
         for future in concurrent.futures.as_completed(pending):
             name = pending[future]
             try:
-                binary, seconds = future.result()
+                binary, seconds, processor = future.result()
             except StepError as exc:
                 broken.append(str(exc))
                 print(f"BUILD  {name:50} failed", flush=True)
                 continue
-            print(f"BUILD  {name:50} {seconds:6.1f}s", flush=True)
+            print(f"BUILD  {name:50} {seconds:6.1f}s {processor:6.1f}s", flush=True)
+            build_processor += processor
             random_start = name in args.random_start_suites.split()
             runs += [runners.submit(run, suites[name], t, binary, build_root / name, args.timeout,
                                     random_start)
                      for t in tests if t["suite"] == name]
         for future in concurrent.futures.as_completed(runs):
-            name, passed, detail, data, seconds = future.result()
+            name, passed, detail, data, seconds, processor = future.result()
             verdict = "PASS" if passed else ("KNOWN" if known[name] else "FAIL")
-            print(f"{verdict:6} {name:50} {seconds:6.1f}s  {detail}", flush=True)
+            print(f"{verdict:6} {name:50} {seconds:6.1f}s {processor:6.1f}s  {detail}", flush=True)
+            run_processor += processor
             if data:
                 data_files.append(str(data))
             if not passed and not known[name]:
                 broken.append(f"{name} failed: {detail}")
             if passed and not data:
                 broken.append(f"{name} wrote no coverage data")
+    print(f"processor time: builds {build_processor:.0f} s, runs {run_processor:.0f} s", flush=True)
     return data_files, broken
 
 
@@ -264,7 +262,7 @@ def main():
     build_root.mkdir(parents=True, exist_ok=True)
 
     suites = {s["name"]: s for s in map(parse_suite, args.suite)}
-    tests = [t for t in parse_list(args.list) if t["suite"] in suites]
+    tests = [t for t in parse_list(args.list, "coverage") if t["suite"] in suites]
     if not suites or not tests:
         raise StepError("no suite or no test to run")
     rules, waivers = read_exclusions(args.exclude)

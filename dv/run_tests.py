@@ -2,45 +2,74 @@
 """Runs the test list through `make sim` and prints one closing line of counts."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 
-def parse_list(path):
+# known: fails in both targets; known-test or known-coverage: fails in that target's simulator only
+KNOWN = {"known": ("test", "coverage"), "known-test": ("test",), "known-coverage": ("coverage",)}
+
+
+def parse_list(path, target):
     tests = []
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
-        line = raw.split("#", 1)[0].split()
+        line, _, comment = raw.partition("#")
+        line = line.split()
         if not line:
             continue
-        if len(line) < 3 or not line[2].isdigit() or any(w not in ("known",) for w in line[3:]):
+        if len(line) < 3 or not line[2].isdigit() or any(w not in KNOWN for w in line[3:]):
             sys.exit(f"{path}:{number}: cannot parse '{raw}'")
-        tests.append({"suite": line[0], "test": line[1], "seed": line[2], "known": "known" in line[3:]})
+        if any(w != "known" for w in line[3:]) and not comment.strip():
+            sys.exit(f"{path}:{number}: a run known in one target needs its reason after '#'")
+        known = any(target in KNOWN[w] for w in line[3:])
+        tests.append({"suite": line[0], "test": line[1], "seed": line[2], "known": known})
     return tests
+
+
+def timed_run(cmd, log, timeout, cwd=None, header=""):
+    """Runs cmd with its output in log; gives exit status, wall and processor seconds."""
+    start = time.time()
+    expired = threading.Event()
+
+    def expire(group):
+        expired.set()
+        os.killpg(group, signal.SIGKILL)
+
+    with open(log, "wb") as out:
+        out.write(header.encode())
+        out.flush()
+        proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                start_new_session=True)
+        timer = threading.Timer(timeout, expire, (proc.pid,))
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if expired.is_set():
+            out.write(b"\nwall-clock time-out\n")
+    code = -1 if expired.is_set() else proc.returncode
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def run(test, build, timeout):
     name = f"{test['suite']}.{test['test']}.{test['seed']}"
     log = pathlib.Path(build) / f"{name}.log"
-    start = time.time()
     cmd = ["make", "-s", "sim", f"SUITE={test['suite']}", f"TEST={test['test']}",
            f"SEED={test['seed']}", f"BUILD={pathlib.Path(build) / name}"]
-    try:
-        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=timeout)
-        out = proc.stdout.decode(errors="replace")
-        code = proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
-        code = -1
-    log.write_text(out)
+    code, seconds, processor = timed_run(cmd, log, timeout)
+    out = log.read_text(errors="replace")
     passed = code == 0 and re.search(rf"^PASS {re.escape(test['test'])}\b", out, re.M) is not None
     failed_line = re.search(r"^(FAIL .*)$", out, re.M)
     figures = re.search(rf"^PASS {re.escape(test['test'])}\b(.*)$", out, re.M)
     detail = figures.group(1).strip() if passed and figures else (
         failed_line.group(1) if failed_line else f"exit {code}, no PASS line")
-    return name, passed, detail, time.time() - start
+    return name, passed, detail, seconds, processor
 
 
 def main():
@@ -50,16 +79,18 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
-    tests = parse_list(args.list)
+    tests = parse_list(args.list, "test")
     if not tests:
         sys.exit("no tests in the list")
     pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
     known = {f"{t['suite']}.{t['test']}.{t['seed']}": t["known"] for t in tests}
     counts = {"passed": 0, "failed": 0, "known": 0}
+    start, processor_total = time.time(), 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run, t, args.build, args.timeout) for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, passed, detail, seconds = future.result()
+            name, passed, detail, seconds, processor = future.result()
+            processor_total += processor
             if passed:
                 counts["passed"] += 1
                 verdict = "PASS" if not known[name] else "PASS (listed as known issue)"
@@ -69,7 +100,8 @@ def main():
             else:
                 counts["failed"] += 1
                 verdict = "FAIL"
-            print(f"{verdict:6} {name:50} {seconds:6.1f}s  {detail}", flush=True)
+            print(f"{verdict:6} {name:50} {seconds:6.1f}s {processor:6.1f}s  {detail}", flush=True)
+    print(f"{len(tests)} runs in {time.time() - start:.0f} s wall, {processor_total:.0f} s processor")
     print(f"known issues failing: {counts['known']}")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     return 1 if counts["failed"] else 0

@@ -131,6 +131,8 @@ def main():
         row = dict(zip(header, line.split("\t")))
         if not args.only or row["id"] in args.only:
             rows.append(row)
+    # the proofs and the top-level tests take longest, so they start first
+    rows.sort(key=lambda r: (not r["test"].startswith("eqy:"), not r["test"].startswith("top_")))
     waived = [line for line in text[1:] if line.split("\t")[-1].startswith("waived:")]
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
