@@ -191,3 +191,28 @@ Found by the protocol models and by simulation
      - medium, reserve
      - The critical level leaves reset at 4, and claims wait two cycles after an allocation.
      - ``make formal`` (sector manager, ``a_claim_fits``)
+   * - IN-5
+     - A held write gave back a claim granted in a cycle in which it was shown held, and was shown held again after three refusals. The sector manager refuses for three cycles after every grant, so at the critical watermark the write gave back every grant and never completed.
+     - high, hang
+     - A granted claim is always kept. A refused claim request is withdrawn only while the command sequence holds the host, and the write is shown held only then.
+     - ``held_write_progress``, ``tb_gbuf`` (``gbuf_claim_handshake``)
+   * - IN-6
+     - With the four ways of a set and the spare line holding refused table lines, an update of a line served without caching was dropped when its own line write failed, and a later read returned the older entry with OKAY.
+     - high, stale data
+     - Two refused-line slots keep such updates and answer later reads until a write of the line succeeds. When no slot can be freed, code 9 is recorded and every table read fails until FORMAT.
+     - ``stt_wr_err_spare``, ``stt_wr_err_slots_full``, ``stt_err_random``
+   * - IN-7
+     - In the same state, a read of a line that DRAM kept refusing was read again without limit.
+     - high, hang
+     - After the second failed read the waiting reads are answered SLVERR and the waiting updates are kept poisoned in a slot.
+     - ``stt_rd_err_spare``, ``stt_err_random``
+   * - IN-8
+     - The decoder's table of two-token output lengths was six bits wide and wrapped at 64 bytes, so two sequences of 14 literals and an 18-byte match in a row decoded wrongly.
+     - high, corruption
+     - The table is wide enough for the longest pair.
+     - ``dcmp_blocks_ok`` (corpus block ``lit14_match18``)
+   * - IN-9
+     - The sector manager rewrote a list sector in the cycle a loss dropped the chain, and the stack count went below zero.
+     - high, lost sectors
+     - The rewrite is not done in the cycle of a loss.
+     - ``make formal`` (sector manager), ``sec_loss_rewrite``

@@ -28,7 +28,7 @@ Synthesis and layout read the same constraints, ``syn/jg_top.sdc``. ASAP7 librar
      - 750 ps
      - every data port
    * - input and output delay, minimum
-     - 50 ps
+     - 50 ps after the clock at the unit's first flip-flop
      - every data port
    * - input delay, maximum and minimum
      - 750 ps and 50 ps
@@ -38,6 +38,8 @@ Synthesis and layout read the same constraints, ``syn/jg_top.sdc``. ASAP7 librar
      - from ``rst_ni``
 
 The reset input is a false path in synthesis and placement because its tree is built in layout and it is unbuffered before placement. The clock-tree hook of the layout (``post_cts.tcl``) takes the exception back, so repair after the clock tree and every later step time recovery and removal, and ``signoff.tcl`` reports both and fails on a negative slack. Hold has its own uncertainty of 20 ps because with 50 ps nearly every register-to-register path at the fast corner needed a hold buffer.
+
+The minimum input and output delays are counted from the clock at the unit's first flip-flop (``-reference_pin``), because the neighbour that drives an input or takes an output sits on the same clock tree and sees about the same insertion delay. Counted from the ideal clock edge, each input path at either corner needed hold buffers worth the whole insertion delay of the unit (about 280 ps at ``WC`` and 170 ps at ``BC`` in the DRAM master), and about half of the DRAM master's hold buffers sat on input paths. Before the clock tree is built the reference pin sees the ideal clock, so synthesis is unchanged. The maximum delays stay counted from the ideal edge.
 
 Synthesis
 ---------
@@ -53,17 +55,17 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
    * - figure
      - value
    * - cells, macros included
-     - 2,356,901
+     - 2,330,379
    * - registers
-     - 358,954
+     - 363,254
    * - area
-     - 796,824 um²
+     - 797,124 um²
    * - worst setup slack, before repair
-     - −481 ps
+     - −195 ps
    * - total negative slack, before repair
-     - −128,226 ps
+     - −17,371 ps
    * - setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers, repair)
-     - +29 ps
+     - +11 ps
 
 .. list-table:: Macros of the full-size build (``make synth``)
    :header-rows: 1
@@ -91,12 +93,12 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
      - 8
      - 1,835
 
-The run took 43 minutes of processor time and 15.7 GB of memory, on the RTL of this release.
+The run took 39 minutes of processor time and 15.2 GB of memory. It was made on the RTL of this release except for the table cache's last timing change (the stage-2 forwarded row, the registered order push and slot release), which came after it. A second full-size run on the final RTL was not made.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
-Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Six units miss the clock.
+Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Four units miss the clock, and 222 endpoints fail, 179 of them in the encoder.
 
 .. list-table::
    :header-rows: 1
@@ -107,58 +109,97 @@ Each row is the worst setup path that ends in the unit, from ``make synth``, bef
      - startpoint
      - endpoint
    * - ``u_cmp``
-     - −481
-     - ``g_eng[1].u_eng.u_info_skid.out_data_q[119]``
-     - ``g_eng[1].u_eng.u_sel.back_next_q[5]``
-   * - ``u_dcmp``
-     - −293
-     - ``g_eng[0].u_engine.u_parse.pos_copy_q[25]``
-     - ``g_eng[0].u_engine.u_parse.check_out_len_q[10]``
-   * - ``u_tag``
-     - −242
-     - ``u_lookup.s3_q[187]``
-     - ``u_lookup.s2_linked_q[2]``
+     - −195
+     - ``g_eng[0].u_eng.u_sel.back_pos_q[6]``
+     - ``g_eng[0].u_eng.u_sel.u_parsed.skid_data_q[65]``
    * - ``u_host_trk``
-     - −170
-     - ``u_rd.valid_q[62]``
-     - ``u_rd.stage1_q[9]``
-   * - ``u_ctl``
-     - −157
-     - ``u_mnt.step_q[0]``
-     - ``u_mnt.remain_q[27]``
-   * - ``u_mem``
+     - −133
+     - ``u_rd.u_send_pick.any_q[1]``
+     - ``u_rd.u_send_pick.cand_q[0][12]``
+   * - ``u_dcmp``
      - −54
-     - ``u_gather.burst_sector_q[17]``
-     - ``u_hazard.u_scatter_track.sector_q[7][25]``
+     - ``g_eng[1].u_engine.u_parse.u_scan.pos_copy_q[9]``
+     - ``g_eng[1].u_engine.u_parse.u_check.check_pre_q[4][6]``
    * - ``u_stt``
-     - +14
-     - ``u_lookup.s3_op_q[133]``
-     - ``u_lookup.fwd1_row_q[21]``
+     - −39
+     - ``u_mshr.active_q[0]``
+     - ``u_mshr.head_q[0][0]``
+   * - ``u_tag``
+     - +29
+     - ``u_lookup.s3_q[252]``
+     - ``u_lookup.wq_q[32]``
    * - ``u_gbuf``
-     - +111
-     - ``u_fill.fs_line_q[0]``
-     - ``u_read.u_rdq.u_pick.mask_q[35]``
-   * - ``u_gen``
-     - +239
-     - ``scan_level_q[0]``
-     - ``win_elig_q[2]``
+     - +195
+     - ``u_read.rd_q_valid``
+     - ``u_state.line_valid_o[56]``
    * - ``u_sba``
-     - +262
+     - +264
      - ``u_pool.ram_write_q``
      - ``u_pool.ram_wdata_q[0]``
    * - ``u_sec``
-     - +336
+     - +311
      - ``u_list.stack_count_q[0]``
      - ``u_list.loss_count_q[27]``
+   * - ``u_mem``
+     - +314
+     - ``u_stt.u_req.head_q[19]``
+     - ``u_hazard.u_scatter_track.valid_q[0]``
+   * - ``u_gen``
+     - +432
+     - ``scan_level_q[0]``
+     - ``win_level_q[46][1]``
+   * - ``u_ctl``
+     - +500
+     - ``paddr_i[8]``
+     - ``u_mnt.mnt_q[0]``
 
 Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock.
 
-The slack before repair moves by up to about 200 ps from run to run on the same or nearly the same RTL, because synthesis gives spare time back for area until its own estimate of the layout just meets the clock. In this run the control unit, the tracker, the tag store and the DRAM master, whose RTL did not change since the previous run, went from +27, +17, +38 and +244 ps to the figures above, while the sector manager and the buffer, whose paths were shortened, went from −49 and −41 ps to +336 and +111 ps. The encoder's parse and the decoder's scan stage hold the deepest logic. Every unit meets the clock after layout at both corners (Layout, below).
+The previous full-size run, before this release's timing changes, gave −481 ps and −128,226 ps in total, with six units failing. Each unit's own synthesis on this RTL, with 750 ps of input and output delay on its ports, gives the slacks below. The slack before repair moves by a few hundred picoseconds between such runs on the same logic, because synthesis gives spare time back for area until its own estimate of the layout just meets the clock. The tracker, for example, meets the clock by 138 ps alone and misses it by 133 ps in the full-size run, on the same path class (the two-level R pick).
+
+.. list-table:: Unit syntheses on this RTL
+   :header-rows: 1
+
+   * - unit
+     - worst slack (ps)
+     - measured by
+   * - ``jg_ctl``
+     - +255
+     - synthesis step of ``make pnr-jg_ctl``
+   * - ``jg_mem``
+     - +376
+     - synthesis step of ``make pnr-jg_mem``
+   * - ``jg_sec``
+     - +353
+     - synthesis step of ``make pnr-jg_sec``
+   * - ``jg_gen``
+     - +352
+     - ``make synth SYN_TOP=jg_gen``
+   * - ``jg_stt``
+     - +287
+     - ``make synth SYN_TOP=jg_stt``
+   * - ``jg_host_trk``
+     - +138
+     - ``make synth SYN_TOP=jg_host_trk``
+   * - ``jg_tag_layout``
+     - +188
+     - ``make synth SYN_TOP=jg_tag_layout``
+   * - ``jg_gbuf``
+     - +97
+     - ``make synth SYN_TOP=jg_gbuf``
+   * - ``jg_cmp_layout`` (one engine)
+     - +208
+     - ``make synth SYN_TOP=jg_cmp_layout``
+   * - ``jg_dcmp_layout`` (one engine)
+     - −196
+     - synthesis step of ``make pnr-jg_dcmp_layout``
+
+The decoder's worst paths alone are the window-table loads of the parser (−196, −114 and −69 ps) and the scan position (−16 ps). Their logic did not change in this release, and the same loads met the clock by 29 ps in the previous run of the same step.
 
 Gate-level run
 ~~~~~~~~~~~~~~
 
-``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist above passed the test ``smoke``.
+``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist above passed the test ``smoke``, with every valid, ready and interrupt output known after reset.
 
 Layout
 ------
@@ -193,28 +234,28 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - routed netlist equal to RTL
    * - ``jg_ctl``
      - shipped
-     - 3,633
-     - 650
-     - 48 %
-     - 666.9 / 822.9
-     - 50.7 / 20.6
-     - 1,400.0 / 45.2
+     - 3,778
+     - 639
+     - 46 %
+     - 678.8 / 822.5
+     - 24.4 / 20.6
+     - 1,264.0 / 44.3
      - 0
      - 0
      - yes
    * - ``jg_sec``
      - shipped
-     - 20,391
-     - 3,758
-     - 50 %
-     - 660.3 / 1,204.6
-     - 65.2 / 18.9
-     - 1,371.0 / 51.5
+     - 20,409
+     - 3,293
+     - 43 %
+     - 665.2 / 1,248.4
+     - 29.1 / 19.2
+     - 1,175.0 / 85.4
      - 0
      - 0
      - yes
    * - ``jg_host_trk``
-     - shipped
+     - shipped, RTL before the two-level R pick (not rerun)
      - 63,734
      - 14,514
      - 53 %
@@ -226,12 +267,12 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - yes
    * - ``jg_mem``
      - shipped
-     - 92,618
-     - 20,386
-     - 59 %
-     - 708.5 / 1,246.2
-     - 62.4 / 15.4
-     - 934.5 / 47.4
+     - 92,780
+     - 15,164
+     - 44 %
+     - 971.4 / 1,317.3
+     - 32.6 / 18.7
+     - 1,216.0 / 133.2
      - 0
      - 0
      - yes
@@ -248,17 +289,17 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - yes
    * - ``jg_gen``
      - shipped
-     - 116,492
-     - 18,105
-     - 45 %
-     - 159.6 / 392.9
-     - 64.6 / 19.6
-     - 351.8 / 125.1
+     - 98,269
+     - 15,150
+     - 43 %
+     - 577.2 / 525.8
+     - 42.1 / 19.5
+     - 663.9 / 122.9
      - 0
      - 0
      - yes
    * - ``jg_tag_layout``
-     - layout
+     - layout, RTL before the registered stale checks (not rerun)
      - 126,784
      - 23,541
      - 48 %
@@ -270,12 +311,12 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - yes
    * - ``jg_stt_layout``
      - layout
-     - 53,611
-     - 15,871
-     - 45 %
-     - 869.1 / 1,320.7
-     - 54.9 / 17.3
-     - 1,011.0 / 70.3
+     - 58,891
+     - 15,923
+     - 42 %
+     - 1,001.0 / 1,399.5
+     - 25.8 / 17.1
+     - 1,089.0 / 115.7
      - 0
      - 0
      - yes
@@ -293,15 +334,15 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
 
    * - ``jg_dcmp_layout``
      - one engine
-     - 279,784
-     - 46,677
-     - 49 %
-     - 219.9 / 381.4
-     - 44.2 / 15.7
-     - 948.8 / 110.8
+     - 284,501
+     - 46,010
+     - 48 %
+     - 125.0 / 339.9
+     - 55.8 / 18.2
+     - 485.9 / 125.2
      - 0
      - 0
-     - not proved (the check did not finish)
+     - not proved (the two-part check had not answered when the table was written)
    * - ``jg_cmp_layout``
      - one engine
      - 230,287
@@ -314,19 +355,57 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - yes
 
-The worst setup path of the encoder at ``WC`` runs from ``obuf_rd_valid_i`` to the enable of the engine clock gate. Between registers the worst slack is 220.6 ps.
+The rows of ``jg_ctl``, ``jg_sec``, ``jg_mem``, ``jg_gen`` and ``jg_stt_layout`` were laid out with the minimum input and output delays counted from the unit's clock, the other rows still from the ideal clock edge.
 
-Hold buffers are still a large share of each layout, although hold now has its own uncertainty of 20 ps. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
+The decoder's layout holds 47,036 hold buffers, with the minimum delays still counted from the ideal clock edge.
+
+The worst setup path of the encoder at ``WC`` runs from ``obuf_rd_valid_i`` to the enable of the engine clock gate. Between registers the worst slack is 220.6 ps. The encoder's row is of the RTL before its match selection was split into a walk and a select stage (Worst paths by unit, above). The layout has not been run on the split RTL.
+
+Hold buffers were a large share of each layout while the minimum input and output delays were counted from the ideal clock edge. The table gives the hold buffers of each layout with the delays counted from the unit's own clock (Constraints, above) and, in the first column, of the same flow on the RTL before this round's changes with the ideal-edge delays. That run of the DRAM master was stopped after the clock tree and that of the replacement unit after global routing, the last hold repair of the flow, with 4,253 hold buffers. The whole layouts before the change held 289 hold buffers in the control unit and 6,018 in the sector manager. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
+
+.. list-table:: Hold buffers (``make pnr``)
+   :header-rows: 1
+
+   * - unit
+     - after the clock tree, ideal-edge delays
+     - after the clock tree
+     - whole layout
+   * - ``jg_mem``
+     - 50,920
+     - 416
+     - 2,569
+   * - ``jg_ctl``
+     - 255
+     - 8
+     - 8
+   * - ``jg_sec``
+     - 4,463
+     - 28
+     - 33
+   * - ``jg_gen``
+     - 2,846
+     - 189
+     - 213
+   * - ``jg_stt_layout``
+     - not run
+     - 2,229
+     - 2,511
+
+Before the change, 24,686 of the DRAM master's 50,920 hold buffers after the clock tree sat directly behind an input port or its input buffer, 7,685 directly behind a register and the rest behind other logic. The worst endpoint was the gather skid register, whose input arrived at 102 ps against a clock at 280 ps (``WC``). Of the 2,569 left in the finished layout, 1,958 sit just ahead of a register's data pin behind the write multiplexer of a buffer, one or two to a path.
 
 Equivalence
 ~~~~~~~~~~~
 
 The routed netlist of each unit is proved equal to the RTL of the same unit, with registers matched freely and fill, tap and decap cells left out. Where the reference holds unknown values (an index past the end of an array or an explicit x), the netlist may take any value there.
 
+The decoder (``jg_dcmp_layout``) is proved in two parts, because one check of the whole routed netlist against the RTL gave no answer within its budget. The synthesized netlist is first proved equal to the RTL in the same way, and the routed netlist is then proved equal to the synthesized one with every register paired with the register of the same name. Layout keeps every register and its name and only resizes and buffers the gates between them, so the second part splits into one check per register. Each part has its own budget of 3,600 s, and the layout counts as proved only if both parts pass. The units checked in this way are listed in Tools, Synthesis and layout.
+
 Not run
 -------
 
 * The layout of the encoder with two engines (about 481,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
+* The layout of the encoder with one engine on the RTL whose match selection is split into a walk and a select stage (``make pnr-jg_cmp_layout``). Its row above is of the earlier RTL.
 * The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
+* ``make synth`` and ``make synth SYN_TOP=jg_dcmp`` on the present decoder RTL.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
 * A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.

@@ -125,7 +125,37 @@ While ``rst_ni`` is low, no port accepts a transfer: every ready and valid outpu
 DRAM port
 ---------
 
-The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line. FLUSH reads such a line again and writes the poisoned update beside the entries that DRAM holds, once the line can be read. Dirty table lines, those that FLUSH could not write included, stay in the table cache through INVALIDATE and FORMAT, and FORMAT then replaces those of its range with zero entries. When the four lines of a table-cache set all hold updates that DRAM refuses, another line of that set is held in one spare table line on chip. Once the spare line holds refused updates too, requests to the other lines of such sets are served from the line read without caching it, and an update to such a line is written to DRAM with its line at once. If that write fails too, the update is lost, and code 4 is recorded with the DRAM address of the line.
+The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line. FLUSH reads such a line again and writes the poisoned update beside the entries that DRAM holds, once the line can be read. FORMAT replaces the table lines of its range with zero entries, in the table cache and in the slots. When the four lines of a table-cache set all hold updates that DRAM refuses, another line of that set is held in one spare table line on chip. Once the spare line holds refused updates too, requests to the other lines of such sets are served from the line read without caching it, and an update to such a line is written to DRAM with its line at once. Until a write of that line succeeds, its updated entries are also held in one of two refused-line slots on chip, which answer every later read of those entries.
+
+No table-region error makes a request wait without bound, and no read returns an older table entry with OKAY. The table below gives, for each error, what is recorded and what later reads return. A read here is a read of a granule held neither in the granule buffer nor in the compressed cache, which needs the granule's table entry. A poisoned entry reads as SLVERR with zero data and records nothing more. It stays poisoned until the granule is written again, and the next successful write of its line stores it with the poison bit set.
+
+.. list-table:: Table-region errors
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - DRAM error
+     - recorded
+     - later reads
+   * - first failed read of a table line
+     - nothing
+     - The line is read again, and the requests to it wait.
+   * - second failed read of the same line
+     - code 5, DRAM address of the line
+     - Every read that waited for the line returns SLVERR, except a read of an entry that a slot holds, which returns that entry. Every update that waited for the line is kept on chip and poisoned. A later read of another granule of the line reads the line again.
+   * - failed write of a table line, first or second in a row
+     - code 4, DRAM address of the line
+     - The updated data. The line is written again by the next eviction or FLUSH.
+   * - third failed write of a table line in a row
+     - code 4, DRAM address of the line
+     - The entries that the write carried are poisoned.
+   * - failed write of a line served without caching
+     - code 4, DRAM address of the line
+     - The entries that the write carried are poisoned and stay in their slot. FLUSH writes the slot's entries again, and a successful write frees the slot.
+   * - update of a line served without caching, while both slots hold other lines with poisoned entries and no write in flight
+     - code 9, DRAM address of the line
+     - Every read returns SLVERR until a FORMAT with a non-empty range ends. Updates are still written to DRAM.
+
+An update of a line served without caching waits while no slot is free and a slot still has a write in flight. Dirty table lines and slots, those that FLUSH could not write included, stay on chip through INVALIDATE and FORMAT.
 
 Storage formats
 ---------------
@@ -398,6 +428,9 @@ Error codes in ``ERR_STATUS.CODE``, with the address that ``ERR_ADDR`` then hold
    * - 8
      - FLUSH or INVALIDATE gave up on a tag after repeated DRAM write errors
      - host address of the granule
+   * - 9
+     - table update that no slot could keep, every read that needs a table entry fails until FORMAT
+     - DRAM address
 
 Sectors and watermarks
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -119,3 +119,65 @@ Maintenance
      - for each granule: buffer UnitZero (wait for the entry's fill or write-back, drop it, release its claim if dirty), then tag UnitZero (wait until the tag is not busy, drop it, free its sub-blocks, release its claim if dirty, read the table entry, write it ZERO, return its sectors)
    * - FORMAT
      - hold and drain as for INVALIDATE, buffer UnitDrop, tag UnitDrop, sub-block pool reset, table UnitDrop, sectors UnitDrop (reset the allocator and the claims), then table UnitZero for each table line of the range, release the hold
+
+Read latency
+------------
+
+A read that misses in the buffer and hits in the compressed cache passes every unit of the fill path once. The table gives the cycles of each step for the last read of ``lat_cache_hit``, of line 15 of a granule two hops down its set's chain, read from the unit ports in the simulator. The steps add up to 95 cycles from the AR handshake to the R handshake. Each chain hop adds 2 cycles in the tag unit, so the same read of a home hit takes 91 cycles, and ``lat_cache_hit`` reports 99 cycles for its worst set member. A read of line 0 skips the copy of the other 15 lines and takes 60 cycles less.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 12
+
+   * - unit
+     - step
+     - cycles
+   * - ``jg_host_trk``
+     - AR handshake to the buffer request
+     - 2
+   * - ``jg_gbuf``
+     - lookup, miss, victim and allocation, fill request register
+     - 3
+   * - ``jg_tag``
+     - fill slot, lookup with two chain hops, payload read, decode job
+     - 12
+   * - ``jg_dcmp``
+     - dispatch to an engine and the first sub-block read
+     - 1
+   * - ``jg_sba``
+     - first sub-block read to its data
+     - 4
+   * - ``jg_dcmp``
+     - first data to line 0 at the buffer: scan, check, copy, line queue, line slice
+     - 9
+   * - ``jg_dcmp``
+     - lines 1 to 15, one per 4 cycles at 16 B per cycle
+     - 60
+   * - ``jg_gbuf``
+     - line 15 into the fill stage, stored and passed to the waiting read, response queue
+     - 3
+   * - ``jg_host_trk``
+     - buffer response to the R beat
+     - 1
+
+With 64 reads in flight the read streaming rate is 64 divided by the mean read latency, so 0.75 beats per cycle needs a mean of at most 85 cycles. On many IDs the R beats leave as the lines are decoded, and the four engines bound the rate at one beat per cycle. The mean latency then depends on how evenly the engines are loaded. On one ID the R beats leave in AR order, so the last line of each granule holds back the reads behind it, and the rate follows the latency of line 15 less the 15 beats that overlap it. The steps that serve the stream are the dispatch of each job to the engine that will finish first (see the decoder), the spread of each entry's lines over the banks of the buffer by entry, and the parked read answered in the cycle its line is stored (see the granule buffer). ``bw_stream`` measures the rate on four seeds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - seed
+     - beats per cycle, many IDs
+     - beats per cycle, one ID
+   * - 1
+     - 0.958
+     - 0.804
+   * - 2
+     - 0.957
+     - 0.805
+   * - 3
+     - 0.959
+     - 0.803
+   * - 4
+     - 0.957
+     - 0.803
