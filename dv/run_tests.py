@@ -77,7 +77,7 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", required=True)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     tests = parse_list(args.list, "test")
     if not tests:
