@@ -53,9 +53,13 @@ with every entry in parallel:
        allocated. The write queue does not issue it until this read has its
        buffer response.
 
-Both links are taken from registered state. When the tail of the ID sends its
-last beat in the allocation cycle, the new entry is still linked and drops the
-link one cycle later. Likewise, a read linked to a write that clears in the
+Both links are taken from registered state. The same-ID link is found in the
+allocation cycle. When the tail of the ID sends its last beat in that cycle, the
+new entry is still linked and drops the link one cycle later. The write wait is
+found in the cycle of the AR handshake, by comparing the new line with every
+write entry as it will stand in the allocation cycle, a write allocated in that
+cycle included. The result is registered, so the wait that gates the buffer
+issue of the read comes from flops. A read linked to a write that clears in the
 allocation cycle drops its wait one cycle later, on the write's cleared flag.
 
 Reads with no write wait are issued in arrival order. Their entry numbers enter
@@ -87,6 +91,14 @@ becomes ready can still send in the next cycle and the pick adds no cycle to a
 read. In the cycle of use only the groups are picked, round robin. An entry
 waits for at most 16 picks of its group, and a group with a ready entry waits
 for at most four picks.
+
+The group grant settles late in the cycle, so little logic follows it. Each
+group makes its next choice twice, once as if it is granted now and once as if
+not, and the grant selects between them. A read waiting on a single-beat read
+of its ID sees that read finish by comparing its position with the candidate of
+its group, which is held in flops, and by the grant of that group. The ID and
+burst length of the read that sends are selected by the one-hot grant, not by
+the encoded index.
 
 Writes
 ------
@@ -164,8 +176,8 @@ Timing
      - 1
 
 Synthesis of the unit alone at the slow corner (``make synth
-SYN_TOP=jg_host_trk``, 2.5 ns, slack before repair) gave these figures. The
-slot RAM macro is a black box.
+SYN_TOP=jg_host_trk``, 2.5 ns, 750 ps of input and output delay, slack before
+repair) gave these figures. The slot RAM macro is a black box.
 
 .. list-table::
    :header-rows: 1
@@ -180,34 +192,51 @@ slot RAM macro is a black box.
    * - two-level pick, bypass terms taken through the response slot
      - −28.9
      - ``rd_rsp_i`` through the bypass into ``u_rd.u_send_pick.cand_q``
+   * - two-level pick, bypass terms per entry
+     - +137.8
+     - ``ar_q`` through the write hazard compare and the read issue into
+       ``u_rd.u_issue.u_order.head_q``
+   * - this release
+     - +251.4
+     - ``u_wr.issue_q`` through the pop of the W beat queue into
+       ``u_wr.u_wdata.head_q``
 
-The RTL of this release, which takes the bypass terms per entry, was not
-synthesized, because no synthesis slot came free in time.
-The two-level pick and the per-entry bypass terms left the rate and latency
-figures of the block unchanged (``make sim SUITE=top_full``).
+With the per-entry bypass terms the R pick met the clock by 279 ps in the unit
+alone, but missed it by 133 ps in the full-size ``make synth``, where synthesis
+relaxes the whole clock for a path elsewhere that misses far. This release
+shortens the logic behind the group grant (Reads) and finds the write wait in
+the AR handshake cycle. In its report no path of the R pick is among the 200
+worst endpoints, all of which have +251 ps or more. The cell area is 11,620 um²,
+against 11,377 um² before. The full-size ``make synth`` was not run on this
+release.
+
+The changes leave the cycle behaviour of the unit unchanged. The figures below
+were measured on this RTL (``make sim SUITE=top_full`` and ``make sim
+SUITE=host_trk``). The RTL before the change, built with the same other units,
+gave the same ``bw_stream`` figures for seed 1.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 55 20 25
 
    * - test
-     - single pick
-     - two-level pick
-   * - ``lat_gbuf_hit`` (limit 12 cycles)
+     - limit
+     - measured
+   * - ``lat_gbuf_hit``, first R beat
+     - 12 cycles
      - 9
-     - 9
-   * - ``lat_cache_hit`` and ``dr13`` (limit 110 cycles)
-     - 102
-     - 102
-   * - ``bw_stream`` seed 1, many IDs / one ID (beats per cycle)
-     - 0.787 / 0.761
-     - 0.787 / 0.761
-   * - ``bw_stream`` seed 2, many IDs / one ID (beats per cycle)
-     - 0.783 / 0.705
-     - 0.783 / 0.705
-   * - unit test ``stream`` / ``stream_one_id`` (R beats per cycle)
-     - 0.967 / 0.914
-     - 0.967 / 0.914
+   * - ``lat_cache_hit`` and ``dr13``, first R beat
+     - 110 cycles
+     - 100
+   * - ``bw_stream`` seeds 1 to 4, many IDs (beats per cycle)
+     - 0.75
+     - 0.958, 0.957, 0.959, 0.957
+   * - ``bw_stream`` seeds 1 to 4, one ID (beats per cycle)
+     - 0.75
+     - 0.796, 0.796, 0.795, 0.795
+   * - unit tests ``stream`` and ``stream_one_id`` (R beats per cycle)
+     - 0.9
+     - 0.967, 0.914
 
 Verification
 ------------

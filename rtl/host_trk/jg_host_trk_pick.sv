@@ -1,24 +1,27 @@
 module jg_host_trk_pick #(
     parameter int unsigned N = 64,
     parameter int unsigned GroupSize = 16,
-    localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
+    localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1,
+    localparam int unsigned Size = (N < GroupSize) ? N : GroupSize,
+    localparam int unsigned Groups = (N + Size - 1) / Size
 ) (
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic [   N-1:0] req_next_i,
-    input  logic            advance_i,
-    output logic            valid_o,
-    output logic [   N-1:0] gnt_o,
-    output logic [IdxW-1:0] idx_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic [     N-1:0] req_next_i,
+    input  logic              advance_i,
+    output logic              valid_o,
+    output logic [     N-1:0] gnt_o,
+    output logic [  IdxW-1:0] idx_o,
+    output logic [     N-1:0] cand_o,
+    output logic [Groups-1:0] group_o
 );
 
-  localparam int unsigned Size = (N < GroupSize) ? N : GroupSize;
-  localparam int unsigned Groups = (N + Size - 1) / Size;
   localparam int unsigned PosW = (Size > 1) ? $clog2(Size) : 1;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned PadN = Groups * Size;
 
   typedef logic [Size-1:0] row_t;
+  typedef logic [Groups-1:0] col_t;
 
   function automatic row_t first_of(row_t req);
     row_t pick;
@@ -27,6 +30,24 @@ module jg_host_trk_pick #(
       if (req[i]) begin
         pick    = '0;
         pick[i] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic row_t first_after(row_t req, row_t mask);
+    row_t masked;
+    masked = req & mask;
+    return (masked != '0) ? first_of(masked) : first_of(req);
+  endfunction
+
+  function automatic col_t first_group(col_t req);
+    col_t pick;
+    pick = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (req[g]) begin
+        pick    = '0;
+        pick[g] = 1'b1;
       end
     end
     return pick;
@@ -45,64 +66,64 @@ module jg_host_trk_pick #(
 
   // Each group keeps its round-robin choice for the next cycle in flops, made from the requests
   // that will stand then, so the pick in the cycle of use is only among the groups.
-  logic [  PadN-1:0] req_pad;
-  logic [  PadN-1:0] gnt_pad;
-  row_t              cand_q       [Groups];
-  row_t              mask_q       [Groups];
-  row_t              mask_d       [Groups];
-  row_t              cand_d       [Groups];
-  logic [Groups-1:0] any_q;
-  logic [Groups-1:0] any_d;
-  logic [Groups-1:0] group_mask_q;
-  logic [Groups-1:0] group_masked;
+  logic [PadN-1:0] req_pad;
+  logic [PadN-1:0] gnt_pad;
+  logic [PadN-1:0] cand_pad;
+  row_t            cand_q       [Groups];
+  row_t            mask_q       [Groups];
+  row_t            mask_d       [Groups];
+  row_t            cand_d       [Groups];
+  col_t            any_q;
+  col_t            any_d;
+  col_t            group_mask_q;
+  col_t            group_masked;
+  col_t            group_gnt;
   logic [GroupW-1:0] group_idx;
-  logic [Groups-1:0] group_gnt;
 
   assign req_pad = PadN'(req_next_i);
 
   // among the groups
   assign group_masked = any_q & group_mask_q;
+  assign group_gnt = (group_masked != '0) ? first_group(group_masked) : first_group(any_q);
 
   always_comb begin
     group_idx = '0;
-    if (group_masked != '0) begin
-      for (int g = Groups - 1; g >= 0; g--) begin
-        if (group_masked[g]) begin
-          group_idx = GroupW'(g);
-        end
-      end
-    end else begin
-      for (int g = Groups - 1; g >= 0; g--) begin
-        if (any_q[g]) begin
-          group_idx = GroupW'(g);
-        end
+    for (int g = 0; g < Groups; g++) begin
+      if (group_gnt[g]) begin
+        group_idx = group_idx | GroupW'(g);
       end
     end
   end
 
+  // The choice after a grant and the choice without one are both made, and the grant only
+  // selects between them, because it settles late in the cycle.
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    assign group_gnt[g] = any_q[g] && (group_idx == GroupW'(g));
+    row_t req;
+    row_t above;
+    row_t after_grant;
+    row_t after_hold;
+    logic take;
 
-    // next round-robin mask and choice of the group
-    always_comb begin
-      row_t req;
-      row_t above;
-      row_t masked;
-      req   = req_pad[g*Size+:Size];
-      above = '0;
-      for (int i = 0; i < Size; i++) begin
-        above[i] = (cand_q[g] & ((row_t'(1) << i) - row_t'(1))) != '0;
-      end
-      mask_d[g] = (advance_i && group_gnt[g]) ? above : mask_q[g];
-      masked    = req & mask_d[g];
-      cand_d[g] = (masked != '0) ? first_of(masked) : first_of(req);
-      any_d[g]  = req != '0;
+    assign req = req_pad[g*Size+:Size];
+    for (genvar i = 0; i < Size; i++) begin : g_above
+      assign above[i] = (cand_q[g] & ((row_t'(1) << i) - row_t'(1))) != '0;
     end
 
+    assign after_grant = first_after(req, above);
+    assign after_hold = first_after(req, mask_q[g]);
+    assign take = advance_i && group_gnt[g];
+
+    assign mask_d[g] = take ? above : mask_q[g];
+    assign cand_d[g] = take ? after_grant : after_hold;
+    assign any_d[g] = req != '0;
+
     assign gnt_pad[g*Size+:Size] = group_gnt[g] ? cand_q[g] : '0;
+    assign cand_pad[g*Size+:Size] = cand_q[g];
   end
 
   assign gnt_o   = gnt_pad[N-1:0];
+  assign cand_o  = cand_pad[N-1:0];
+  assign group_o = group_gnt;
 
   assign valid_o = any_q != '0;
   assign idx_o   = IdxW'(group_idx * Size) | IdxW'(pos_of(cand_q[group_idx]));
@@ -138,6 +159,9 @@ module jg_host_trk_pick #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> gnt_o[idx_o]);
   a_grant_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~$past(req_next_i)) == '0);
+  a_group_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(group_o) && (valid_o == (group_o != '0)));
 `endif
 
 endmodule

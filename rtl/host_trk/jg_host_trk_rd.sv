@@ -47,6 +47,10 @@ module jg_host_trk_rd
 );
 
   localparam int unsigned BeatDepth = 4;
+  localparam int unsigned PickSize = (Entries < 16) ? Entries : 16;
+  localparam int unsigned PickGroups = Entries / PickSize;
+  localparam int unsigned PickPosW = $clog2(PickSize);
+  localparam int unsigned PickGroupW = (PickGroups > 1) ? $clog2(PickGroups) : 1;
   localparam int unsigned QueueCountW = $clog2(BeatDepth + 1);
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
@@ -79,6 +83,7 @@ module jg_host_trk_rd
   logic [  Entries-1:0] valid_q;
   logic [  Entries-1:0] fake_q;
   logic [  Entries-1:0] single_q;
+  logic [  Entries-1:0] prev_single_q;
   logic [  Entries-1:0] issued_q;
   logic [  Entries-1:0] responded_q;
   logic [  Entries-1:0] err_q;
@@ -171,12 +176,20 @@ module jg_host_trk_rd
   logic     [    Entries-1:0] send_req_next;
   logic                       send_valid;
   logic     [    Entries-1:0] send_gnt;
+  logic     [    Entries-1:0] send_cand;
+  logic     [ PickGroups-1:0] send_group;
+  logic     [   PickPosW-1:0] cand_pos        [PickGroups];
+  logic     [    Entries-1:0] last_gnt;
+  logic                       burst_end;
   logic     [       IdxW-1:0] send_pick;
   logic                       burst_q;
   logic     [       IdxW-1:0] burst_idx_q;
   logic     [            7:0] burst_len_q;
   logic     [            7:0] beat_q;
   logic     [       IdxW-1:0] send_idx;
+  logic     [    Entries-1:0] send_onehot;
+  logic     [    HostIdW-1:0] send_id;
+  logic     [            7:0] pick_len;
   logic                       send_last;
   logic                       send_zero;
   logic                       send_room;
@@ -201,7 +214,8 @@ module jg_host_trk_rd
   end
 
   jg_host_trk_pick #(
-      .N(Entries)
+      .N(Entries),
+      .GroupSize(PickSize)
   ) u_send_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -209,16 +223,46 @@ module jg_host_trk_rd
       .advance_i(send_fire && !burst_q),
       .valid_o(send_valid),
       .gnt_o(send_gnt),
-      .idx_o(send_pick)
+      .idx_o(send_pick),
+      .cand_o(send_cand),
+      .group_o(send_group)
   );
 
   // beats in flight through the slot read are counted against the beat queue
   assign send_room = (beat_count + QueueCountW'(stage1_valid_q) + QueueCountW'(stage2_valid_q))
       < QueueCountW'(BeatDepth);
+  assign burst_end = beat_q == burst_len_q;
   assign send_idx = burst_q ? burst_idx_q : send_pick;
-  assign send_last = burst_q ? (beat_q == burst_len_q) : ((send_gnt & single_q) != '0);
+  assign send_last = burst_q ? burst_end : ((send_gnt & single_q) != '0);
   assign send_zero = burst_q || ((send_gnt & (fake_q | err_q)) != '0);
   assign send_fire = send_room && (burst_q || send_valid);
+
+  // The ID and length are selected by the one-hot grant, whose bits each drive a few loads. The
+  // encoded index would drive the fields of every entry.
+  for (genvar i = 0; i < Entries; i++) begin : g_send_onehot
+    assign send_onehot[i] = burst_q ? (burst_idx_q == IdxW'(i)) : send_gnt[i];
+  end
+
+  always_comb begin
+    send_id  = '0;
+    pick_len = '0;
+    for (int i = 0; i < Entries; i++) begin
+      send_id  = send_id | (send_onehot[i] ? id_q[i] : '0);
+      pick_len = pick_len | (send_gnt[i] ? len_q[i] : '0);
+    end
+  end
+
+  // position of each group candidate
+  always_comb begin
+    for (int g = 0; g < PickGroups; g++) begin
+      cand_pos[g] = '0;
+      for (int p = 0; p < PickSize; p++) begin
+        if (send_cand[g*PickSize+p]) begin
+          cand_pos[g] = cand_pos[g] | PickPosW'(p);
+        end
+      end
+    end
+  end
 
   // a response that is next in its ID order skips the slot when nothing is ahead of it
   assign bypass_ok = !stage1_valid_q && !stage2_valid_q && !burst_q
@@ -236,7 +280,7 @@ module jg_host_trk_rd
     end else begin
       if (send_fire && !burst_q) begin
         burst_idx_q <= send_pick;
-        burst_len_q <= len_q[send_pick];
+        burst_len_q <= pick_len;
       end
       if (send_fire) begin
         burst_q <= !send_last;
@@ -249,7 +293,7 @@ module jg_host_trk_rd
 
   always_ff @(posedge clk_i) begin
     if (send_fire) begin
-      stage1_q.id   <= id_q[send_idx];
+      stage1_q.id   <= send_id;
       stage1_q.zero <= send_zero;
       stage1_q.last <= send_last;
     end
@@ -313,17 +357,18 @@ module jg_host_trk_rd
   // for, rather than those picked by the response slot. The response arrives late in the cycle,
   // and the send pick of the next cycle depends on these terms.
   for (genvar i = 0; i < Entries; i++) begin : g_done
-    assign done_onehot[i] = (send_fire && send_last
-        && (burst_q ? (burst_idx_q == IdxW'(i)) : send_gnt[i]))
-        || (rsp_onehot[i] && !has_prev_q[i] && bypass_ok);
+    assign last_gnt[i] = send_fire && send_onehot[i] && (burst_q ? burst_end : single_q[i]);
+    assign done_onehot[i] = last_gnt[i] || (rsp_onehot[i] && !has_prev_q[i] && bypass_ok);
   end
 
-  assign alloc_prev_done = (send_fire && send_last && (send_idx == alloc_prev))
-      || (bypass && (rsp_idx == alloc_prev));
+  assign alloc_prev_done = (id_match & done_onehot) != '0;
 
   // entry update
   // The send pick is made a cycle ahead, so each entry also gives whether it can send next cycle.
   for (genvar i = 0; i < Entries; i++) begin : g_entry
+    logic [PickGroupW-1:0] prev_group;
+    logic [  PickPosW-1:0] prev_pos;
+    logic prev_sent;
     logic prev_done;
     logic aw_hit;
     logic fake_next;
@@ -336,42 +381,51 @@ module jg_host_trk_rd
     assign responded_next = !alloc_onehot[i] && (responded_q[i] || rsp_onehot[i]);
     assign send_req_next[i] = valid_d[i] && !has_prev_next && (fake_next || responded_next);
 
-    assign prev_done = (send_fire && send_last && (send_idx == prev_q[i]))
+    // The entry ahead is compared with the candidate of its group, which is held in flops, so
+    // only the group grant arrives late. A compare with the sent index would put the whole pick
+    // in series.
+    assign prev_group = PickGroupW'(prev_q[i] >> PickPosW);
+    assign prev_pos = PickPosW'(prev_q[i]);
+    assign prev_sent = send_fire && (burst_q ? (burst_end && (burst_idx_q == prev_q[i]))
+        : (prev_single_q[i] && send_group[prev_group] && (cand_pos[prev_group] == prev_pos)));
+    assign prev_done = prev_sent
         || (rd_rsp_valid_i && (rsp_idx == prev_q[i]) && !has_prev_q[prev_q[i]] && bypass_ok);
     assign aw_hit = aw_valid_i && valid_q[i] && !fake_q[i] && !responded_q[i] && !rsp_onehot[i]
         && !blocks_q[i] && (line_q[i] == aw_line_i);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        fake_q[i]       <= 1'b0;
-        single_q[i]     <= 1'b0;
-        issued_q[i]     <= 1'b0;
-        responded_q[i]  <= 1'b0;
-        err_q[i]        <= 1'b0;
-        id_tail_q[i]    <= 1'b0;
-        has_prev_q[i]   <= 1'b0;
-        recheck_q[i]    <= 1'b0;
-        wait_q[i]       <= 1'b0;
-        late_q[i]       <= 1'b0;
-        blocks_q[i]     <= 1'b0;
-        prev_q[i]       <= '0;
-        wait_idx_q[i]   <= '0;
-        blocks_idx_q[i] <= '0;
+        fake_q[i]        <= 1'b0;
+        single_q[i]      <= 1'b0;
+        prev_single_q[i] <= 1'b0;
+        issued_q[i]      <= 1'b0;
+        responded_q[i]   <= 1'b0;
+        err_q[i]         <= 1'b0;
+        id_tail_q[i]     <= 1'b0;
+        has_prev_q[i]    <= 1'b0;
+        recheck_q[i]     <= 1'b0;
+        wait_q[i]        <= 1'b0;
+        late_q[i]        <= 1'b0;
+        blocks_q[i]      <= 1'b0;
+        prev_q[i]        <= '0;
+        wait_idx_q[i]    <= '0;
+        blocks_idx_q[i]  <= '0;
       end else if (alloc_onehot[i]) begin
-        fake_q[i]       <= alloc_fake_i;
-        single_q[i]     <= alloc_len_i == 8'd0;
-        issued_q[i]     <= issue_fire && issue_new;
-        responded_q[i]  <= 1'b0;
-        err_q[i]        <= 1'b0;
-        id_tail_q[i]    <= 1'b1;
-        has_prev_q[i]   <= alloc_has_prev;
-        recheck_q[i]    <= alloc_has_prev && alloc_prev_done;
-        wait_q[i]       <= alloc_wait_i;
-        late_q[i]       <= alloc_wait_i && !alloc_fake_i;
-        blocks_q[i]     <= alloc_blocks;
-        prev_q[i]       <= alloc_prev;
-        wait_idx_q[i]   <= alloc_wait_idx_i;
-        blocks_idx_q[i] <= aw_slot_i;
+        fake_q[i]        <= alloc_fake_i;
+        single_q[i]      <= alloc_len_i == 8'd0;
+        prev_single_q[i] <= (id_match & single_q) != '0;
+        issued_q[i]      <= issue_fire && issue_new;
+        responded_q[i]   <= 1'b0;
+        err_q[i]         <= 1'b0;
+        id_tail_q[i]     <= 1'b1;
+        has_prev_q[i]    <= alloc_has_prev;
+        recheck_q[i]     <= alloc_has_prev && alloc_prev_done;
+        wait_q[i]        <= alloc_wait_i;
+        late_q[i]        <= alloc_wait_i && !alloc_fake_i;
+        blocks_q[i]      <= alloc_blocks;
+        prev_q[i]        <= alloc_prev;
+        wait_idx_q[i]    <= alloc_wait_idx_i;
+        blocks_idx_q[i]  <= aw_slot_i;
       end else begin
         recheck_q[i] <= 1'b0;
         if (id_match[i] && alloc_valid_i) begin

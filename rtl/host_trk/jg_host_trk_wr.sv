@@ -20,8 +20,9 @@ module jg_host_trk_wr
     output logic    [     IdxW-1:0] alloc_slot_o,
     output logic                    room_o,
     // hazard query of a new read
+    input  logic                    ar_fire_i,
+    input  logic    [LineAddrW-1:0] ar_fire_line_i,
     input  logic                    ar_valid_i,
-    input  logic    [LineAddrW-1:0] ar_line_i,
     output logic                    ar_wait_o,
     output logic    [     IdxW-1:0] ar_wait_idx_o,
     output logic    [     IdxW-1:0] issue_idx_o,
@@ -93,7 +94,9 @@ module jg_host_trk_wr
 
   logic [  Entries-1:0] rsp_onehot;
   logic [  Entries-1:0] line_hit;
-  logic [  Entries-1:0] ar_hit;
+  logic [  Entries-1:0] ar_hit_d;
+  logic [  Entries-1:0] ar_hit_q;
+  logic                 ar_wait_q;
   logic [  Entries-1:0] aw_hit;
   logic [  Entries-1:0] clear;
 
@@ -113,12 +116,24 @@ module jg_host_trk_wr
     assign line_hit[i] = valid_q[i] && !fake_q[i] && (line_q[i] == alloc_line_i);
     assign aw_hit[i]     = alloc_valid_i && !alloc_fake_i && line_hit[i] && line_tail_q[i]
         && !cleared_q[i] && !clear[i];
-    assign ar_hit[i]     = ar_valid_i && valid_q[i] && !fake_q[i] && line_tail_q[i]
-        && !cleared_q[i] && (line_q[i] == ar_line_i);
+    assign ar_hit_d[i]   = (alloc_valid_i && (tail_q == IdxW'(i)))
+        ? (!alloc_fake_i && (alloc_line_i == ar_fire_line_i))
+        : (valid_q[i] && !fake_q[i] && (line_q[i] == ar_fire_line_i) && line_tail_q[i]
+            && !(alloc_valid_i && !alloc_fake_i && line_hit[i]) && !cleared_q[i] && !clear[i]);
   end
 
-  assign ar_wait_o     = |ar_hit;
-  assign ar_wait_idx_o = encode(ar_hit);
+  // The hazard of a read is found in the cycle of its AR handshake, against each entry as it
+  // will stand in the allocation cycle, so the wait that gates its buffer issue comes from flops.
+  // An entry freed now needs no term, because only a cleared or malformed write is freed.
+  always_ff @(posedge clk_i) begin
+    if (ar_fire_i) begin
+      ar_hit_q  <= ar_hit_d;
+      ar_wait_q <= ar_hit_d != '0;
+    end
+  end
+
+  assign ar_wait_o     = ar_valid_i && ar_wait_q;
+  assign ar_wait_idx_o = encode(ar_hit_q);
 
   // write data queue
   wbeat_t wbeat_in;
@@ -340,7 +355,7 @@ module jg_host_trk_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wbeat_pop |-> wbeat.last == (fake_q[issue_q] ? drain_last : 1'b1));
   a_ar_wait_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ar_hit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_i |-> $onehot0(ar_hit_q));
   a_wdata_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(wbeat_count) <= DataDepth);
   a_order :
