@@ -70,24 +70,31 @@ cycle. The pipeline has the following stages.
    start, the stage then follows them to the matches the walk closes, the
    match it leaves open and the byte where its literals resume. The eight walks
    are registered with the chunk's own bytes.
-7. Select. The parse state chooses one of the registered walks and adds the
-   literal lengths. While a match is open it is extended 8 bytes per chunk by
-   comparing the chunk with the bytes at its offset, whose position is kept in
-   a register so that the fetch starts from a flop. The walk starts at the byte
-   where the open match stops, or at the first byte not covered by the matches
-   of the previous chunk, and a match that covers the whole chunk takes no
-   walk. The first uncovered byte and the start of the compare are kept
-   relative to the next chunk, so that the choice needs no adder. The hash
-   stage marks the first chunk of a granule and the chunk after a skip, where
-   the parse starts afresh.
-8. Count. The bytes that the chunk's sequences add and the literals still
+7. Select. The parse state chooses one of the registered walks. While a match
+   is open it is extended 8 bytes per chunk by comparing the chunk with the
+   bytes at its offset. The word that holds the first of them is kept one-hot
+   in a register, with the byte within it beside, so that the fetch of the two
+   words is one and-or level and the next word is the register rotated by one.
+   The walk starts at the byte where the open match stops,
+   or at the first byte not covered by the matches of the previous chunk, and a
+   match that covers the whole chunk takes no walk. The first uncovered byte and
+   the start of the compare are kept relative to the next chunk, and the
+   positions of the next parse state are formed from the chunk index without an
+   adder. The hash stage marks the first chunk of a granule and the chunk after
+   a skip, where the parse starts afresh. The chosen matches, the stop byte and
+   the parse state that the chunk started with are registered as they are, so
+   that the cycle of the fetch and compare holds no length arithmetic.
+8. Sequences. The registered choice is turned into the chunk's sequences (the
+   stopped long match, the closing literals of the last chunk and up to two new
+   matches) with their literal and match lengths.
+9. Count. The bytes that the chunk's sequences add and the literals still
    pending are summed in a cycle of their own. The next cycle adds them to the
    block size and takes the raw decision (below).
-9. Records. Sequences of successive chunks are gathered into records of up to
-   four. A record is offered when it is full, when it holds a sequence of more
-   than 16 literals, at the end of the granule, or when the next chunk does not
-   fit. The record queue holds 16 records.
-10. Pack. Each cycle one sequence with up to 16 literals is packed, followed by
+10. Records. Sequences of successive chunks are gathered into records of up to
+    four. A record is offered when it is full, when it holds a sequence of more
+    than 16 literals, at the end of the granule, or when the next chunk does not
+    fit. The record queue holds 16 records.
+11. Pack. Each cycle one sequence with up to 16 literals is packed, followed by
     the next sequence of the record when its literals fit in 16, and by up to
     two more that are bare matches of three bytes (no literals, no length bytes).
     A sequence with more than 16 literals fills both halves of the piece
@@ -96,7 +103,7 @@ cycle. The pipeline has the following stages.
     are fetched and the two halves of the piece are built, then the halves are
     joined. The piece is appended to a staging register, which writes the output
     buffer one 64-byte word at a time.
-11. Hold. A finished granule waits in a two-entry queue until 48 cycles
+12. Hold. A finished granule waits in a two-entry queue until 48 cycles
     (``HoldCycles``) have passed since its last chunk was issued. The packer
     then already works on the next granule. The hold evens out the packer's
     tail, so granules leave the engine at the pace of the hash stage as long
@@ -279,47 +286,47 @@ Seed 1, in the simulator (``make sim SUITE=cmp_e2`` and ``SUITE=cmp_e1``):
 At the top level the corpus alone is stored at 1.023 times the library's
 (``make sim SUITE=top_full TEST=uc2_corpus``).
 
-Synthesis of the unit with one engine at the slow corner, before repair
-(``make synth SYN_TOP=jg_cmp_layout``), on the RTL before and after the split
-of the match selection into the walk and select stages:
+Synthesis of the unit with two engines at the slow corner, before repair
+(``make synth SYN_TOP=jg_cmp``), on the RTL whose select stage registers its
+choice before the sequence lengths and fetches the bytes at the open match's
+offset through a one-hot word register. The second column is the same run with
+the clock period set to 2,400 ps in a copy of the constraints, which shows the
+margin that the unit has at 2.5 ns.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Before the split
-     - After the split
+     - Period 2,500 ps
+     - Period 2,400 ps
    * - Cells
-     - 230,287
-     - 233,783
+     - 484,373
+     - 490,447
    * - Registers
-     - 31,926
-     - 32,498
+     - 64,604
+     - 64,604
    * - Area
-     - 37,745 µm²
-     - 38,328 µm²
-   * - Worst setup slack at 2.5 ns, ideal clock
-     - −285 ps (select, from the chunk index to the back-reference position)
-     - +117 ps (walk, from the candidates to the registered walks)
+     - 79,146 µm²
+     - 79,452 µm²
+   * - Worst setup slack, ideal clock
+     - +227 ps (count, from the sequences to the byte sums)
+     - +101 ps (count, from the sequences to the byte sums)
    * - Slack on the synthesis estimate of the layout
-     - not recorded
-     - 56 ps
+     - 5 ps
+     - 11 ps
 
-The figures after the split are of the RTL whose walk stage starts straight
-from the candidates. Every path of that unit had 100 ps or more to spare
-before repair. The facts of each byte were then moved ahead of the register
-slice in front of the walk stage to shorten it further, and that RTL has not
-been synthesized yet.
+At 2,500 ps the select stage's worst path (from the open match's word back to
+its own register) has 283 ps to spare, and the packer's 329 ps. At 2,400 ps the
+select stage's paths are no longer among the 200 worst endpoints. The worst
+paths there are the byte sums of the count stage (+101 ps) and the packer's
+staging register (+111 ps). Every path of the unit therefore meets 2.5 ns with
+about 200 ps to spare. The whole design's synthesis (``make synth``) has not
+been run on this RTL.
 
 Synthesis trades the time that a path has to spare for area until its own
-estimate of the layout just meets the clock, so the slack before repair moves
-by up to about 200 ps from run to run and does not show the depth of the
-logic.
-
-The unit with two engines (``make synth SYN_TOP=jg_cmp``) was last synthesized
-before the split, with 481,496 cells, 62,591 registers, 152 register-file
-macros, an area of 77,759 µm² and a worst slack of −184 ps before repair. It
-has not been synthesized since.
+estimate of the layout just meets the clock, so the slack before repair at the
+target period does not show the depth of the logic, and it moves by up to about
+200 ps from run to run.
 
 The unit is laid out with one engine through the wrapper ``jg_cmp_layout``
 (``make pnr-jg_cmp_layout``), from the same layout settings and constraints as

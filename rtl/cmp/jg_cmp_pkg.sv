@@ -75,7 +75,6 @@ package jg_cmp_pkg;
     logic [2:0]        long_pos;
     logic [OffW-1:0]   long_off;
     logic [OffW-1:0]   back_pos;
-    logic [ChunkW-1:0] back_next;
     logic [3:0]        lit_end;
     logic [2:0]        cursor;
   } walk_t;

@@ -34,14 +34,14 @@ module jg_cmp_sel
   );
 
   // parse state carried from chunk to chunk, with the positions of the next chunk kept relative
-  logic [  PosW-1:0] lit_start_q;
-  logic [       2:0] cursor_q;
-  logic              long_q;
-  logic [  PosW-1:0] long_start_q;
-  logic [       2:0] from_q;
-  logic [  OffW-1:0] long_off_q;
-  logic [  OffW-1:0] back_pos_q;
-  logic [ChunkW-1:0] back_next_q;
+  logic [        PosW-1:0] lit_start_q;
+  logic [             2:0] cursor_q;
+  logic                    long_q;
+  logic [        PosW-1:0] long_start_q;
+  logic [             2:0] from_q;
+  logic [        OffW-1:0] long_off_q;
+  logic [GranuleWords-1:0] back_hot_q;
+  logic [             2:0] back_byte_q;
 
   logic [  PosW-1:0] base;
   logic              first;
@@ -81,15 +81,32 @@ module jg_cmp_sel
     end
   end
 
-  // earlier bytes at the long match's offset, fetched from the position kept in a register
-  logic [     ChunkW-1:0]      back_word;
+  // Earlier bytes at the long match's offset. The word that holds the first of them is kept
+  // one-hot, so the fetch is one and-or level behind the register rather than a tree of selects,
+  // because the compare and the choice of walk follow it in the same cycle.
+  logic [GranuleWords-1:0]     back_hot_after;
+  logic [       WordW-1:0]     back_low;
+  logic [       WordW-1:0]     back_high;
   logic [2*WordBytes-1:0][7:0] back_pair;
   logic [  WordBytes-1:0][7:0] back_bytes;
 
-  assign back_word = back_pos_q[OffW-1:3];
-  assign back_pair[WordBytes-1:0] = inbuf_i[walk_in.slot][back_word];
-  assign back_pair[2*WordBytes-1:WordBytes] = inbuf_i[walk_in.slot][back_next_q];
-  assign back_bytes = back_pair[back_pos_q[2:0]+:WordBytes];
+  assign back_hot_after = {back_hot_q[GranuleWords-2:0], back_hot_q[GranuleWords-1]};
+
+  always_comb begin
+    back_low  = '0;
+    back_high = '0;
+    for (int s = 0; s < Slots; s++) begin
+      for (int w = 0; w < GranuleWords; w++) begin
+        if (walk_in.slot == 1'(s)) begin
+          back_low  = back_low | ({WordW{back_hot_q[w]}} & inbuf_i[s][w]);
+          back_high = back_high | ({WordW{back_hot_after[w]}} & inbuf_i[s][w]);
+        end
+      end
+    end
+  end
+
+  assign back_pair  = {back_high, back_low};
+  assign back_bytes = back_pair[back_byte_q+:WordBytes];
 
   // the long match stops at the first byte that differs from the bytes at its offset, or at the
   // block end
@@ -126,31 +143,123 @@ module jg_cmp_sel
     end
   end
 
+  // the word of each walk's open match, decoded from the registered walks beside the compare
+  logic [WordBytes-1:0][GranuleWords-1:0] walk_hot;
+  logic [   GranuleWords-1:0]             chosen_hot;
+
+  always_comb begin
+    for (int start = 0; start < WordBytes; start++) begin
+      walk_hot[start] = '0;
+      walk_hot[start][walk_in.walk[start].back_pos[OffW-1:3]] = 1'b1;
+    end
+  end
+
+  assign chosen_hot = stopped ? walk_hot[stop_at] : walk_hot[cursor];
+
+  // state for the next chunk, with the positions in this chunk taken from its index alone
+  logic [        PosW-1:0] lit_start_next;
+  logic                    long_next;
+  logic [        PosW-1:0] long_start_next;
+  logic [             2:0] from_next;
+  logic [        OffW-1:0] long_off_next;
+  logic [GranuleWords-1:0] back_hot_next;
+  logic [             2:0] back_byte_next;
+  logic [        PosW-1:0] lit_end;
+
+  assign lit_end = chosen.lit_end[3] ? {chunk_end[PosW-1:3], chosen.lit_end[2:0]} :
+      {base[PosW-1:3], chosen.lit_end[2:0]};
+  assign lit_start_next = chosen.step[0].valid ? lit_end :
+      stopped ? {base[PosW-1:3], stop_at} : lit_start;
+  assign long_next = continued || chosen.long_match;
+  assign long_start_next = chosen.long_match ? {base[PosW-1:3], chosen.long_pos} : long_start;
+  assign from_next = chosen.long_match ? chosen.long_pos : 3'd0;
+  assign long_off_next = chosen.long_match ? chosen.long_off : long_off;
+  assign back_hot_next = chosen.long_match ? chosen_hot : back_hot_after;
+  assign back_byte_next = chosen.long_match ? chosen.back_pos[2:0] : back_byte_q;
+
+  // The choice is registered before any sequence length is worked out, so that no cycle both
+  // fetches the bytes at the long match's offset and subtracts positions.
+  typedef struct packed {
+    logic              slot;
+    logic              first;
+    logic              last;
+    logic [ChunkW-1:0] chunk;
+    logic              stopped;
+    logic [2:0]        stop_at;
+    step_t [1:0]       step;
+    logic [PosW-1:0]   lit_start;
+    logic [PosW-1:0]   long_start;
+    logic [OffW-1:0]   long_off;
+    logic [PosW-1:0]   lit;
+    logic              long_match;
+    logic [PosW-1:0]   open_start;
+  } picked_t;
+
+  picked_t picked_in;
+  picked_t picked;
+  logic    picked_valid;
+  logic    picked_ready;
+
+  always_comb begin
+    picked_in            = '0;
+    picked_in.slot       = walk_in.slot;
+    picked_in.first      = first;
+    picked_in.last       = last;
+    picked_in.chunk      = walk_in.chunk;
+    picked_in.stopped    = stopped;
+    picked_in.stop_at    = stop_at;
+    picked_in.step       = chosen.step;
+    picked_in.lit_start  = lit_start;
+    picked_in.long_start = long_start;
+    picked_in.long_off   = long_off;
+    picked_in.lit        = lit_start_next;
+    picked_in.long_match = long_next;
+    picked_in.open_start = long_start_next;
+  end
+
+  jg_skid #(
+      .T(picked_t)
+  ) u_picked (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (walk_valid),
+      .in_ready_o (walk_ready),
+      .in_data_i  (picked_in),
+      .out_valid_o(picked_valid),
+      .out_ready_i(picked_ready),
+      .out_data_o (picked)
+  );
+
+  assign take = walk_valid && walk_ready;
+
   // sequences of the chunk: the stopped long match, the closing literals of the last chunk and up
   // to two new matches
+  logic [     PosW-1:0] picked_base;
   seq_t [ChunkSeqs-1:0] seq;
   logic [     PosW-1:0] lit_start_n;
+
+  assign picked_base = {1'b0, picked.chunk, 3'b000};
 
   always_comb begin
     int unsigned count;
 
     seq         = '0;
     count       = 0;
-    lit_start_n = lit_start;
+    lit_start_n = picked.lit_start;
 
-    if (stopped) begin
+    if (picked.stopped) begin
       seq[0].valid     = 1'b1;
       seq[0].has_match = 1'b1;
-      seq[0].lit_start = lit_start;
-      seq[0].lit_len   = long_start - lit_start;
-      seq[0].off       = long_off;
-      seq[0].match_len = base + PosW'(stop_at) - long_start;
+      seq[0].lit_start = picked.lit_start;
+      seq[0].lit_len   = picked.long_start - picked.lit_start;
+      seq[0].off       = picked.long_off;
+      seq[0].match_len = picked_base + PosW'(picked.stop_at) - picked.long_start;
       count            = 1;
-      lit_start_n      = base + PosW'(stop_at);
+      lit_start_n      = picked_base + PosW'(picked.stop_at);
     end
 
     // no match starts in the last chunk, so nothing is added after the closing literals
-    if (last) begin
+    if (picked.last) begin
       seq[count].valid     = 1'b1;
       seq[count].has_match = 1'b0;
       seq[count].lit_start = lit_start_n;
@@ -158,39 +267,22 @@ module jg_cmp_sel
     end
 
     for (int step = 0; step < 2; step++) begin
-      if (chosen.step[step].valid) begin
+      if (picked.step[step].valid) begin
         seq[count].valid     = 1'b1;
         seq[count].has_match = 1'b1;
         seq[count].lit_start = lit_start_n;
-        seq[count].lit_len   = base + PosW'(chosen.step[step].pos) - lit_start_n;
-        seq[count].off       = chosen.step[step].off;
-        seq[count].match_len = PosW'(chosen.step[step].len);
+        seq[count].lit_len   = picked_base + PosW'(picked.step[step].pos) - lit_start_n;
+        seq[count].off       = picked.step[step].off;
+        seq[count].match_len = PosW'(picked.step[step].len);
         count                = count + 1;
-        lit_start_n          = base + PosW'(chosen.step[step].pos) + PosW'(chosen.step[step].len);
+        lit_start_n          = picked_base + PosW'(picked.step[step].pos) +
+            PosW'(picked.step[step].len);
       end
     end
   end
 
-  // state for the next chunk
-  logic [  PosW-1:0] lit_start_next;
-  logic              long_next;
-  logic [  PosW-1:0] long_start_next;
-  logic [       2:0] from_next;
-  logic [  OffW-1:0] long_off_next;
-  logic [  OffW-1:0] back_pos_next;
-  logic [ChunkW-1:0] back_next_next;
-
-  assign lit_start_next = chosen.step[0].valid ? base + PosW'(chosen.lit_end) :
-      stopped ? base + PosW'(stop_at) : lit_start;
-  assign long_next = continued || chosen.long_match;
-  assign long_start_next = chosen.long_match ? base + PosW'(chosen.long_pos) : long_start;
-  assign from_next = chosen.long_match ? chosen.long_pos : 3'd0;
-  assign long_off_next = chosen.long_match ? chosen.long_off : long_off;
-  assign back_pos_next = chosen.long_match ? chosen.back_pos : back_pos_q + OffW'(WordBytes);
-  assign back_next_next = chosen.long_match ? chosen.back_next : back_next_q + 1'b1;
-
-  // the chunk's sequences pass two skid registers, so that the ready of the parse comes from a
-  // flop and the byte sums get a cycle of their own
+  // the sequences pass a register stage and a skid register, so that the byte sums get a cycle
+  // of their own
   typedef struct packed {
     logic                 slot;
     logic                 first;
@@ -208,7 +300,7 @@ module jg_cmp_sel
     logic                 last;
     seq_t [ChunkSeqs-1:0] seq;
     logic [CountW-1:0]    chunk_bytes;
-    logic [CountW-1:0]    pending;
+    logic [CountW+1:0]    room;
   } counted_t;
 
   parsed_t               parsed_in;
@@ -224,34 +316,42 @@ module jg_cmp_sel
 
   always_comb begin
     parsed_in            = '0;
-    parsed_in.slot       = walk_in.slot;
-    parsed_in.first      = first;
-    parsed_in.last       = last;
+    parsed_in.slot       = picked.slot;
+    parsed_in.first      = picked.first;
+    parsed_in.last       = picked.last;
     parsed_in.seq        = seq;
-    parsed_in.lit        = lit_start_next;
-    parsed_in.long_match = long_next;
-    parsed_in.long_start = long_start_next;
-    parsed_in.chunk_end  = chunk_end;
+    parsed_in.lit        = picked.lit;
+    parsed_in.long_match = picked.long_match;
+    parsed_in.long_start = picked.open_start;
+    parsed_in.chunk_end  = picked_base + PosW'(WordBytes);
   end
 
-  jg_skid #(
-      .T(parsed_t)
-  ) u_parsed (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (walk_valid),
-      .in_ready_o (walk_ready),
-      .in_data_i  (parsed_in),
-      .out_valid_o(parsed_valid),
-      .out_ready_i(parsed_ready),
-      .out_data_o (parsed)
-  );
+  // ready passes through this stage to the skid register behind it, whose ready is a flop
+  logic parsed_valid_q;
 
-  assign take = walk_valid && walk_ready;
+  assign picked_ready = !parsed_valid_q || parsed_ready;
+  assign parsed_valid = parsed_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parsed_valid_q <= 1'b0;
+    end else if (picked_ready) begin
+      parsed_valid_q <= picked_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (picked_valid && picked_ready) begin
+      parsed <= parsed_in;
+    end
+  end
 
   // bytes the chunk's sequences add, and literals not yet in a sequence, which will be stored
-  // whatever follows
+  // whatever follows. Both are taken off the block limit here, so that the raw decision behind the
+  // register is a single compare.
   always_comb begin
+    logic [CountW-1:0] pending;
+
     counted_in       = '0;
     counted_in.slot  = parsed.slot;
     counted_in.first = parsed.first;
@@ -263,11 +363,14 @@ module jg_cmp_sel
             seq_bytes(parsed.seq[s].has_match, parsed.seq[s].lit_len, parsed.seq[s].match_len);
       end
     end
+    pending = '0;
     if (parsed.long_match) begin
-      counted_in.pending = CountW'(PosW'(parsed.long_start - parsed.lit));
+      pending = CountW'(PosW'(parsed.long_start - parsed.lit));
     end else if (!parsed.last && (parsed.chunk_end > parsed.lit)) begin
-      counted_in.pending = CountW'(PosW'(parsed.chunk_end - parsed.lit));
+      pending = CountW'(PosW'(parsed.chunk_end - parsed.lit));
     end
+    counted_in.room = (CountW + 2)'(jg_pkg::MaxLz4Stored) - (CountW + 2)'(counted_in.chunk_bytes) -
+        (CountW + 2)'(pending);
   end
 
   jg_skid #(
@@ -292,7 +395,7 @@ module jg_cmp_sel
   assign aborted    = counted.first ? 1'b0 : aborted_q;
 
   assign bytes_n = bytes_done + counted.chunk_bytes;
-  assign over    = (bytes_n + counted.pending) > CountW'(jg_pkg::MaxLz4Stored);
+  assign over    = $signed({2'b00, bytes_done}) > $signed(counted.room);
 
   // records wait in an output register and take the sequences of later chunks until they are full.
   // A record with a long literal run is offered at once, because the packer can start on it.
@@ -383,8 +486,8 @@ module jg_cmp_sel
       long_start_q <= '0;
       from_q       <= '0;
       long_off_q   <= '0;
-      back_pos_q   <= '0;
-      back_next_q  <= '0;
+      back_hot_q   <= GranuleWords'(1);
+      back_byte_q  <= '0;
       bytes_q      <= '0;
       aborted_q    <= 1'b0;
     end else begin
@@ -395,8 +498,8 @@ module jg_cmp_sel
         long_start_q <= long_start_next;
         from_q       <= from_next;
         long_off_q   <= long_off_next;
-        back_pos_q   <= back_pos_next;
-        back_next_q  <= back_next_next;
+        back_hot_q   <= back_hot_next;
+        back_byte_q  <= back_byte_next;
       end
       if (advance) begin
         bytes_q   <= bytes_n;
@@ -406,6 +509,8 @@ module jg_cmp_sel
   end
 
 `ifndef SYNTHESIS
+  a_back_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(back_hot_q));
   a_no_long_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && last |-> !long_next);
   a_lit_order :

@@ -25,7 +25,6 @@ module jg_cmp_walk
     logic [WordBytes-1:0][3:0]        first_after;
     logic [WordBytes-1:0]             long_cand;
     logic [WordBytes-1:0][OffW-1:0]   next_back;
-    logic [WordBytes-1:0][ChunkW-1:0] next_back_next;
     logic [WordBytes-1:0]             at_end;
   } facts_t;
 
@@ -63,7 +62,6 @@ module jg_cmp_walk
       facts_in.first_after[j]    = first_from[facts_in.after[j]];
       facts_in.long_cand[j]      = (info_i.cand[j].len == 4'(KeyBytes));
       facts_in.next_back[j]      = chunk_end - info_i.cand[j].off;
-      facts_in.next_back_next[j] = facts_in.next_back[j][OffW-1:3] + 1'b1;
       facts_in.at_end[j]         = ({info_i.chunk, 3'b000} + OffW'(j) >= OffW'(MatchEndMax));
     end
   end
@@ -106,7 +104,6 @@ module jg_cmp_walk
             walk[start].long_pos   = pick[2:0];
             walk[start].long_off   = facts.cand[pick[2:0]].off;
             walk[start].back_pos   = facts.next_back[pick[2:0]];
-            walk[start].back_next  = facts.next_back_next[pick[2:0]];
             open                   = 1'b0;
           end else begin
             walk[start].step[step].valid = 1'b1;
