@@ -109,7 +109,7 @@ Maintenance beside host traffic
    * - command
      - outcome for host requests
    * - FLUSH
-     - Host traffic continues. Every write whose B was sent before the ``CMD`` write is in DRAM when ``STATUS.MNT_BUSY`` falls. Later writes may or may not be.
+     - Host traffic continues. Every write whose B was sent before the ``CMD`` write is in DRAM when ``STATUS.MNT_BUSY`` falls, except in a granule on which the command gave up (code 8). Later writes may or may not be.
    * - INVALIDATE
      - New requests are held (``s_awready`` and ``s_arready`` low) from the ``CMD`` write until the command ends. Outstanding requests complete first, except writes waiting for sectors and reads of a line that such a write precedes, which stay queued and complete after the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved.
    * - ZERO
@@ -127,7 +127,7 @@ DRAM port
 
 The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line. FLUSH reads such a line again and writes the poisoned update beside the entries that DRAM holds, once the line can be read. FORMAT replaces the table lines of its range with zero entries, in the table cache and in the slots. When the four lines of a table-cache set all hold updates that DRAM refuses, another line of that set is held in one spare table line on chip. Once the spare line holds refused updates too, requests to the other lines of such sets are served from the line read without caching it, and an update to such a line is written to DRAM with its line at once. Until a write of that line succeeds, its updated entries are also held in one of two refused-line slots on chip, which answer every later read of those entries.
 
-No table-region error makes a request wait without bound, and no read returns an older table entry with OKAY. The table below gives, for each error, what is recorded and what later reads return. A read here is a read of a granule held neither in the granule buffer nor in the compressed cache, which needs the granule's table entry. A poisoned entry reads as SLVERR with zero data and records nothing more. It stays poisoned until the granule is written again, and the next successful write of its line stores it with the poison bit set.
+No table-region error makes a request wait without bound, and no read returns an older table entry with OKAY. The table below gives, for each error, what is recorded and what later reads return. A read here is a read of a granule held neither in the granule buffer nor in the compressed cache, which needs the granule's table entry. A poisoned entry reads as SLVERR with zero data, and the read records code 3 with the host address of the granule, as a read of any poisoned granule does, because the poison bit does not tell where it was set. No table-region code is recorded again for it. It stays poisoned until the granule is written again, and the next successful write of its line stores it with the poison bit set.
 
 .. list-table:: Table-region errors
    :header-rows: 1
@@ -156,6 +156,8 @@ No table-region error makes a request wait without bound, and no read returns an
      - Every read returns SLVERR until a FORMAT with a non-empty range ends. Updates are still written to DRAM.
 
 An update of a line served without caching waits while no slot is free and a slot still has a write in flight. Dirty table lines and slots, those that FLUSH could not write included, stay on chip through INVALIDATE and FORMAT.
+
+A dirty tag is written to DRAM only after its table entry has been read, because that entry names the sectors to reuse and to free. When the table line cannot be read (its second read in a row fails, which records code 5), the write of the tag is abandoned with nothing allocated. FLUSH may try the tag again, and once the line still cannot be read it gives up on the tag as it does after repeated write errors. Code 8 is recorded with the host address of the granule, and the command ends with ``STATUS.MNT_ERR`` set. The tag stays dirty on chip and keeps its data, so reads of the granule return that data. INVALIDATE keeps such a tag, and a later FLUSH writes it once the line can be read. Table-region errors lead to code 8 in no other way. A code 8 for a table error therefore names a granule whose table line failed a second read in a row during that command, unless code 9 was recorded before.
 
 Storage formats
 ---------------
@@ -426,7 +428,7 @@ Error codes in ``ERR_STATUS.CODE``, with the address that ``ERR_ADDR`` then hold
      - DRAM error on a free-list sector read
      - DRAM address
    * - 8
-     - FLUSH or INVALIDATE gave up on a tag after repeated DRAM write errors
+     - FLUSH or INVALIDATE gave up on a tag after repeated DRAM write errors, or because its table line could not be read
      - host address of the granule
    * - 9
      - table update that no slot could keep, every read that needs a table entry fails until FORMAT

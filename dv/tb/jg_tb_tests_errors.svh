@@ -1,14 +1,20 @@
   // errors that the block reported, taken from ERR_STATUS on each interrupt
   bit err_watch = 0;
   bit slverr_watch = 0;
+  bit err_trace = 0;
+  bit err_granules[bit [26:0]];
   bit err_write_line[bit [29:0]];
   bit err_read_line[bit [29:0]];
-  bit err_poisoned[bit [26:0]];
-  bit err_set_refused[int];
+  longint err_poisoned[bit [26:0]];
   bit err_lost[bit [29:0]];
   int unsigned err_reports = 0;
   int unsigned err_more = 0;
   int unsigned err_empty = 0;
+  int unsigned err_codes[int];
+
+  // code 9 makes every read fail until FORMAT, from the report's window on
+  bit err_fatal = 0;
+  longint err_fatal_from = 0;
 
   // ERR_STATUS keeps one address. A report with MORE covers every line that DRAM refused from
   // ErrLag cycles before the report could first have been recorded, and an interrupt that finds
@@ -29,62 +35,213 @@
     return int'((line - table_line(0)) % Cfg.SttSets);
   endfunction
 
-  // A failed table write leaves the updated data readable, unless it was the third in a row or
-  // the line may have been served without caching, which needs a set whose four lines all hold
-  // refused writes. A failed second read of a line, a hidden report and code 9 allow SLVERR too.
-  function automatic bit err_reported(bit [26:0] g);
-    bit [29:0] line;
-    line = table_line(g);
-    if (err_read_line.exists(line) || err_lost.exists(line)) return 1;
-    return err_write_line.exists(line) && (u_dram.refused_thrice.exists(line) ||
-                                           err_set_refused.exists(err_set(line)));
+  // commands of the test, so that a code 8 can be matched with the command that gave up
+  bit [2:0] cmd_op[$];
+  longint cmd_start[$];
+  longint cmd_end[$];
+  bit cmd_err[$];
+  bit cmd_must_err[$];
+
+  // table-line answers on the DRAM port, in testbench cycles
+  int table_rd_run[bit [29:0]];
+  int table_wr_run[bit [29:0]];
+  int unsigned table_rd_refusals[bit [29:0]];
+  int unsigned table_wr_refusals[bit [29:0]];
+  longint table_rd_twice_at[bit [29:0]];
+  longint table_wr_refused_at[bit [29:0]];
+  longint table_wr_thrice_at[bit [29:0]];
+  longint table_bypass_at[bit [29:0]];
+  longint table_set_full_at[int];
+  bit [29:0] table_rd_second_line[$];
+  longint table_rd_second_at[$];
+
+  // A line stays in its set while its last write was refused or its last two reads were. Once
+  // four such lines fill a set, a refused write of a line of that set may be the write of a line
+  // served without caching, which poisons the entries it carried.
+  function automatic void table_set_check(bit [29:0] line);
+    int set;
+    int held;
+    set = err_set(line);
+    if (table_set_full_at.exists(set)) return;
+    held = 0;
+    foreach (table_wr_run[l]) if (err_set(l) == set && table_wr_run[l] != 0) held++;
+    foreach (table_rd_run[l])
+      if (err_set(l) == set && table_rd_run[l] >= 2 && !(table_wr_run.exists(l) && table_wr_run[l] != 0)) held++;
+    if (held >= 4) table_set_full_at[set] = cycle;
   endfunction
 
-  always @(posedge clk) begin
-    if (slverr_watch) begin
-      int held[int];
-      held.delete();
-      foreach (u_dram.refused_run[line]) begin
-        if (u_dram.refused_run[line] != 0) begin
-          int set;
-          set = err_set(line);
-          held[set] = held.exists(set) ? held[set] + 1 : 1;
-          if (held[set] >= 4) err_set_refused[set] = 1;
+  function automatic void table_read_answer(bit [29:0] line, bit refused);
+    if (!refused) begin
+      table_rd_run[line] = 0;
+      return;
+    end
+    table_rd_run[line] = table_rd_run.exists(line) ? table_rd_run[line] + 1 : 1;
+    table_rd_refusals[line] = table_rd_refusals.exists(line) ? table_rd_refusals[line] + 1 : 1;
+    if (table_rd_run[line] >= 2) begin
+      table_rd_second_line.push_back(line);
+      table_rd_second_at.push_back(cycle);
+      if (!table_rd_twice_at.exists(line)) table_rd_twice_at[line] = cycle;
+    end
+    table_set_check(line);
+    if (err_trace) $display("err_trace %0d table read refused, line %h, %0d in a row", cycle, {line, 6'b0},
+                            table_rd_run[line]);
+  endfunction
+
+  function automatic void table_write_answer(bit [29:0] line, bit refused);
+    if (!refused) begin
+      table_wr_run[line] = 0;
+      return;
+    end
+    table_wr_run[line] = table_wr_run.exists(line) ? table_wr_run[line] + 1 : 1;
+    table_wr_refusals[line] = table_wr_refusals.exists(line) ? table_wr_refusals[line] + 1 : 1;
+    if (!table_wr_refused_at.exists(line)) table_wr_refused_at[line] = cycle;
+    if (table_wr_run[line] >= 3 && !table_wr_thrice_at.exists(line)) table_wr_thrice_at[line] = cycle;
+    table_set_check(line);
+    if (table_set_full_at.exists(err_set(line)) && !table_bypass_at.exists(line)) table_bypass_at[line] = cycle;
+    if (err_trace) $display("err_trace %0d table write refused, line %h, %0d in a row", cycle, {line, 6'b0},
+                            table_wr_run[line]);
+  endfunction
+
+  // DRAM bursts by ID, so that each answer names its line
+  bit [35:0] dram_ar_addr[64][$];
+  bit [35:0] dram_aw_addr[64][$];
+  int dram_aw_beats[64][$];
+  int dram_r_beat[64];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 64; i++) begin
+        dram_ar_addr[i].delete();
+        dram_aw_addr[i].delete();
+        dram_aw_beats[i].delete();
+        dram_r_beat[i] = 0;
+      end
+    end else begin
+      if (m_rvalid && m_rready && dram_ar_addr[m_rid].size() > 0) begin
+        bit [35:0] addr;
+        addr = dram_ar_addr[m_rid][0] + 36'(64 * dram_r_beat[m_rid]);
+        if (slverr_watch && u_dram.in_table(addr)) table_read_answer(addr[35:6], m_rresp != RespOkay);
+        dram_r_beat[m_rid]++;
+        if (m_rlast) begin
+          void'(dram_ar_addr[m_rid].pop_front());
+          dram_r_beat[m_rid] = 0;
         end
+      end
+      if (m_bvalid && m_bready && dram_aw_addr[m_bid].size() > 0) begin
+        bit [35:0] addr;
+        int beats;
+        addr = dram_aw_addr[m_bid].pop_front();
+        beats = dram_aw_beats[m_bid].pop_front();
+        if (slverr_watch && u_dram.in_table(addr))
+          for (int b = 0; b < beats; b++) table_write_answer(addr[35:6] + 30'(b), m_bresp != RespOkay);
+      end
+      if (m_arvalid && m_arready) dram_ar_addr[m_arid].push_back(m_araddr);
+      if (m_awvalid && m_awready) begin
+        dram_aw_addr[m_awid].push_back(m_awaddr);
+        dram_aw_beats[m_awid].push_back(int'(m_awlen) + 1);
       end
     end
   end
 
-  // code 9 makes every read fail until FORMAT, from the report's window on
-  bit err_fatal = 0;
-  longint err_fatal_from = 0;
-  int unsigned err_codes[int];
+  function automatic bit table_read_lost(bit [29:0] line, longint at);
+    return table_rd_twice_at.exists(line) && table_rd_twice_at[line] <= at;
+  endfunction
 
-  task automatic err_record(bit [3:0] code, bit [36:0] addr);
+  function automatic bit table_write_lost(bit [29:0] line, longint at);
+    return (table_wr_thrice_at.exists(line) && table_wr_thrice_at[line] <= at) ||
+           (table_bypass_at.exists(line) && table_bypass_at[line] <= at);
+  endfunction
+
+  // SLVERR or code 3 at a given cycle needs DRAM answers before it that allow the error, and a
+  // report of the line with the matching code, or a report that MORE or a lost report may hide
+  function automatic bit err_allowed(bit [26:0] g, longint at);
     bit [29:0] line;
+    line = table_line(g);
+    if (err_fatal && at >= err_fatal_from) return 1;
+    if (table_read_lost(line, at) && (err_read_line.exists(line) || err_lost.exists(line))) return 1;
+    return table_write_lost(line, at) && (err_write_line.exists(line) || err_lost.exists(line));
+  endfunction
+
+  function automatic string at_text(bit seen, longint at);
+    return seen ? $sformatf("at %0d", at) : "never";
+  endfunction
+
+  function automatic string err_line_history(bit [29:0] line);
+    string text;
+    int set;
+    set = err_set(line);
+    text = $sformatf("line %h: %0d reads and %0d writes refused", {line, 6'b0},
+                     table_rd_refusals.exists(line) ? table_rd_refusals[line] : 0,
+                     table_wr_refusals.exists(line) ? table_wr_refusals[line] : 0);
+    text = {text, ", second read in a row refused ",
+            at_text(table_rd_twice_at.exists(line), table_rd_twice_at.exists(line) ? table_rd_twice_at[line] : 0)};
+    text = {text, ", third write in a row refused ",
+            at_text(table_wr_thrice_at.exists(line), table_wr_thrice_at.exists(line) ? table_wr_thrice_at[line] : 0)};
+    text = {text, ", set full ",
+            at_text(table_set_full_at.exists(set), table_set_full_at.exists(set) ? table_set_full_at[set] : 0)};
+    text = {text, ", write refused in a full set ",
+            at_text(table_bypass_at.exists(line), table_bypass_at.exists(line) ? table_bypass_at[line] : 0)};
+    return {text, $sformatf(", code 5 seen %0d, code 4 seen %0d, hidden report %0d", err_read_line.exists(line),
+                            err_write_line.exists(line), err_lost.exists(line))};
+  endfunction
+
+  // FLUSH and INVALIDATE give up on a tag for table errors only when its line failed a second
+  // read in a row during the command, and that command must end with MNT_ERR
+  function automatic void err_check_give_up(bit [26:0] g, longint from, longint upto);
+    bit [29:0] line;
+    line = table_line(g);
+    if (err_fatal) return;
+    for (int i = cmd_op.size() - 1; i >= 0; i--) begin
+      longint last;
+      bit failed;
+      if (cmd_op[i] != OpFlush && cmd_op[i] != OpInvalidate) continue;
+      if (cmd_start[i] > upto || (cmd_end[i] >= 0 && cmd_end[i] + 50 < from)) continue;
+      last = cmd_end[i] >= 0 && cmd_end[i] < upto ? cmd_end[i] : upto;
+      failed = 0;
+      foreach (table_rd_second_line[k])
+        if (table_rd_second_line[k] == line && table_rd_second_at[k] >= cmd_start[i] && table_rd_second_at[k] <= last)
+          failed = 1;
+      if (!failed) continue;
+      if (cmd_end[i] < 0) cmd_must_err[i] = 1;
+      else if (!cmd_err[i]) continue;
+      return;
+    end
+    fail($sformatf("ERR_STATUS code 8 for granule %h, recorded between cycles %0d and %0d, with no FLUSH or INVALIDATE then that failed a second read in a row of its table line and ended with MNT_ERR (%s)",
+                   g, from, upto, err_line_history(line)));
+  endfunction
+
+  task automatic err_record(bit [3:0] code, bit [36:0] addr, longint from, longint upto);
+    bit [29:0] line;
+    bit [26:0] g;
     err_reports++;
     line = addr[35:6];
+    g = addr[36:10];
     if (err_codes.exists(code)) err_codes[code]++;
     else err_codes[code] = 1;
+    if (err_trace) $display("err_trace %0d report code %0d address %h, recorded after %0d", upto, code, addr, from);
     case (code)
       4'd4, 4'd5: begin
-        if (addr[36] || !u_dram.in_table(addr[35:0]))
-          fail($sformatf("ERR_STATUS code %0d with address %h outside the table region", code, addr));
-        if (!u_dram.refused_line.exists(line))
-          fail($sformatf("ERR_STATUS code %0d with table line %h, which DRAM never refused", code, addr));
+        if (addr[36] || !u_dram.in_table(addr[35:0]) || addr[5:0] != 0)
+          fail($sformatf("ERR_STATUS code %0d with address %h, which is not a table line", code, addr));
+        if (code == 4'd4 && !(table_wr_refused_at.exists(line) && table_wr_refused_at[line] <= upto))
+          fail($sformatf("ERR_STATUS code 4 with a table line whose writes DRAM had not refused (%s)",
+                         err_line_history(line)));
+        if (code == 4'd5 && !table_read_lost(line, upto))
+          fail($sformatf("ERR_STATUS code 5 with a table line whose reads DRAM had not refused twice in a row (%s)",
+                         err_line_history(line)));
         if (code == 4'd4) err_write_line[line] = 1;
         else err_read_line[line] = 1;
       end
-      4'd3: begin
-        if (!u_dram.refused_line.exists(table_line(addr[36:10])))
-          fail($sformatf("ERR_STATUS code 3 for granule %h, whose table line DRAM never refused",
-                         addr[36:10]));
-        err_poisoned[addr[36:10]] = 1;
+      4'd3, 4'd8: begin
+        if (addr[9:0] != 0 || !err_granules.exists(g))
+          fail($sformatf("ERR_STATUS code %0d with address %h, which is not a granule of the test", code, addr));
+        if (code == 4'd8) err_check_give_up(g, from, upto);
+        else if (!err_poisoned.exists(g)) err_poisoned[g] = upto;
       end
       4'd9: begin
-        if (addr[36] || !u_dram.in_table(addr[35:0]))
-          fail($sformatf("ERR_STATUS code 9 with address %h outside the table region", addr));
-        if (!err_fatal) err_fatal_from = err_cleared_cycle - ErrLag;
+        if (addr[36] || !u_dram.in_table(addr[35:0]) || addr[5:0] != 0)
+          fail($sformatf("ERR_STATUS code 9 with address %h, which is not a table line", addr));
+        if (!err_fatal) err_fatal_from = from;
         err_fatal = 1;
       end
       default:
@@ -102,6 +259,8 @@
     bit woke;
     longint quiet_at;
     longint read_at;
+    longint read_cycle;
+    longint from;
     while (err_watch) begin
       quiet_at = -1;
       for (int i = 0; i < 200 && !irq && err_watch; i++) begin
@@ -111,6 +270,7 @@
       woke = irq;
       if (woke) reg_wr(RegIrqStatus, 32'h4);
       read_at = u_dram.cycle;
+      read_cycle = cycle;
       reg_rd(RegErrStatus, status);
       if (status[3:0] == 0) begin
         if (woke) begin
@@ -122,6 +282,7 @@
       reg_rd(RegErrAddrLo, low);
       reg_rd(RegErrAddrHi, high);
       if (status[31]) err_cover_lost(quiet_at >= 0 ? quiet_at : err_cleared_at, u_dram.cycle);
+      from = err_cleared_cycle;
       err_read_at = read_at;
       err_cleared_at = u_dram.cycle;
       err_cleared_cycle = cycle;
@@ -132,28 +293,39 @@
         if (!irq) fail("irq_o low with IRQ_STATUS.ERR set and enabled");
       end
       if (status[31]) err_more++;
-      err_record(status[3:0], {high[4:0], low});
+      err_record(status[3:0], {high[4:0], low}, from, read_cycle);
     end
   endtask
 
   // commands under refusals leave the register bus free between polls for the error monitor
   task automatic err_cmd(bit [2:0] op);
     bit [31:0] status;
-    longint start;
+    int index;
+    index = cmd_op.size();
+    cmd_op.push_back(op);
+    cmd_start.push_back(cycle);
+    cmd_end.push_back(-1);
+    cmd_err.push_back(0);
+    cmd_must_err.push_back(0);
     reg_wr(RegCmd, {29'b0, op});
-    start = cycle;
     do begin
       wait_cycles(16);
       reg_rd(RegStatus, status);
-      if (cycle - start > 400000) fail($sformatf("command %0d still busy after 400000 cycles", op));
+      if (cycle - cmd_start[index] > 400000) fail($sformatf("command %0d still busy after 400000 cycles", op));
     end while (status[0]);
+    cmd_end[index] = cycle;
+    cmd_err[index] = status[2];
+    if (cmd_must_err[index] && !status[2])
+      fail($sformatf("command %0d gave up on a tag (code 8) and ended without MNT_ERR", op));
+    if (err_trace) $display("err_trace %0d command %0d from %0d, MNT_ERR %0d", cycle, op, cmd_start[index], status[2]);
   endtask
 
   // granules that were answered SLVERR, taken at the falling edge before the handshake is processed
   longint slverr_at[bit [26:0]];
   line_t pre_write[int unsigned];
 
-  function automatic void note_slverr(bit [26:0] g);
+  function automatic void note_slverr(bit [26:0] g, string what);
+    if (err_trace) $display("err_trace %0d SLVERR for %s, granule %h", cycle, what, g);
     if (!slverr_at.exists(g)) slverr_at[g] = cycle;
   endfunction
 
@@ -195,7 +367,8 @@
       if (s_rvalid && s_rready && s_rresp == RespSlverr) begin
         foreach (rd_out[i]) begin
           if (rd_out[i].id == s_rid) begin
-            if (rd_out[i].exp_resp == RespOkay) note_slverr(rd_out[i].addr[36:10]);
+            if (rd_out[i].exp_resp == RespOkay)
+              note_slverr(rd_out[i].addr[36:10], $sformatf("read %0d of %h", rd_out[i].idx, rd_out[i].addr));
             break;
           end
         end
@@ -203,23 +376,22 @@
       if (s_bvalid && s_bready && s_bresp == RespSlverr && b_out.size() > 0 && b_out[0].applied) begin
         if (b_out[0].strb == '1)
           fail($sformatf("full-strobe write %0d to %h answered SLVERR", b_out[0].idx, b_out[0].addr));
-        note_slverr(b_out[0].addr[36:10]);
+        note_slverr(b_out[0].addr[36:10], $sformatf("write %0d of %h", b_out[0].idx, b_out[0].addr));
         if (pre_write.exists(b_out[0].idx)) undo_write(b_out[0]);
       end
     end
   end
 
-  // every SLVERR and every code 3 must belong to a granule for which the reports allow SLVERR
+  // every SLVERR and every code 3 must belong to a granule for which DRAM answers and reports allow SLVERR
   function automatic void check_slverr_reported(string where);
     foreach (err_poisoned[g])
-      if (!err_reported(g) && !err_fatal)
-        fail($sformatf("%s: ERR_STATUS code 3 for granule %h, and no error that poisons its table line %h was reported",
-                       where, g, {table_line(g), 6'b0}));
+      if (!err_allowed(g, err_poisoned[g]))
+        fail($sformatf("%s: ERR_STATUS code 3 for granule %h, read at cycle %0d, and no table error allows it (%s)",
+                       where, g, err_poisoned[g], err_line_history(table_line(g))));
     foreach (slverr_at[g])
-      if (!err_reported(g) && !(err_fatal && slverr_at[g] >= err_fatal_from))
-        fail($sformatf("%s: granule %h answered SLVERR at cycle %0d, and no error that allows it names its table line %h%s",
-                       where, g, slverr_at[g], {table_line(g), 6'b0},
-                       err_write_line.exists(table_line(g)) ? " except failed writes that leave its data readable" : ""));
+      if (!err_allowed(g, slverr_at[g]))
+        fail($sformatf("%s: granule %h answered SLVERR at cycle %0d, and no table error allows it (%s)",
+                       where, g, slverr_at[g], err_line_history(table_line(g))));
   endfunction
 
   // granules of a few table-cache sets, more lines per set than the set has ways
@@ -251,8 +423,10 @@
     int granules;
     int unsigned refused_granules;
     int unsigned allowed_granules;
+    int unsigned gave_up;
     string codes;
     granules = 4 * ErrSets * ErrLinesPerSet;
+    err_trace = $test$plusargs("err_trace");
     setup(64);
     for (int line = 0; line < ErrLinesPerSet; line++) format_range(err_granule(4 * ErrSets * line), 4 * ErrSets);
     reg_wr(RegIrqEnable, 32'h4);
@@ -265,7 +439,10 @@
     run_cmd(OpInvalidate);
 
     // refusals on
-    for (int i = 0; i < granules; i++) resp_any_g[err_granule(i)] = 1;
+    for (int i = 0; i < granules; i++) begin
+      err_granules[err_granule(i)] = 1;
+      resp_any_g[err_granule(i)] = 1;
+    end
     err_watch = 1;
     slverr_watch = 1;
     fork
@@ -297,21 +474,24 @@
       drain(400000, $sformatf("reads of round %0d", round));
     end
 
-    // refusals off, then the retained lines go to DRAM
+    // Refusals off, then the retained lines and tags go to DRAM. The wait lets the answers to
+    // bursts refused before the switch arrive, so that the FLUSH meets no DRAM error.
     u_dram.refuse_one_in = 0;
     drain(400000, "traffic after the refusals");
+    wait_cycles(1000);
     err_cmd(OpFlush);
+    if (cmd_err[cmd_err.size() - 1] && !err_fatal) fail("FLUSH with every DRAM access answered OKAY ended with MNT_ERR");
     wait_cycles(2000);
     check_slverr_reported("under refusals");
 
-    // granules for which no report allows SLVERR must read back exactly
+    // granules for which nothing allows SLVERR must read back exactly
     refused_granules = 0;
     allowed_granules = 0;
     for (int i = 0; i < granules; i++) begin
       bit [26:0] g;
       g = err_granule(i);
       if (u_dram.refused_line.exists(table_line(g))) refused_granules++;
-      if (err_reported(g)) begin
+      if (err_allowed(g, cycle)) begin
         allowed_granules++;
         poison_any[g] = 1;
       end else begin
@@ -319,6 +499,7 @@
       end
     end
     err_cmd(OpInvalidate);
+    if (cmd_err[cmd_err.size() - 1] && !err_fatal) fail("INVALIDATE with every DRAM access answered OKAY ended with MNT_ERR");
     if (err_fatal) begin
       for (int line = 0; line < ErrLinesPerSet; line++) format_range(err_granule(4 * ErrSets * line), 4 * ErrSets);
       for (int i = 0; i < granules; i++) begin
@@ -329,6 +510,7 @@
     for (int i = 0; i < granules; i++) rd_granule(err_granule(i), 8'(i));
     drain(400000, "reads after the refusals");
     check_slverr_reported("after the refusals");
+    gave_up = err_codes.exists(8) ? err_codes[8] : 0;
     $display("stt_err_random: %0d reads and %0d writes refused, %0d reports (%0d with MORE, %0d lines covered by MORE or a lost report), SLVERR allowed for %0d of %0d granules",
              u_dram.rd_refused, u_dram.wr_refused, err_reports, err_more, err_lost.size(), allowed_granules, granules);
     if (u_dram.rd_refused == 0 || u_dram.wr_refused == 0) fail("DRAM refused no table read or no table write");
@@ -340,9 +522,10 @@
     flush_and_check("after the refusals");
     codes = "";
     foreach (err_codes[code]) codes = {codes, $sformatf(" %0d:%0d", code, err_codes[code])};
-    pass($sformatf("cfg %s refused %0d reads %0d writes, %0d reports (codes%s), %0d with MORE, SLVERR allowed for %0d of %0d granules, %0d on refused lines, %0d answered SLVERR%s",
-                   CfgName, u_dram.rd_refused, u_dram.wr_refused, err_reports, codes, err_more, allowed_granules,
-                   granules, refused_granules, slverr_at.size(), err_fatal ? ", code 9 cleared by FORMAT" : ""));
+    pass($sformatf("cfg %s refused %0d reads %0d writes, %0d reports (codes%s), %0d with MORE, %0d tags given up, SLVERR allowed for %0d of %0d granules, %0d on refused lines, %0d answered SLVERR%s",
+                   CfgName, u_dram.rd_refused, u_dram.wr_refused, err_reports, codes, err_more, gave_up,
+                   allowed_granules, granules, refused_granules, slverr_at.size(),
+                   err_fatal ? ", code 9 cleared by FORMAT" : ""));
   endtask
 
   // A write whose claim fits may wait for one write-back: its compression at 8 bytes per cycle
