@@ -54,9 +54,9 @@ An engine reads the ``ceil(length/64)`` halves of its newer job's block in order
 Input buffer
 ------------
 
-Each engine keeps two banks of 16 line registers of 64 B, one block in each, written as the responses arrive. The parser and the copy stage each read two neighbouring lines of their own job's bank at once. The scan window takes the line due next straight from the response port, so a line enters the window in the cycle it arrives. The scan stage reads no byte past the lines that have arrived.
+Each engine keeps two banks of 16 line registers of 64 B, one block in each, written as the responses arrive. The parser and the copy stage each read two neighbouring lines of their own job's bank at once. The scan window reads the banks only, so a line enters the window in the cycle after it arrives. A window that took the line straight from the response port placed the port in front of the window tables, which then missed the clock. The scan stage reads no byte past the lines that have arrived.
 
-The length, the response count and the bank of the job being parsed are held in registers of their own, loaded from the next values of the bank registers, so the window select does not pass through a choice by bank number. The window is read in eight parts of 16 B (``WinCopies``). Each part has its own copy of the bank select and of the parser's line register, because a single register would drive the select of every byte. The copies carry the ``keep`` attribute, which keeps synthesis from merging them while they share the logic that loads them.
+The length, the response count and the bank of the job being parsed are held in registers of their own, loaded from the next values of the bank registers, so the window select does not pass through a choice by bank number. The window is read in 32 parts of 4 B (``WinCopies``). Each part has its own copy of the bank select and of the parser's line register, because a single register would drive the select of every byte. The parts of the window's second line hold the line after the parser's line, so no add sits in front of their select. The copies carry the ``keep`` attribute, which keeps synthesis from merging them while they share the logic that loads them.
 
 Parser
 ------
@@ -65,9 +65,9 @@ The parser takes the LZ4 jobs of its engine in order, one at a time. A job that 
 
 The scan window is a register of two input lines (128 B), loaded in every cycle from the line of the scan position, together with tables that decode every byte of the window. The position loop therefore runs from flops through table lookups only and never selects lines. Because the window follows the position one cycle late, the position can lie in either line of the window. A position past the window, after a literal run of more than a line, waits one cycle for the window.
 
-The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. For each byte they also hold whether the token after it can be taken in the same cycle and whether that token ends the block, so the chain reads these flags one token early. From its position the scan stage follows these tables for up to five sequences per cycle, and no value it uses is more than two lookups deep. The position register is copied once for each group of tables it reads (six copies, also kept apart). A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length, start and extension of its token and the extension of its match from the tables. The tables hold the extension of the bytes after each byte, shifted by one for the literal length and by two for the match length, so that the position indexes them directly. The offset of a token with an extended literal length is formed in one add, as the token position plus 17, plus 256 for every extension byte of 255, plus the last extension byte. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
+The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. For each byte they also hold whether the token after it can be taken in the same cycle and whether that token ends the block, so the chain reads these flags one token early. From its position the scan stage follows these tables for up to five sequences per cycle, and no value it uses is more than two lookups deep. The position register is copied once for each group of tables it reads (seven copies, also kept apart). A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length, start and extension of its token and the extension of its match from the tables. For a token with short literals, one more table holds the position of the next token with the extension count of the match already added, so the first slot reads a single entry for it. A sequence whose literal and match lengths both have extension bytes is split at its offset, like a sequence whose offset lies past the window. Its literals are queued alone and its match is decoded in the next cycle, so the position loop never reads the match extension at the offset it has just looked up. Such a sequence writes at least 34 B in its two cycles, which keeps the rate. The tables hold the extension of the bytes after each byte, shifted by one for the literal length and by two for the match length, so that the position indexes them directly. The offset of a token with an extended literal length is formed in one add, as the token position plus 17, plus 256 for every extension byte of 255, plus the last extension byte. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
 
-The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's token and extension lengths from the scan stage. Slots after the first are only taken behind a short first sequence, and all of them hold short sequences, so the tables give the output length of each. The scan stage adds them up for every slot, as the output bytes of the sequences before it (at most 4 of 32 B each, in 8 bits), with two lookups and one add. The check stage adds this sum to its output position, which keeps the first slot's full decode out of both stages' sums. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
+The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's token and extension lengths from the scan stage. It also takes from the scan stage whether the first slot's literals end the block and whether they are queued alone, because the scan stage compares the same positions, so the queued fields do not wait on these compares. Slots after the first are only taken behind a short first sequence, and all of them hold short sequences, so the tables give the output length of each. The scan stage adds them up for every slot, as the output bytes of the sequences before it (at most 4 of 32 B each, in 8 bits), with two lookups and one add. The check stage adds this sum to its output position, which keeps the first slot's full decode out of both stages' sums. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
 
 A queued sequence holds absolute positions rather than lengths:
 
@@ -134,8 +134,11 @@ The table lists the stages of an LZ4 job, the registers each ends in, and the cy
    * - stage
      - registers at its end
      - cycles to the first line
+   * - input buffer
+     - line register of the bank, written from the response port
+     - 1
    * - window load
-     - scan window and its tables, loaded in the cycle the line arrives
+     - scan window and its tables
      - 0
    * - scan
      - scan position and line with their copies, values for the check stage
@@ -207,7 +210,7 @@ The sustained rate is measured with every valid case queued as back-to-back jobs
      - 152
      - 64
      - 64
-     - 63.7
+     - 63.6
      - 16.0
    * - corpus granules, RAW
      - 51
@@ -219,10 +222,10 @@ The sustained rate is measured with every valid case queued as back-to-back jobs
      - 55
      - 64
      - 64
-     - 62.0
+     - 61.9
      - 16.0
 
-Four engines therefore deliver 64 B per cycle on every valid block tested, including the 128-literal block with 111 aligned 8-B matches, the blocks of one-literal short sequences and the block of the longest short sequences (14 literals and an 18-B match each, ``lit14_match18``), whose output lengths are the largest that the scan tables sum. RAW granules with four engines are bound by the shared sub-block port, which then moves one 64-B half per cycle. The hand-built list queued at once mixes short blocks of very different kinds, which fill the engines unevenly. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B. A block of extended sequences that write less than 16 B each would fall below the rate, but LZ4 writes at least 19 B for every sequence with an extension byte.
+Four engines therefore deliver 64 B per cycle on every valid block tested, including the 128-literal block with 111 aligned 8-B matches, the blocks of one-literal short sequences and the block of the longest short sequences (14 literals and an 18-B match each, ``lit14_match18``), whose output lengths are the largest that the scan tables sum. RAW granules with four engines are bound by the shared sub-block port, which then moves one 64-B half per cycle. The hand-built list queued at once mixes short blocks of very different kinds, which fill the engines unevenly. The blocks whose sequences all have extension bytes (``lit_len_15``, ``match_len_19`` and the like) take one sequence per cycle and still reach 64 cycles, because each of their sequences writes at least 19 B. A sequence with both lengths extended takes two cycles and writes at least 34 B. ``mixed_ext`` holds such sequences among others, and ``lit_len_270`` and ``lit_len_271`` hold only such sequences, but no block in the list repeats the shortest of them (15 literals and a 19-B match). A block of extended sequences that write less than 16 B each would fall below the rate, but LZ4 writes at least 19 B for every sequence with an extension byte.
 
 The single-job latency is measured with one job at a time, from the cycle the job is accepted to the cycle its last line is accepted, both counted:
 
@@ -236,26 +239,26 @@ The single-job latency is measured with one job at a time, from the cycle the jo
      - first data to first line (max, cycles)
    * - corpus granules, LZ4
      - 152
-     - 75
-     - 10
+     - 76
+     - 11
    * - corpus granules, RAW
      - 51
      - 23
      - 3
    * - hand-built valid blocks
      - 55
-     - 75
-     - 10
+     - 76
+     - 11
    * - 128 literals, then 111 matches of 8 B from 16-B aligned sources
      - 1
-     - 74
-     - 9
+     - 75
+     - 10
    * - 1 literal and a 4-B or 5-B match per sequence, and 4-B matches without literals
      - 3
-     - 74
-     - 9
+     - 75
+     - 10
 
-The first data arrives 4 cycles after the job is taken. A line is written every four cycles once the first has left, so 60 cycles pass from the first line to the last. The first line leaves 9 cycles after the first data: one cycle each for the scan, the check and the sequence queue, four words in the copy stage, and one cycle each in the engine's line queue and the unit's line slice. Blocks that start with a sequence whose bytes run into the second line wait one cycle more. Because the copy stage writes 16 B per cycle, the last line cannot leave earlier than 64 cycles after the first word, which with these pipeline stages gives 74 cycles.
+The first data arrives 4 cycles after the job is taken. A line is written every four cycles once the first has left, so 60 cycles pass from the first line to the last. The first line leaves 10 cycles after the first data: one cycle each for the input buffer, the scan, the check and the sequence queue, four words in the copy stage, and one cycle each in the engine's line queue and the unit's line slice. Blocks that start with a sequence whose bytes run into the second line wait one cycle more. Because the copy stage writes 16 B per cycle, the last line cannot leave earlier than 64 cycles after the first word, which with these pipeline stages gives 75 cycles.
 
 Cover points
 ------------
@@ -315,7 +318,7 @@ The cover points below are SVA ``cover property`` statements at the end of the m
 Synthesis
 ---------
 
-The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay). The unit with one engine comes from the synthesis step of ``make pnr-jg_dcmp_layout`` and the unit with four engines from ``make synth SYN_TOP=jg_dcmp``. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair. The four-engine synthesis was not run on the present RTL, so its column and the column marked previous are from the RTL before the output-length sums moved into the scan stage.
+The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay), from ``make synth SYN_TOP=jg_dcmp_layout`` for the unit with one engine and ``make synth SYN_TOP=jg_dcmp`` for the unit with four. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair. The previous column is the RTL before the window changes of this section, run once with the same command.
 
 .. list-table::
    :header-rows: 1
@@ -324,38 +327,38 @@ The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns
    * - figure
      - one engine
      - one engine, previous
-     - four engines, previous
+     - four engines
    * - worst path slack
-     - -196 ps
-     - +1 ps
-     - -294 ps
+     - +20 ps
+     - -59 ps
+     - -137 ps
    * - total negative slack
-     - -2.4 ns
      - 0
-     - -55.1 ns
+     - -4.3 ns
+     - -3.1 ns
    * - layout estimate
-     - met with 21 ps to spare
-     - met with 4 ps to spare
+     - met with 20 ps to spare
+     - met with 3 ps to spare
      - met with 2 ps to spare
    * - cells
-     - 284,501
-     - 279,784
-     - 1,134,486
+     - 281,235
+     - 286,333
+     - 1,135,372
    * - registers
-     - 41,511
-     - 41,377
-     - 162,122
+     - 40,952
+     - 41,496
+     - 160,442
    * - area
-     - 38,766 um2
-     - 38,507 um2
-     - 154,261 um2
+     - 38,750 um2
+     - 38,928 um2
+     - 154,647 um2
 
-Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The check stage's sums no longer wait for the first slot's full decode in the scan stage (the path that missed by 293 ps in ``make synth``), and the check stage reads the first slot's token from a register instead of the window. With one engine the 200 worst endpoints all lie in the parser, at most +89 ps: the scan tables loaded through the window's line copies (-196 ps into the literal lengths, -114 ps into the offsets, -69 ps into the tokens three ahead), the scan position (-16 ps), the line copies (+25 ps) and the tables loaded from the length and response count of the job (+47 ps). The check stage into the sequence queue and the copy back step into the line queue, at +1 and +7 ps in the previous run, are above +89 ps. The table loads decode the extension bytes of every window byte after the line select and then add, and the slack before repair of the literal-length loads, whose logic did not change, moved from +29 to -196 ps between the two runs, because synthesis gives spare time back for area until its layout estimate just meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. In the previous RTL the window tables were loaded through the line select and its compare with the response count, and the first slot read the match extension at the offset it had just looked up, so both the table loads (-59 ps, -196 ps in an earlier run) and the scan position (-55 ps) missed the clock. The window now reads the input buffer only, through one line copy per 4 B, and the first slot reads a single table entry per loop. The check stage takes the first slot's end-of-block and split decisions from the scan stage. With one engine the worst paths now lie between +10 and +60 ps in the scan position loop, the table of the token three ahead and the copy stage's front step into its pointer doubling. This is short of the aim of +100 ps. With four engines, 144 endpoints miss the clock, at worst by 137 ps in the table of the token three ahead, loaded through the bank select copies, and by up to 60 ps in the scan stage's output-length sums into the check stage, the check stage's error flag, the first slot's next-token table and the scan position. The last four-engine run before this RTL, from the RTL before the output-length sums moved into the scan stage, missed by 294 ps (-55.1 ns total). The worst path before repair moves between units from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock: intermediate runs during these changes gave +70 ps and -29 ps, the latter in the copy stage's back step, whose logic had not changed. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Layout
 ------
 
-``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL. The equivalence check runs in two parts, the RTL against the synthesized netlist and the synthesized netlist against the routed one with registers paired by name, each with a budget of 3,600 s. Hold repair inserted 47,050 buffers after the clock tree and 9,106 after global routing, and the routed netlist holds 47,036 of them. The first part of the equivalence check had run for 10 minutes without an answer, and the second had not started, when the figures were taken.
+``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL. The equivalence check runs in two parts, the RTL against the synthesized netlist and the synthesized netlist against the routed one with registers paired by name, each with a budget of 3,600 s. Hold repair inserted 47,050 buffers after the clock tree and 9,106 after global routing, and the routed netlist holds 47,036 of them. The first part of the equivalence check had run for 10 minutes without an answer, and the second had not started, when the figures were taken. The figures below are of the RTL before the window changes described under Synthesis, and the layout was not run on the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -385,6 +388,6 @@ Layout
 Limitations
 -----------
 
-* Before repair, synthesis of the unit with one engine misses the 2.5 ns clock by 196 ps (see Synthesis), in the scan tables that decode the extension bytes of every window byte, short of the aim of +100 ps, although the layout estimate meets it by 21 ps. The four-engine unit and the full-size design were not synthesized again on the present RTL. The unit is laid out with one engine only (see Layout), and four engines are not laid out. No routed netlist of the decoder has yet been proved equal to its RTL.
-* The single-job latency is 74 cycles, or 75 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
+* Before repair, synthesis of the unit with one engine meets the 2.5 ns clock by 20 ps (see Synthesis), short of the aim of +100 ps, and the worst path moves between the scan loop, the window tables and the copy stage from run to run. The unit with four engines misses it by 137 ps (see Synthesis). The full-size design was not synthesized on the present RTL. The unit is laid out with one engine only (see Layout), on the previous RTL, and four engines are not laid out. No routed netlist of the decoder has yet been proved equal to its RTL.
+* The single-job latency is 75 cycles, or 76 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. It grew by one cycle when the window stopped reading the response port. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.

@@ -308,7 +308,6 @@ module jg_dcmp_engine #(
   logic [ WinCopies-1:0][4:0] parse_line;
   logic [           4:0]      parse_lines;
   logic [  WinBytes-1:0][7:0] parse_win;
-  logic                       rsp_front;
   logic [ParseSlots-1:0]      push;
   seq_t [ParseSlots-1:0]      push_seq;
   logic [     FreeW-1:0]      seq_free;
@@ -316,13 +315,11 @@ module jg_dcmp_engine #(
   seq_t [  CopySeqs-1:0]      head;
   logic [      PopW-1:0]      pop_count;
 
-  // The parser loads its window register from two lines at its line register, each 16 bytes
-  // through their own copy of the line and bank select. The line due next is taken from the
-  // response port whether or not it is valid, which keeps the valid off the window's select.
-  // The parser reads no byte past the lines that have arrived, so stale or unset bytes there
-  // are never used.
-  assign rsp_front = rsp_valid_i && (rsp_bank == parse_bank_q);
-
+  // The parser loads its window register from two lines of the input buffer, each 4 bytes
+  // through their own copy of the line and bank select. A line is read from the buffer only,
+  // in the cycle after it arrives, because the response port in front of the window tables
+  // did not meet the clock. The parser reads no byte past the lines that have arrived, so
+  // stale or unset bytes there are never used.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       for (int c = 0; c < WinCopies / 2; c++) begin
@@ -330,14 +327,14 @@ module jg_dcmp_engine #(
         logic       sel;
         int unsigned at;
         at   = k * LineBytes + c * CopyBytes;
-        line = parse_line[k*WinCopies/2+c] + 5'(k);
+        line = parse_line[k*WinCopies/2+c];
         sel  = parse_sel_q[k*WinCopies/2+c];
         parse_win[at+:CopyBytes] = '0;
-        if (line < 5'(LinesPerGranule)) begin
-          if (parse_count_q == line) begin
-            parse_win[at+:CopyBytes] = rsp_data_i[c*CopyBytes*8+:CopyBytes*8];
-          end else begin
-            parse_win[at+:CopyBytes] = inbuf_q[sel][line[3:0]][c*CopyBytes+:CopyBytes];
+        for (int b = 0; b < Banks; b++) begin
+          for (int j = 0; j < LinesPerGranule; j++) begin
+            if (sel == 1'(b) && line == 5'(j)) begin
+              parse_win[at+:CopyBytes] |= inbuf_q[b][j][c*CopyBytes+:CopyBytes];
+            end
           end
         end
       end
@@ -352,7 +349,6 @@ module jg_dcmp_engine #(
       .start_i(parse_start),
       .length_i(parse_length_q),
       .lines_i(parse_lines),
-      .arrive_i(rsp_front),
       .scan_line_o(parse_line),
       .scan_lines_i(parse_win),
       .seq_free_i(seq_free),

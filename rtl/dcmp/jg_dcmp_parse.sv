@@ -4,7 +4,6 @@ module jg_dcmp_parse (
     input  logic                                                         start_i,
     input  logic              [                               10:0]      length_i,
     input  logic              [                                4:0]      lines_i,
-    input  logic                                                         arrive_i,
     output logic              [         jg_dcmp_pkg::WinCopies-1:0][4:0] scan_line_o,
     input  logic              [                              127:0][7:0] scan_lines_i,
     input  logic              [$clog2(jg_dcmp_pkg::SeqDepth+1)-1:0]      seq_free_i,
@@ -31,6 +30,7 @@ module jg_dcmp_parse (
   logic [WinBytes-1:0][7:0] next_tab;
   logic [WinBytes-1:0][7:0] next2_tab;
   logic [WinBytes-1:0][7:0] next3_tab;
+  logic [WinBytes-1:0][7:0] first_next_tab;
   logic [WinBytes-1:0][5:0] olen_tab;
   logic [WinBytes-1:0][6:0] olen2_tab;
   logic [WinBytes-1:0] last_tab;
@@ -39,7 +39,6 @@ module jg_dcmp_parse (
   logic [WinBytes-1:0] ok_tab;
   ext_t [WinBytes-1:0] lit_ext_tab;
   ext_t [WinBytes-1:0] match_ext_tab;
-  logic [WinBytes-1:0][PosW-1:0] len_tab;
   logic [WinBytes-1:0][PosW-1:0] rel_tab;
   logic [WinBytes-1:0][PosW-1:0] off_tab;
 
@@ -49,6 +48,8 @@ module jg_dcmp_parse (
   logic [ParseSlots-1:0] take;
   logic [ParseSlots:0][7:0] chain;
   logic at_offset;
+  logic first_last;
+  logic first_split;
   logic [3:0] match_code;
   logic [6:0] pos;
   logic [7:0] token;
@@ -67,7 +68,6 @@ module jg_dcmp_parse (
       .clk_i(clk_i),
       .length_i(length),
       .lines_i(lines_i),
-      .arrive_i(arrive_i),
       .line_i(line),
       .scan_lines_i(scan_lines_i),
       .win_o(win),
@@ -78,6 +78,7 @@ module jg_dcmp_parse (
       .next_tab_o(next_tab),
       .next2_tab_o(next2_tab),
       .next3_tab_o(next3_tab),
+      .first_next_tab_o(first_next_tab),
       .olen_tab_o(olen_tab),
       .olen2_tab_o(olen2_tab),
       .last_tab_o(last_tab),
@@ -86,7 +87,6 @@ module jg_dcmp_parse (
       .ok_tab_o(ok_tab),
       .lit_ext_tab_o(lit_ext_tab),
       .match_ext_tab_o(match_ext_tab),
-      .len_tab_o(len_tab),
       .rel_tab_o(rel_tab),
       .off_tab_o(off_tab)
   );
@@ -108,6 +108,7 @@ module jg_dcmp_parse (
       .next_tab_i(next_tab),
       .next2_tab_i(next2_tab),
       .next3_tab_i(next3_tab),
+      .first_next_tab_i(first_next_tab),
       .olen_tab_i(olen_tab),
       .olen2_tab_i(olen2_tab),
       .last_tab_i(last_tab),
@@ -116,13 +117,14 @@ module jg_dcmp_parse (
       .ok_tab_i(ok_tab),
       .lit_ext_tab_i(lit_ext_tab),
       .match_ext_tab_i(match_ext_tab),
-      .len_tab_i(len_tab),
       .rel_tab_i(rel_tab),
       .off_tab_i(off_tab),
       .go_o(go),
       .take_o(take),
       .chain_o(chain),
       .at_offset_o(at_offset),
+      .first_last_o(first_last),
+      .first_split_o(first_split),
       .match_code_o(match_code),
       .pos_o(pos),
       .token_o(token),
@@ -145,6 +147,8 @@ module jg_dcmp_parse (
       .take_i(take),
       .chain_i(chain),
       .at_offset_i(at_offset),
+      .first_last_i(first_last),
+      .first_split_i(first_split),
       .match_code_i(match_code),
       .pos_i(pos),
       .token_i(token),

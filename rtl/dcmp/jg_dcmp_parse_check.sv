@@ -11,6 +11,8 @@ module jg_dcmp_parse_check
     input  logic [        ParseSlots-1:0]           take_i,
     input  logic [          ParseSlots:0][     7:0] chain_i,
     input  logic                                    at_offset_i,
+    input  logic                                    first_last_i,
+    input  logic                                    first_split_i,
     input  logic [                   3:0]           match_code_i,
     input  logic [                   6:0]           pos_i,
     input  logic [                   7:0]           token_i,
@@ -46,7 +48,8 @@ module jg_dcmp_parse_check
       input logic [PosW-1:0] block_length, input logic [PosW-1:0] out_pos, input logic at_offset,
       input logic [3:0] match_code_saved, input logic short_only, input logic use_pre,
       input logic [PosW-1:0] lit_len_pre, input logic [PosW-1:0] lit_rel_pre,
-      input logic [PosW-1:0] off_pre);
+      input logic [PosW-1:0] off_pre, input logic ends_pre, input logic last_pre,
+      input logic split_pre);
     slot_t            s;
     logic  [PosW-1:0] tok_abs;
     logic  [PosW-1:0] lit_rel;
@@ -107,14 +110,17 @@ module jg_dcmp_parse_check
       s.err = 1'b1;
     end
 
-    if (!at_offset && lit_end == block_length) begin
+    if (ends_pre ? last_pre : (!at_offset && lit_end == block_length)) begin
       // final literals
       s.seq.last = 1'b1;
       if (match_start != PosW'(OutBytes)) begin
         s.err = 1'b1;
       end
-    end else if (!at_offset && off_rel > SplitRel && !short_only) begin
-      // offset lies past the window, so the literals go_i first on their own
+    end else if (ends_pre ? split_pre :
+                 (!at_offset && !short_only &&
+                  ((off_rel > SplitRel) || (lit_code == 4'hf && match_code == 4'hf)))) begin
+      // the offset lies past the window, or both lengths are extended, so the literals go first
+      // on their own
       s.split = 1'b1;
       if (match_start > PosW'(MatchStartMax)) begin
         s.err = 1'b1;
@@ -161,6 +167,8 @@ module jg_dcmp_parse_check
   logic  [           7:0]      check_q_q          [ParseSlots];
   logic  [ParseSlots-1:0]      check_take_q;
   logic                        check_offset_q;
+  logic                        check_last_q;
+  logic                        check_split_q;
   logic  [           3:0]      check_match_code_q;
   logic  [      PosW-1:0]      check_lit_len_q;
   logic  [      PosW-1:0]      check_lit_rel_q;
@@ -190,6 +198,8 @@ module jg_dcmp_parse_check
     end
   end
 
+  // The first slot takes whether its literals end the block or go alone from the scan stage,
+  // which compares the same positions, so the queued fields do not wait on those compares.
   assign check_first = parse_slot(
       check_win_q,
       check_lit_ext_q,
@@ -207,7 +217,10 @@ module jg_dcmp_parse_check
       1'b1,
       check_lit_len_q,
       check_lit_rel_q,
-      check_off_q[0]
+      check_off_q[0],
+      1'b1,
+      check_last_q,
+      check_split_q
   );
 
   // The slots after the first have no extension bytes, so their output positions follow from the
@@ -234,7 +247,10 @@ module jg_dcmp_parse_check
           1'b1,
           PosW'(check_lit_q[k]),
           PosW'(check_q_q[k]) + PosW'(1),
-          check_off_q[k]
+          check_off_q[k],
+          1'b0,
+          1'b0,
+          1'b0
         );
       end
       bad[k]        = check_take_q[k] && slot[k].err;
@@ -286,6 +302,8 @@ module jg_dcmp_parse_check
     check_base_q       <= base;
     check_take_q       <= take_i;
     check_offset_q     <= at_offset_i;
+    check_last_q       <= first_last_i;
+    check_split_q      <= first_split_i;
     check_match_code_q <= match_code_i;
     check_token_q      <= token_i;
     check_lit_len_q    <= lit_len_i;
@@ -327,6 +345,10 @@ module jg_dcmp_parse_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_q && check_take_q[1] && !err_q && !bad[0] |->
     slot[0].out_next == out_pos_q + PosW'(check_pre_q[1]));
+  a_first_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_valid_q && check_take_q[0] |->
+    check_last_q == (!check_offset_q && (check_base_q + check_off_q[0] == length_i)));
   a_slots_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     check_valid_q && check_take_q[1] && !err_q |-> slot[0].simple);

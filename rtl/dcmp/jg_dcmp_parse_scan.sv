@@ -17,6 +17,7 @@ module jg_dcmp_parse_scan
     input  logic [          WinBytes-1:0][     7:0] next_tab_i,
     input  logic [          WinBytes-1:0][     7:0] next2_tab_i,
     input  logic [          WinBytes-1:0][     7:0] next3_tab_i,
+    input  logic [          WinBytes-1:0][     7:0] first_next_tab_i,
     input  logic [          WinBytes-1:0][     5:0] olen_tab_i,
     input  logic [          WinBytes-1:0][     6:0] olen2_tab_i,
     input  logic [          WinBytes-1:0]           last_tab_i,
@@ -25,13 +26,14 @@ module jg_dcmp_parse_scan
     input  logic [          WinBytes-1:0]           ok_tab_i,
     input  ext_t [          WinBytes-1:0]           lit_ext_tab_i,
     input  ext_t [          WinBytes-1:0]           match_ext_tab_i,
-    input  logic [          WinBytes-1:0][PosW-1:0] len_tab_i,
     input  logic [          WinBytes-1:0][PosW-1:0] rel_tab_i,
     input  logic [          WinBytes-1:0][PosW-1:0] off_tab_i,
     output logic                                    go_o,
     output logic [        ParseSlots-1:0]           take_o,
     output logic [          ParseSlots:0][     7:0] chain_o,
     output logic                                    at_offset_o,
+    output logic                                    first_last_o,
+    output logic                                    first_split_o,
     output logic [                   3:0]           match_code_o,
     output logic [                   6:0]           pos_o,
     output logic [                   7:0]           token_o,
@@ -65,6 +67,7 @@ module jg_dcmp_parse_scan
   logic                       win_valid_q;
   logic [ParseSlots-1:0]      chain;
   logic [           4:0]      line_next;
+  logic [           4:0]      line_after;
   logic [      PosW-1:0]      pos_next;
   logic                       done_next;
   logic                       in_window;
@@ -80,24 +83,31 @@ module jg_dcmp_parse_scan
   logic [           6:0]      pos_at           [   PosCopies];
 
   // The line is copied for each part of the window, because one register would drive the
-  // line select of every byte. The copies must stay apart in synthesis.
+  // line select of every byte. The copies of the window's second line hold the line after, so
+  // that no add sits in front of its select. The copies must stay apart in synthesis.
+  localparam int unsigned HalfCopies = WinCopies / 2;
+
   (* keep = "true" *)logic [ WinCopies-1:0][4:0] line_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_copy_q <= '0;
+      line_copy_q <= {{HalfCopies{5'd1}}, {HalfCopies{5'd0}}};
     end else if (start_i) begin
-      line_copy_q <= '0;
+      line_copy_q <= {{HalfCopies{5'd1}}, {HalfCopies{5'd0}}};
     end else if (go) begin
-      line_copy_q <= {WinCopies{line_next}};
+      line_copy_q <= {{HalfCopies{line_after}}, {HalfCopies{line_next}}};
     end
   end
 
   assign line_copy_o = line_copy_q;
 
-  // the first slot takes any sequence, but one with extension bytes goes alone
+  // The first slot takes any sequence, but one with extension bytes goes alone. A sequence
+  // whose literal and match lengths both have extension bytes is split at its offset, so that
+  // no loop reads the match extension through the offset. Each half still writes 15 B or more.
   always_comb begin
     logic [PosW-1:0] off_rel;
+    logic            lit_long;
+    lit_long = win_i[pos_at[PosFirst]][7:4] == 4'hf;
     if (at_offset_q) begin
       off_rel          = {5'b0, pos_at[PosFirst]};
       first_need       = '0;
@@ -111,13 +121,14 @@ module jg_dcmp_parse_scan
     lit_ext_o   = lit_ext_tab_i[pos_at[PosCheck]];
     match_ext_o = (off_rel < PosW'(WinBytes)) ? match_ext_tab_i[off_rel[6:0]] : ext_decode('0);
     first_last  = !at_offset_q && (off_rel == length_rel_i);
-    first_split = !at_offset_q && !first_last && (off_rel > SplitRel);
+    first_split = !at_offset_q && !first_last &&
+                  ((off_rel > SplitRel) || (lit_long && first_match_code == 4'hf));
     first_next  = off_rel;
-    // the loop reads only the extension count of the match, from a table of its own
     if (!first_last && !first_split) begin
-      if (first_match_code == 4'hf) begin
-        first_next = off_rel + PosW'(3) +
-                     ((off_rel < PosW'(WinBytes)) ? PosW'(match_ext_tab_i[off_rel[6:0]].count) : '0);
+      if (!at_offset_q && !lit_long) begin
+        first_next = PosW'(first_next_tab_i[pos_at[PosFirst]]);
+      end else if (at_offset_q && first_match_code == 4'hf) begin
+        first_next = off_rel + PosW'(3) + PosW'(match_ext_tab_i[pos_at[PosFirst]].count);
       end else begin
         first_next = off_rel + PosW'(2);
       end
@@ -171,24 +182,26 @@ module jg_dcmp_parse_scan
 
   // The next line and position are formed for every candidate before the choice, so the add
   // of the window line and the position's own line stay off the end of the loop.
-  logic [4:0] line_plus[4];
+  logic [4:0] line_plus[5];
 
   always_comb begin
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < 5; n++) begin
       line_plus[n] = win_line_i + 5'(n);
     end
   end
 
   always_comb begin
     logic [PosW-7:0] pos_line;
-    pos_line  = pos_q[PosW-1:6];
-    line_next = win_line_i + 5'(first_next[PosW-1:6]);
-    pos_next  = {first_next[PosW-1:6] - pos_line, first_next[5:0]};
-    done_next = first_last;
+    pos_line   = pos_q[PosW-1:6];
+    line_next  = win_line_i + 5'(first_next[PosW-1:6]);
+    line_after = line_plus[1] + 5'(first_next[PosW-1:6]);
+    pos_next   = {first_next[PosW-1:6] - pos_line, first_next[5:0]};
+    done_next  = first_last;
     if (first_simple) begin
       for (int k = 0; k < ParseSlots; k++) begin
         if (chain[k]) begin
-          line_next = line_plus[chain_at[k+1][7:6]];
+          line_next = line_plus[3'(chain_at[k+1][7:6])];
+          line_after = line_plus[3'(chain_at[k+1][7:6]) + 3'd1];
           pos_next = {(PosW - 8)'(0), chain_at[k+1][7:6] - {1'b0, pos_q[6]}, chain_at[k+1][5:0]};
           done_next = (k == 0) ? last_tab_i[chain_at[0][6:0]] : last_next_tab_i[chain_at[k-1][6:0]];
         end
@@ -253,10 +266,13 @@ module jg_dcmp_parse_scan
   assign go_o         = go;
   assign take_o       = take;
   assign at_offset_o  = at_offset_q;
+  assign first_last_o  = first_last;
+  assign first_split_o = first_split;
   assign match_code_o = match_code_q;
   assign pos_o        = pos_at[PosCheck];
   assign token_o      = win_i[pos_at[PosCheck]];
-  assign lit_len_o    = len_tab_i[pos_at[PosCheck]];
+  assign lit_len_o    = (token_o[7:4] == 4'hf) ? PosW'(15) + PosW'(lit_ext_o.sum) :
+                                                 PosW'(token_o[7:4]);
   assign lit_rel_o    = rel_tab_i[pos_at[PosCheck]];
   assign line_o       = line_q;
 
@@ -276,7 +292,8 @@ module jg_dcmp_parse_scan
   end
   a_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    line_copy_q == {WinCopies{line_q}} && pos_copy_q == {PosCopies{pos_q[6:0]}});
+    line_copy_q == {{HalfCopies{line_q + 5'd1}}, {HalfCopies{line_q}}} &&
+    pos_copy_q == {PosCopies{pos_q[6:0]}});
 
   // cover points
   cp_lit_extension :

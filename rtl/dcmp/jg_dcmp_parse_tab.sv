@@ -4,7 +4,6 @@ module jg_dcmp_parse_tab
     input  logic                          clk_i,
     input  logic [    PosW-1:0]           length_i,
     input  logic [         4:0]           lines_i,
-    input  logic                          arrive_i,
     input  logic [         4:0]           line_i,
     input  logic [       127:0][     7:0] scan_lines_i,
     output logic [WinBytes-1:0][     7:0] win_o,
@@ -15,6 +14,7 @@ module jg_dcmp_parse_tab
     output logic [WinBytes-1:0][     7:0] next_tab_o,
     output logic [WinBytes-1:0][     7:0] next2_tab_o,
     output logic [WinBytes-1:0][     7:0] next3_tab_o,
+    output logic [WinBytes-1:0][     7:0] first_next_tab_o,
     output logic [WinBytes-1:0][     5:0] olen_tab_o,
     output logic [WinBytes-1:0][     6:0] olen2_tab_o,
     output logic [WinBytes-1:0]           last_tab_o,
@@ -23,7 +23,6 @@ module jg_dcmp_parse_tab
     output logic [WinBytes-1:0]           ok_tab_o,
     output ext_t [WinBytes-1:0]           lit_ext_tab_o,
     output ext_t [WinBytes-1:0]           match_ext_tab_o,
-    output logic [WinBytes-1:0][PosW-1:0] len_tab_o,
     output logic [WinBytes-1:0][PosW-1:0] rel_tab_o,
     output logic [WinBytes-1:0][PosW-1:0] off_tab_o
 );
@@ -64,15 +63,9 @@ module jg_dcmp_parse_tab
   // past the window, after a long literal run, waits one cycle for the window.
   logic [PosW-1:0] length_rel;
   logic [PosW-1:0] avail_rel;
-  logic [PosW-1:0] avail_now;
-  logic [PosW-1:0] avail_next;
-  logic [     4:0] lines_next;
 
   assign length_rel = length_i - PosW'({line_i, 6'b0});
-  assign lines_next = lines_i + 5'd1;
-  assign avail_now  = avail_from(lines_i, line_i, lines_i >= lines_total, length_i);
-  assign avail_next = avail_from(lines_next, line_i, lines_next >= lines_total, length_i);
-  assign avail_rel  = arrive_i ? avail_next : avail_now;
+  assign avail_rel  = avail_from(lines_i, line_i, lines_i >= lines_total, length_i);
 
   // every byte of the window taken as the token of a short sequence
   logic [WinBytes-1:0][7:0] next_tab_d;
@@ -101,13 +94,11 @@ module jg_dcmp_parse_tab
                          7'(scan_lines_i[i+3+int'(lit_code)][3:0]);
       end
       last_tab_d[i] = lit_end == length_rel;
-      // formed for both arrival cases, so the response valid only picks one at the end
       if (last_tab_d[i]) begin
-        ok_tab_d[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= (arrive_i ? avail_next : avail_now));
+        ok_tab_d[i] = (lit_code != 4'hf) && (PosW'(i + 1) <= avail_rel);
       end else begin
         ok_tab_d[i] = (lit_code != 4'hf) && (match_code != 4'hf) && (lit_end <= SplitRel) &&
-                      (arrive_i ? (lit_end + PosW'(2) <= avail_next) :
-                                  (lit_end + PosW'(2) <= avail_now));
+                      (lit_end + PosW'(2) <= avail_rel);
       end
     end
   end
@@ -130,10 +121,9 @@ module jg_dcmp_parse_tab
     end
   end
 
-  // literal length and start for a token at every position, so the first slot only looks up
+  // literal start and offset for a token at every position, so the first slot only looks up
   // where its offset lies, and the check stage takes both over
   ext_t [WinBytes-1:0]           scan_ext_d;
-  logic [WinBytes-1:0][PosW-1:0] len_tab_d;
   logic [WinBytes-1:0][PosW-1:0] rel_tab_d;
   logic [WinBytes-1:0][PosW-1:0] off_tab_d;
   ext_t [WinBytes-1:0]           lit_ext_tab_d;
@@ -142,20 +132,20 @@ module jg_dcmp_parse_tab
   assign scan_ext_d = ext_table(scan_lines_i);
 
   // The offset of an extended run is i + 17 + 256 * count + the last extension byte, because
-  // each byte of 255 adds 255 to the length and 1 to the start. The sum is written that way to
-  // keep the scan tables shallow.
+  // each byte of 255 adds 255 to the length and 1 to the start. It is added up for every count
+  // before the count picks one, which keeps the scan tables shallow.
   always_comb begin
     for (int i = 0; i < WinBytes; i++) begin
       logic [1:0] count;
-      logic [7:0] last_ext;
-      count    = ext_at(scan_ext_d, PosW'(i + 1)).count;
-      last_ext = byte_at(scan_lines_i, PosW'(i + 1) + PosW'(count));
+      logic [ExtBytes-1:0][PosW-1:0] off_at;
+      count = ext_at(scan_ext_d, PosW'(i + 1)).count;
+      for (int c = 0; c < ExtBytes; c++) begin
+        off_at[c] = PosW'(i + 17 + 256 * c) + PosW'(byte_at(scan_lines_i, PosW'(i + 1 + c)));
+      end
       if (scan_lines_i[i][7:4] == 4'hf) begin
-        len_tab_d[i] = PosW'(15) + PosW'(ext_at(scan_ext_d, PosW'(i + 1)).sum);
         rel_tab_d[i] = PosW'(i + 2) + PosW'(count);
-        off_tab_d[i] = PosW'(i + 17) + PosW'(last_ext) + PosW'({count, 8'b0});
+        off_tab_d[i] = off_at[count];
       end else begin
-        len_tab_d[i] = PosW'(scan_lines_i[i][7:4]);
         rel_tab_d[i] = PosW'(i + 1);
         off_tab_d[i] = PosW'(i + 1) + PosW'(scan_lines_i[i][7:4]);
       end
@@ -164,27 +154,41 @@ module jg_dcmp_parse_tab
     end
   end
 
+  // Next token after a token with short literals, read by the first slot alone. The extension
+  // count of the match is looked up here, so the loop reads one table for it.
+  logic [WinBytes-1:0][7:0] first_next_tab_d;
+
+  always_comb begin
+    for (int i = 0; i < WinBytes; i++) begin
+      first_next_tab_d[i] = next_tab_d[i];
+      if (scan_lines_i[i][3:0] == 4'hf) begin
+        first_next_tab_d[i] = next_tab_d[i] + 8'd1 +
+                              8'(ext_at(scan_ext_d, PosW'(next_tab_d[i])).count);
+      end
+    end
+  end
+
   // the tables are registered with the window, so the position loop starts from them
   always_ff @(posedge clk_i) begin
-    win_o           <= scan_lines_i;
-    win_line_o      <= line_i;
-    length_rel_o    <= length_rel;
-    avail_rel_o     <= avail_rel;
-    all_arrived_o   <= arrive_i ? (lines_next >= lines_total) : (lines_i >= lines_total);
-    next_tab_o      <= next_tab_d;
-    next2_tab_o     <= next2_tab_d;
-    next3_tab_o     <= next3_tab_d;
-    olen_tab_o      <= olen_tab_d;
-    olen2_tab_o     <= olen2_tab_d;
-    last_tab_o      <= last_tab_d;
-    step_tab_o      <= step_tab_d;
-    last_next_tab_o <= last_next_tab_d;
-    ok_tab_o        <= ok_tab_d;
-    lit_ext_tab_o   <= lit_ext_tab_d;
-    match_ext_tab_o <= match_ext_tab_d;
-    len_tab_o       <= len_tab_d;
-    rel_tab_o       <= rel_tab_d;
-    off_tab_o       <= off_tab_d;
+    win_o            <= scan_lines_i;
+    win_line_o       <= line_i;
+    length_rel_o     <= length_rel;
+    avail_rel_o      <= avail_rel;
+    all_arrived_o    <= lines_i >= lines_total;
+    next_tab_o       <= next_tab_d;
+    next2_tab_o      <= next2_tab_d;
+    next3_tab_o      <= next3_tab_d;
+    first_next_tab_o <= first_next_tab_d;
+    olen_tab_o       <= olen_tab_d;
+    olen2_tab_o      <= olen2_tab_d;
+    last_tab_o       <= last_tab_d;
+    step_tab_o       <= step_tab_d;
+    last_next_tab_o  <= last_next_tab_d;
+    ok_tab_o         <= ok_tab_d;
+    lit_ext_tab_o    <= lit_ext_tab_d;
+    match_ext_tab_o  <= match_ext_tab_d;
+    rel_tab_o        <= rel_tab_d;
+    off_tab_o        <= off_tab_d;
   end
 
 endmodule

@@ -10,8 +10,8 @@ package jg_dcmp_pkg;
   localparam int unsigned SeqDepth = 32;
   localparam int unsigned ExtBytes = 4;
 
-  // copies of the scan window's line and bank select, one for every 16 bytes of the window
-  localparam int unsigned WinCopies = 8;
+  // copies of the scan window's line and bank select, one for every 4 bytes of the window
+  localparam int unsigned WinCopies = 32;
 
   // end-of-block rules for a 1 KB granule
   localparam int unsigned OutBytes = 1024;
