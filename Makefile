@@ -138,13 +138,16 @@ gatesim: $(BUILD)/gatesim/dpi.so
 
 # the host tracker's property suite uses a local variable across a variable delay, which Verilator
 # does not compile; its unit is measured by the suite host_trk
-COV_SUITES ?= $(filter-out trk_props,$(SUITES))
+COV_FIRST := top_full top_small dcmp_e4 gbuf dcmp_e1 cmp_e2 stt
+COV_SUITES ?= $(COV_FIRST) $(filter-out trk_props $(COV_FIRST),$(SUITES))
+# suites whose runs outweigh their compile, built with the design code optimised
+COV_OPTIMISE ?= top_full top_small dcmp_e4 dcmp_e1 tag gen
 # the two top-level builds compile side by side, so each takes half the jobs
 COV_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 coverage:
 	python3 dv/coverage.py --list dv/tests.list --build $(BUILD)/coverage --jobs $(JOBS) --build-jobs $(COV_BUILD_JOBS) \
-	  --exclude dv/coverage_exclude.txt --points dv/coverage_points.sv \
+	  --exclude dv/coverage_exclude.txt --points dv/coverage_points.sv --optimise-suites '$(COV_OPTIMISE)' \
 	  $(foreach s,$(COV_SUITES),--suite '$(s)|$($(s)_TOP)|$($(s)_PARAMS)|$($(s)_PLUS)|$($(s)_DPI)|$($(s)_FILES)')
 
 model:

@@ -344,7 +344,62 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted for lines and branches. The top-level suites start every variable that has no initial value, in the design and in the testbench, from a random value seeded by the test's seed (built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2``), as the simulator does in ``make test``. The unit suites start from zero, because the tag unit's testbench counts each injected gather error from the error flag of the previous response, whose first value is then random (``tag_gather_err`` reports one error more injected than seen).
 
-A line counts as covered when every Verilator block that contains it has run. A branch is one arm of an ``if`` or of a ``?:`` operator. The arms of a ``case`` are Verilator line blocks and so count as lines. The target is 90% of the lines and 90% of the branches in total, and the target fails with ``FAIL coverage <figure> below 90%``, where the figure is the lower of the two. A build error, a crash, a missing coverage file, an exclusion that matches nothing, a cover property that is never hit and not waived, or a failing test that is not listed as a known issue also fails the target. The merged data, the uncovered points (``uncovered.txt``) and annotated sources are left in ``build/coverage``. Every build and run prints its wall and processor time, and the target prints the processor time of all builds and of all runs. Each build compiles with half of ``JOBS`` jobs (``COV_BUILD_JOBS``), up to three builds at a time, the two top-level builds first, so that the two top-level builds together use about ``JOBS`` compile jobs.
+A line counts as covered when every Verilator block that contains it has run. A branch is one arm of an ``if`` or of a ``?:`` operator. The arms of a ``case`` are Verilator line blocks and so count as lines. The target is 90% of the lines and 90% of the branches in total, and the target fails with ``FAIL coverage <figure> below 90%``, where the figure is the lower of the two. A build error, a crash, a missing coverage file, an exclusion that matches nothing, a cover property that is never hit and not waived, or a failing test that is not listed as a known issue also fails the target. The merged data, the uncovered points (``uncovered.txt``) and annotated sources are left in ``build/coverage``.
+
+Builds
+~~~~~~
+
+Verilator generates the C++ of every suite with the options above, and the target compiles it with the generated make file itself rather than through ``--build``. This lets it set the optimisation of each part and link one copy of Verilator's runtime into every suite. None of this changes the model, the coverage points or the runs, so the figures are measured exactly as before.
+
+The runtime (``verilated``, ``verilated_cov``, ``verilated_timing`` and the rest) is compiled once, at the start, from a one-line module built with the same options, and every suite links those objects instead of compiling its own copy. A suite whose make switches (coverage, timing, tracing) differ from the runtime's fails its build.
+
+The design code of the suites in ``COV_OPTIMISE`` (``top_full``, ``top_small``, ``dcmp_e4``, ``dcmp_e1``, ``tag`` and ``gen``) is compiled at ``-O1``, because at ``-O0`` their runs would take longer than the compile saves. The other suites are compiled at ``-O0`` throughout, as are the constructors of every suite. In the optimised suites, the generated files that hold only testbench processes (coroutines, with no evaluation function of the design) are moved to the ``-O0`` part. GCC takes about three times as long on them at ``-O1``, and they take under 1% of a top-level run.
+
+The generated files are joined into six compile units per part (``--output-groups 6``) whatever the job count, so every machine compiles the same units. Builds start in the order of ``COV_SUITES``, the longest first (``top_full``, ``top_small``, ``dcmp_e4``, ``gbuf``, ``dcmp_e1``, ``cmp_e2``, ``stt``, then the make file's order). One build runs for every two jobs, rounded up, and at most three, so ``JOBS=2`` builds one suite at a time. Each build compiles with ``COV_BUILD_JOBS`` jobs, half of ``JOBS``. Each run of a suite starts as soon as its build is done.
+
+Every build prints its wall time, processor time and the memory of its largest process, every run its wall and processor time, and the target closes with the processor time of all builds and of all runs.
+
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+The table gives the processor time of ``make coverage JOBS=3`` before and after the changes above. Both runs were made on the machine of eight cores while other work kept it busy (load average 11 to 22), so their wall times (1,680 s and 1,516 s) say little, and the same runs vary by about 5% from one such run to the next. The earlier run built the working tree of its day, which failed on one exclusion left stale by an RTL change in progress. The later run built the committed design, passed, and gave the line and branch figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - part
+     - before
+     - after
+     - change
+   * - builds of ``top_full`` and ``top_small``
+     - 832 s, 693 s
+     - 574 s, 460 s
+     - −491 s
+   * - unit builds and the shared runtime
+     - 1,675 s
+     - 896 s
+     - −779 s
+   * - top-level runs
+     - 3,018 s
+     - 3,066 s
+     - +48 s
+   * - unit runs
+     - 124 s
+     - 203 s
+     - +79 s
+   * - whole target
+     - 6,342 s
+     - 5,199 s
+     - −1,143 s
+   * - largest single process of a build
+     - not measured
+     - 1.68 GB
+     -
+
+The unit runs slow down at ``-O0``, which the smaller builds more than repay. The top-level runs are now the larger part. Their time goes to the design's own evaluation. A profile of ``dr01`` puts about 45% of it in the combinational logic of the four decoder engines.
+
+With ``JOBS=2`` the target builds one suite at a time with one compile job, which takes about 1,930 s, while the runs start on the other core once ``top_full`` is built. Alone on two cores it needs at least the processor time over two, about 43 minutes. With ``JOBS=8`` the target was not run alone. Up to twelve compile processes can then run at once, each under 1.7 GB.
 
 Exclusions
 ~~~~~~~~~~
@@ -359,13 +414,13 @@ Exclusions
      - points
      - reason
    * - ```ifndef SYNTHESIS`` regions of every RTL file
-     - 23
+     - 40
      - assertions and their helper logic, not part of the synthesized design
    * - ``ceil_div`` and ``pick_kind`` in the RAM wrappers
      - 10
      - constant functions, evaluated only at elaboration to pick the macro kind
    * - state ``default`` arms in ``jg_cmp_pack``, ``jg_sec_mnt``, ``jg_sec_list`` and ``jg_stt_maint``, operation ``default`` in ``jg_stt_lookup``
-     - 6
+     - 5
      - every state or operation kind has an arm of its own, so the default is reached only from an encoding that the enumeration does not name
 
 Other ``default`` arms are not excluded. The default of ``mnt_i.op`` in ``jg_stt_maint`` handles ``UnitSpill``, a legal value, and stays counted.
@@ -373,7 +428,7 @@ Other ``default`` arms are not excluded. The default of ``mnt_i.op`` in ``jg_stt
 Figures
 ~~~~~~~
 
-Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The whole target took 76 minutes with two jobs on a shared machine under heavy load, most of it in compiling the two top-level builds, before the tests were split into one function each (Continuous integration, below). The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
+Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
 
 .. list-table::
    :header-rows: 1
@@ -383,44 +438,44 @@ Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the
      - lines
      - branches
    * - cmp
-     - 252 of 252 (100.0%)
-     - 222 of 224 (99.1%)
+     - 385 of 385 (100.0%)
+     - 302 of 302 (100.0%)
    * - common
-     - 32 of 32 (100.0%)
-     - 50 of 50 (100.0%)
+     - 40 of 40 (100.0%)
+     - 52 of 52 (100.0%)
    * - ctl
-     - 207 of 207 (100.0%)
-     - 58 of 58 (100.0%)
+     - 188 of 188 (100.0%)
+     - 70 of 70 (100.0%)
    * - dcmp
-     - 298 of 298 (100.0%)
-     - 136 of 136 (100.0%)
+     - 460 of 460 (100.0%)
+     - 212 of 214 (99.1%)
    * - gbuf
-     - 250 of 251 (99.6%)
-     - 206 of 206 (100.0%)
+     - 352 of 355 (99.2%)
+     - 298 of 298 (100.0%)
    * - gen
-     - 85 of 85 (100.0%)
-     - 68 of 68 (100.0%)
+     - 137 of 137 (100.0%)
+     - 103 of 104 (99.0%)
    * - host_trk
-     - 99 of 99 (100.0%)
-     - 102 of 102 (100.0%)
+     - 155 of 155 (100.0%)
+     - 140 of 140 (100.0%)
    * - mem
-     - 64 of 64 (100.0%)
-     - 74 of 74 (100.0%)
+     - 76 of 76 (100.0%)
+     - 102 of 102 (100.0%)
    * - sba
-     - 53 of 53 (100.0%)
-     - 28 of 28 (100.0%)
+     - 71 of 71 (100.0%)
+     - 44 of 44 (100.0%)
    * - sec
-     - 199 of 203 (98.0%)
-     - 91 of 98 (92.9%)
+     - 241 of 241 (100.0%)
+     - 107 of 114 (93.9%)
    * - stt
-     - 245 of 246 (99.6%)
-     - 135 of 140 (96.4%)
+     - 468 of 468 (100.0%)
+     - 278 of 286 (97.2%)
    * - tag
-     - 574 of 591 (97.1%)
-     - 397 of 406 (97.8%)
+     - 642 of 665 (96.5%)
+     - 449 of 456 (98.5%)
    * - total
-     - 2,358 of 2,381 (99.0%)
-     - 1,567 of 1,590 (98.6%)
+     - 3,215 of 3,241 (99.2%)
+     - 2,157 of 2,182 (98.9%)
 
 ``jg_top`` contains only instances and continuous assignments, which carry no line or branch points.
 
@@ -429,7 +484,6 @@ The uncovered points that are worth a test are:
 - error paths in the sector manager's list (``jg_sec_list``): a write error on the spill path, the recovery after it, and stalls of the spill and refill steps,
 - the table cache's maintenance scan waiting for a busy pipeline (``jg_stt_maint``), a ``UnitSpill`` operation reaching it, and an install whose line was already present (``jg_stt_lookup``),
 - a table read error during eviction and maintenance of the tag store (``stt_err_i`` in ``jg_tag_evict`` and ``jg_tag_maint``), a malformed entry found by a fill, and the error port held busy (``err_ready_i`` low),
-- a stalled raw write and a stalled finish in the compressor's packer (``jg_cmp_pack``),
 - the granule buffer's hit counter at its limit (``jg_gbuf``).
 
 Cover points

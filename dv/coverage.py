@@ -8,21 +8,28 @@ import os
 import pathlib
 import re
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from run_tests import parse_list, timed_run  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-# slow-path code stays at -O0: the top level's coverage tables land in one huge constructor, and
-# that one file took over half an hour at -O1
-BUILD_OPTIONS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+# The generated code is compiled by make from here rather than by --build, so that every suite
+# links one shared copy of the Verilator runtime and each suite gets its own optimisation level.
+VERILATE_OPTIONS = [
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--coverage-line", "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
-    "-MAKEFLAGS", "OPT_FAST=-O1", "-LDFLAGS", "-llz4",
+    "-LDFLAGS", "-llz4",
 ]
+# The grouping is fixed rather than taken from the job count, so that every machine compiles the
+# same units, and none of the top level's units takes over about 2 GB.
+OUTPUT_GROUPS = 6
+RUNTIME = ["verilated", "verilated_dpi", "verilated_cov", "verilated_covergroup", "verilated_timing",
+           "verilated_threads"]
 
 
 BUILD_TIMEOUT = 4 * 3600
@@ -41,21 +48,151 @@ def parse_suite(text):
             "dpi": dpi.split(), "files": shlex.split(files)}
 
 
-def build(suite, folder, jobs, extra_files):
+def timed(cmd, log, timeout, cwd, append=False):
+    """Runs cmd with its output in log; gives exit status, wall and processor seconds, peak kB."""
+    start = time.time()
+    expired = threading.Event()
+
+    def expire(group):
+        expired.set()
+        os.killpg(group, signal.SIGKILL)
+
+    with open(log, "ab" if append else "wb") as out:
+        out.write((" ".join(shlex.quote(str(c)) for c in cmd) + "\n").encode())
+        out.flush()
+        proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                start_new_session=True)
+        timer = threading.Timer(timeout, expire, (proc.pid,))
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if expired.is_set():
+            out.write(b"\nwall-clock time-out\n")
+    code = -1 if expired.is_set() else proc.returncode
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss
+
+
+def tail(log):
+    return "".join(open(log, errors="replace").readlines()[-12:])
+
+
+def make_args(obj, prefix, jobs, optimise):
+    # slow-path code stays at -O0: the coverage tables and the start values of every variable land in
+    # constructors of several MB each
+    fast = "-O1" if optimise else "-O0"
+    return ["make", "-C", str(obj), "-f", f"{prefix}.mk", "-j", str(jobs), f"OPT_FAST={fast}",
+            "OPT_SLOW=-O0"]
+
+
+def build_runtime(folder, jobs):
+    """Verilator's runtime, compiled once with the options of every suite and linked into each."""
     obj = folder / "obj"
     obj.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *BUILD_OPTIONS, "--top-module", suite["top"], "-Mdir", str(obj),
-           "--build-jobs", str(jobs), *[f"-G{p}" for p in suite["params"]], *suite["files"],
+    top = folder / "jg_cov_runtime.sv"
+    # the delay turns on the timing switch, which the runtime is compiled with
+    top.write_text("module jg_cov_runtime;\n  initial #1 $finish;\nendmodule\n")
+    log = folder / "build.log"
+    code, seconds, processor, peak = timed(
+        ["verilator", *VERILATE_OPTIONS, "--top-module", "jg_cov_runtime", "-Mdir", str(obj), str(top)],
+        log, BUILD_TIMEOUT, folder)
+    if code == 0:
+        more = timed([*make_args(obj, "Vjg_cov_runtime", jobs, False), "VM_GLOBAL_FAST=" + " ".join(RUNTIME),
+                      *[f"{name}.o" for name in RUNTIME]], log, BUILD_TIMEOUT, folder, append=True)
+        code, seconds, processor, peak = (more[0], seconds + more[1], processor + more[2],
+                                          max(peak, more[3]))
+    objects = {name: obj / f"{name}.o" for name in RUNTIME}
+    if code != 0 or not all(o.exists() for o in objects.values()):
+        raise StepError(f"build of the Verilator runtime failed (exit {code}), see {log}, "
+                        f"which ends:\n{tail(log)}")
+    objects["switches"] = switches(obj / "Vjg_cov_runtime_classes.mk")
+    return objects, seconds, processor, peak
+
+
+def switches(classes):
+    """The make switches that set the runtime's compile flags."""
+    found = re.findall(r"^(VM_\w+ = \d+)$", pathlib.Path(classes).read_text(), re.M)
+    return sorted(s for s in found if not s.startswith("VM_PARALLEL_BUILDS"))
+
+
+def listed(classes, variable):
+    """Names of a list in a generated make file of classes."""
+    if f"{variable} +=" not in classes:
+        return []
+    return re.findall(r"^\s+(\w+) \\$", classes.split(f"{variable} +=", 1)[1].split("\n\n")[0], re.M)
+
+
+def split_testbench(obj, prefix):
+    """Moves the files that hold only testbench processes from the fast groups to the slow ones."""
+    classes_mk = obj / f"{prefix}_classes.mk"
+    classes = classes_mk.read_text()
+    fast = listed(classes, "VM_CLASSES_FAST")
+    moved = []
+    for group in fast:
+        path = obj / f"{group}.cpp"
+        lines = path.read_text().splitlines(keepends=True)
+        keep = []
+        for line in lines:
+            match = re.match(r'#include "(\w+\.cpp)"', line)
+            text = (obj / match.group(1)).read_text() if match else ""
+            if "VlCoroutine" in text and not re.search(r"^void \w+___(eval|nba|act|ico)\w*\(", text, re.M):
+                moved.append((len(text), line))
+            else:
+                keep.append(line)
+        path.write_text("".join(keep))
+    if not moved:
+        return
+    # two groups, balanced by size, so that they compile side by side
+    groups = [[], []]
+    for size, line in sorted(moved, reverse=True):
+        min(groups, key=lambda g: sum(n for n, _ in g)).append((size, line))
+    names = []
+    for number, group in enumerate(groups):
+        if group:
+            names.append(f"{prefix}_vm_classes_Tb_{number}")
+            (obj / f"{names[-1]}.cpp").write_text("".join(line for _, line in group))
+    anchor = "VM_CLASSES_SLOW += \\\n"
+    if anchor not in classes:
+        raise StepError(f"{classes_mk} has no list of slow classes")
+    classes_mk.write_text(classes.replace(anchor, anchor + "".join(f"  {n} \\\n" for n in names), 1))
+
+
+def build(suite, folder, jobs, extra_files, runtime, optimise):
+    obj = folder / "obj"
+    obj.mkdir(parents=True, exist_ok=True)
+    prefix = f"V{suite['top']}"
+    cmd = ["verilator", *VERILATE_OPTIONS, "--output-groups", str(OUTPUT_GROUPS),
+           "--top-module", suite["top"], "-Mdir", str(obj),
+           *[f"-G{p}" for p in suite["params"]], *suite["files"],
            *extra_files, str(ROOT / "dv/common/jg_lz4_dpi.c"),
            *[str(ROOT / c) for c in suite["dpi"]]]
     log = folder / "build.log"
-    code, seconds, processor = timed_run(cmd, log, BUILD_TIMEOUT, cwd=folder,
-                                         header=" ".join(shlex.quote(c) for c in cmd) + "\n")
-    binary = obj / f"V{suite['top']}"
+    code, seconds, processor, peak = timed(cmd, log, BUILD_TIMEOUT, folder)
+
+    # The testbench's processes are coroutines, which take GCC several times longer at -O1 than
+    # at -O0 and are a small share of the run time, so they are compiled at -O0 with the slow path.
+    if code == 0 and optimise:
+        split_testbench(obj, prefix)
+
+    # link the shared runtime in place of the objects the generated make file would compile
+    if code == 0:
+        shared = runtime()
+        needed = listed((obj / f"{prefix}_classes.mk").read_text(), "VM_GLOBAL_FAST")
+        missing = [n for n in needed if n not in RUNTIME]
+        if missing or not needed:
+            raise StepError(f"build of {suite['name']}: runtime parts {missing or 'none'} "
+                            "not in the shared runtime")
+        if switches(obj / f"{prefix}_classes.mk") != shared["switches"]:
+            raise StepError(f"build of {suite['name']}: its make switches differ from the shared runtime's")
+        more = timed([*make_args(obj, prefix, jobs, optimise), "VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW=",
+                      "LOADLIBES=" + " ".join(str(shared[n]) for n in needed)],
+                     log, BUILD_TIMEOUT, folder, append=True)
+        code, seconds, processor, peak = (more[0], seconds + more[1], processor + more[2],
+                                          max(peak, more[3]))
+    binary = obj / prefix
     if code != 0 or not binary.exists():
-        tail = "".join(open(log, errors="replace").readlines()[-12:])
-        raise StepError(f"build of {suite['name']} failed (exit {code}), see {log}, which ends:\n{tail}")
-    return binary, seconds, processor
+        raise StepError(f"build of {suite['name']} failed (exit {code}), see {log}, which ends:\n{tail(log)}")
+    return binary, seconds, processor, peak
 
 
 def run(suite, test, binary, folder, timeout, random_start):
@@ -204,23 +341,38 @@ def build_and_run(args, suites, tests, build_root, points_file):
     known = {f"{t['suite']}.{t['test']}.{t['seed']}": t["known"] for t in tests}
     data_files, broken = [], []
     build_processor, run_processor = 0.0, 0.0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as builders, \
+    # Fewer builds run side by side on few cores, because two top-level compiles at once take
+    # several GB each.
+    builders = max(1, min(3, (args.jobs + 1) // 2))
+    optimised = args.optimise_suites.split()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=builders) as pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as runners:
-        order = sorted(suites, key=lambda s: not s.startswith("top"))
-        pending = {builders.submit(build, suites[s], build_root / s, args.build_jobs,
-                                   [str(points_file)] if s in args.points_suites.split() else []): s
-                   for s in order}
+        shared = single.submit(build_runtime, build_root / "runtime", args.build_jobs)
+
+        def runtime():
+            objects, _, _, _ = shared.result()
+            return objects
+
+        pending = {pool.submit(build, suites[s], build_root / s, args.build_jobs,
+                               [str(points_file)] if s in args.points_suites.split() else [],
+                               runtime, s in optimised): s
+                   for s in suites}
+        pending[shared] = "runtime"
         runs = []
         for future in concurrent.futures.as_completed(pending):
             name = pending[future]
             try:
-                binary, seconds, processor = future.result()
+                binary, seconds, processor, peak = future.result()
             except StepError as exc:
                 broken.append(str(exc))
                 print(f"BUILD  {name:50} failed", flush=True)
                 continue
-            print(f"BUILD  {name:50} {seconds:6.1f}s {processor:6.1f}s", flush=True)
+            print(f"BUILD  {name:50} {seconds:6.1f}s {processor:6.1f}s {peak / 1048576:5.2f} GB",
+                  flush=True)
             build_processor += processor
+            if name == "runtime":
+                continue
             random_start = name in args.random_start_suites.split()
             runs += [runners.submit(run, suites[name], t, binary, build_root / name, args.timeout,
                                     random_start)
@@ -250,6 +402,8 @@ def main():
     parser.add_argument("--random-start-suites", default="top_full top_small",
                         help="suites whose runs start every variable from a random value")
     parser.add_argument("--suite", action="append", default=[], help="NAME|TOP|PARAMS|PLUS|DPI|FILES")
+    parser.add_argument("--optimise-suites", default="top_full top_small",
+                        help="suites whose design code is compiled at -O1, the rest at -O0")
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--build-jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
