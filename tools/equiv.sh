@@ -3,8 +3,10 @@
 # SYN_LIBS lists the Liberty files, macros included. Exits as eqcheck does.
 # With EQ_SYN_NETLIST set to the synthesized netlist, the check runs in two parts: the RTL
 # against the synthesized netlist, guided by the stages, then the synthesized netlist against
-# the routed one with registers paired, so each register's cone is proved on its own. Both
-# must pass. EQ_BUDGET_S is the wall-clock budget of each part.
+# the routed one with registers paired. With EQ_PARTS naming a parts file as well, the second
+# part is cut at the registers into the parts of that file (syn/layout/cut_netlist.py) and each
+# is checked on its own. Every check must pass. EQ_BUDGET_S is the wall-clock budget of the
+# first part, EQ_PART_BUDGET_S that of each check of the second.
 set -e
 
 top=$1
@@ -59,23 +61,12 @@ if [ -z "$EQ_SYN_NETLIST" ]; then
   exec eqcheck --config job.yaml
 fi
 
-# part 1: RTL against the synthesized netlist
-rm -rf "$work/rtl/in"
-mkdir -p "$work/rtl/in"
-cp "$work/in/ref.v" "$work/in/ref.v.boxes" "$work/rtl/in/"
-cp "$EQ_SYN_NETLIST" "$work/rtl/in/syn.v"
-cp -r "$work/in/stages" "$work/rtl/in/stages"
-rtl_job "$work/rtl" in/syn.v
-(cd "$work/rtl" && eqcheck --config job.yaml)
-
 # part 2: synthesized against routed netlist, register by register
-mkdir -p "$work/layout/in"
-cp "$EQ_SYN_NETLIST" "$work/layout/in/syn.v"
-cp "$netlist" "$work/layout/in/net.v"
-cat > "$work/layout/job.yaml" <<JOB
+layout_job() {
+  cat > "$1/job.yaml" <<JOB
 input_paths:
-  - ['in/syn.v']
-  - ['in/net.v']
+  - ['$2']
+  - ['$3']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${libs%, }]
@@ -85,9 +76,53 @@ golden_x: free
 coarse_cells: false
 clock: ['clk_i']
 ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
-budget_wall_s: $budget
+budget_wall_s: $4
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
-cd "$work/layout"
-exec eqcheck --config job.yaml
+}
+
+mkdir -p "$work/layout/in"
+cp "$EQ_SYN_NETLIST" "$work/layout/in/syn.v"
+cp "$netlist" "$work/layout/in/net.v"
+rm -f "$work/summary.txt"
+result=0
+if [ -z "$EQ_PARTS" ]; then
+  (cd "$work/layout" && layout_job . in/syn.v in/net.v "$budget" && eqcheck --config job.yaml) || result=$?
+else
+  # cut into parts, each checked in a folder of its own
+  part_budget=${EQ_PART_BUDGET_S:-600}
+  rm -rf "$work/parts"
+  python3 "$(dirname "$0")/../syn/layout/cut_netlist.py" "$EQ_PARTS" "$top" "$work/parts/in" \
+    "$work/layout/in/syn.v" "$work/layout/in/net.v" $SYN_LIBS
+  while read -r part registers cuts; do
+    mkdir -p "$work/parts/$part/in"
+    mv "$work/parts/in/$part.golden.v" "$work/parts/in/$part.candidate.v" "$work/parts/$part/in/"
+    layout_job "$work/parts/$part" "in/$part.golden.v" "in/$part.candidate.v" "$part_budget"
+    start=$(date +%s)
+    status=0
+    (cd "$work/parts/$part" && eqcheck --config job.yaml > eqcheck.out 2>&1) || status=$?
+    echo "part $part registers $registers cut inputs $cuts exit $status seconds $(($(date +%s) - start))" \
+      | tee -a "$work/summary.txt"
+    if [ "$status" -ne 0 ] && [ "$result" -eq 0 ]; then
+      result=$status
+    fi
+  done < "$work/parts/in/parts.txt"
+fi
+
+# part 1: RTL against the synthesized netlist
+rm -rf "$work/rtl/in"
+mkdir -p "$work/rtl/in"
+cp "$work/in/ref.v" "$work/in/ref.v.boxes" "$work/rtl/in/"
+cp "$EQ_SYN_NETLIST" "$work/rtl/in/syn.v"
+cp -r "$work/in/stages" "$work/rtl/in/stages"
+rtl_job "$work/rtl" in/syn.v
+start=$(date +%s)
+rtl_status=0
+(cd "$work/rtl" && eqcheck --config job.yaml > eqcheck.out 2>&1) || rtl_status=$?
+echo "RTL against synthesized netlist exit $rtl_status seconds $(($(date +%s) - start))" | tee -a "$work/summary.txt"
+
+if [ "$rtl_status" -ne 0 ] && [ "$result" -eq 0 ]; then
+  result=$rtl_status
+fi
+exit $result

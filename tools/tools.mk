@@ -55,10 +55,12 @@ pnr_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 # equivalence of a routed netlist with its RTL: $(call eq_run,TOP,WORK-DIR,NETLIST,STAGES,SOURCES)
 # The units in EQ_TWO_PART are proved in two parts, the RTL against the synthesized netlist
 # beside the stages and that netlist against the routed one with registers paired, because the
-# single check of the decoder gave no answer within its budget.
+# single check of the decoder gave no answer within its budget. Where syn/layout holds a parts
+# file of the unit, the second part is cut into those parts.
 EQ_TWO_PART ?= jg_dcmp_layout
-eq_run = SYN_LIBS="$(SYN_LIBS)" $(if $(filter $(1),$(EQ_TWO_PART)),EQ_SYN_NETLIST=$(dir $(4))$(1).v) \
-  sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+eq_parts = $(wildcard syn/layout/$(1).parts)
+eq_run = SYN_LIBS="$(SYN_LIBS)" $(if $(filter $(1),$(EQ_TWO_PART)),EQ_SYN_NETLIST=$(dir $(4))$(1).v \
+  $(if $(call eq_parts,$(1)),EQ_PARTS=$(call eq_parts,$(1)))) sh tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 # a synthesized netlist in the simulator with the kit's cell models, from unknown values:
 # $(call gate_sim_cmd,BUILD-DIR,FILE-ARGS,TOP,SEED,PLUSARGS)
