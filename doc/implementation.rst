@@ -216,7 +216,7 @@ For each unit, ``make pnr`` synthesizes it, runs the flow to the final layout, r
 Results
 ~~~~~~~
 
-Slacks are taken on the extracted parasitics of the final layout. Every run below was made on the RTL of this release with the constraints above.
+Slacks are taken on the extracted parasitics of the final layout. The run time is the wall time of ``make pnr-UNIT`` from synthesis to the end of ``signoff.tcl`` with ``JOBS=4``, on a machine shared with other jobs. The time of the equivalence check is given beside its result.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -232,6 +232,7 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - nets without wires
      - router DRC violations
      - routed netlist equal to RTL
+     - run time (min)
    * - ``jg_ctl``
      - shipped
      - 3,778
@@ -243,6 +244,7 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+     - not recorded
    * - ``jg_sec``
      - shipped
      - 20,409
@@ -254,6 +256,7 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+     - not recorded
    * - ``jg_host_trk``
      - shipped, RTL before the two-level R pick (not rerun)
      - 63,734
@@ -265,6 +268,7 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+     - not recorded
    * - ``jg_mem``
      - shipped
      - 92,780
@@ -276,17 +280,19 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+     - not recorded
    * - ``jg_gbuf``
      - shipped
-     - 95,047
-     - 43,040
-     - 44 %
-     - 431.0 / 1,143.4
-     - 61.1 / 18.4
-     - 983.9 / 106.6
+     - 96,751
+     - 40,877
+     - 42 %
+     - 706.3 / 1,284.5
+     - 25.6 / 15.4
+     - 772.3 / 159.0
      - 0
      - 0
-     - yes
+     - yes (1 min)
+     - 7
    * - ``jg_gen``
      - shipped
      - 98,269
@@ -298,17 +304,19 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+     - not recorded
    * - ``jg_tag_layout``
-     - layout, RTL before the registered stale checks (not rerun)
-     - 126,784
-     - 23,541
-     - 48 %
-     - 338.9 / 1,073.9
-     - 66.1 / 12.8
-     - 828.8 / 130.8
+     - layout
+     - 126,302
+     - 20,885
+     - 43 %
+     - 783.5 / 1,303.3
+     - 31.9 / 15.7
+     - 876.4 / 128.4
      - 0
      - 0
-     - yes
+     - yes (1.5 min)
+     - 6
    * - ``jg_stt_layout``
      - layout
      - 58,891
@@ -320,31 +328,33 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+     - not recorded
    * - ``jg_sba_layout``
      - layout
      - 30,702
-     - 53,817
-     - 43 %
-     - 416.8 / 1,134.4
-     - 65.6 / 11.9
-     - 599.8 / 93.0
+     - 51,900
+     - 41 %
+     - 1,013.2 / 1,377.9
+     - 15.2 / 13.8
+     - 1,061.0 / 130.5
      - 0
      - 0
-     - yes
-
+     - yes (0.4 min)
+     - 9
    * - ``jg_dcmp_layout``
      - one engine
-     - 284,501
-     - 46,010
-     - 48 %
-     - 125.0 / 339.9
-     - 55.8 / 18.2
-     - 485.9 / 125.2
+     - 283,920
+     - 42,849
+     - 44 %
+     - 466.3 / 537.4
+     - 44.2 / 19.0
+     - 535.6 / 201.3
      - 0
      - 0
-     - not proved (the two-part check had not answered when the table was written)
+     - not proved: synthesized against routed proved part by part, RTL against synthesized gave no answer in 600 s
+     - 30
    * - ``jg_cmp_layout``
-     - one engine
+     - one engine, RTL before the walk and select split (not rerun)
      - 230,287
      - 50,360
      - 51 %
@@ -354,14 +364,18 @@ Slacks are taken on the extracted parasitics of the final layout. Every run belo
      - 0
      - 0
      - yes
+     - not recorded
 
-The rows of ``jg_ctl``, ``jg_sec``, ``jg_mem``, ``jg_gen`` and ``jg_stt_layout`` were laid out with the minimum input and output delays counted from the unit's clock, the other rows still from the ideal clock edge.
+The rows of ``jg_gbuf``, ``jg_tag_layout``, ``jg_sba_layout`` and ``jg_dcmp_layout`` are of the present RTL. The decoder was laid out from its RTL as it stood at the time of the run, and its designer may still change it. The rows of ``jg_ctl``, ``jg_sec``, ``jg_mem``, ``jg_gen`` and ``jg_stt_layout`` were laid out earlier in this release, with the minimum input and output delays counted from the unit's clock. The rows of the tracker and the encoder are of earlier RTL with the minimum delays counted from the ideal clock edge.
 
-The decoder's layout holds 47,036 hold buffers, with the minimum delays still counted from the ideal clock edge.
+The decoder's synthesis in this run gave −58 ps before repair (the parser's window-table loads), and its layout meets the clock at both corners with 466 ps to spare at ``WC``.
 
-The worst setup path of the encoder at ``WC`` runs from ``obuf_rd_valid_i`` to the enable of the engine clock gate. Between registers the worst slack is 220.6 ps. The encoder's row is of the RTL before its match selection was split into a walk and a select stage (Worst paths by unit, above). The layout has not been run on the split RTL.
+The worst setup path of the encoder at ``WC`` runs from ``obuf_rd_valid_i`` to the enable of the engine clock gate. Between registers the worst slack is 220.6 ps.
 
-Hold buffers were a large share of each layout while the minimum input and output delays were counted from the ideal clock edge. The table gives the hold buffers of each layout with the delays counted from the unit's own clock (Constraints, above) and, in the first column, of the same flow on the RTL before this round's changes with the ideal-edge delays. That run of the DRAM master was stopped after the clock tree and that of the replacement unit after global routing, the last hold repair of the flow, with 4,253 hold buffers. The whole layouts before the change held 289 hold buffers in the control unit and 6,018 in the sector manager. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
+Hold buffers
+~~~~~~~~~~~~
+
+Hold buffers were a large share of each layout while the minimum input and output delays were counted from the ideal clock edge. The table gives the hold buffers of each layout with the delays counted from the unit's own clock (Constraints, above) and, in the first column, of the same flow with the ideal-edge delays. That run of the DRAM master was stopped after the clock tree and that of the replacement unit after global routing, the last hold repair of the flow, with 4,253 hold buffers. The whole layouts before the change held 289 hold buffers in the control unit and 6,018 in the sector manager, and the previous decoder layout 47,036. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
 
 .. list-table:: Hold buffers (``make pnr``)
    :header-rows: 1
@@ -390,21 +404,117 @@ Hold buffers were a large share of each layout while the minimum input and outpu
      - not run
      - 2,229
      - 2,511
+   * - ``jg_sba_layout``
+     - not run
+     - 668
+     - 1,492
+   * - ``jg_dcmp_layout``
+     - not run
+     - 1,902
+     - 3,471
+   * - ``jg_gbuf``
+     - not run
+     - 282
+     - 2,646
+   * - ``jg_tag_layout``
+     - not run
+     - 1,356
+     - 1,458
 
 Before the change, 24,686 of the DRAM master's 50,920 hold buffers after the clock tree sat directly behind an input port or its input buffer, 7,685 directly behind a register and the rest behind other logic. The worst endpoint was the gather skid register, whose input arrived at 102 ps against a clock at 280 ps (``WC``). Of the 2,569 left in the finished layout, 1,958 sit just ahead of a register's data pin behind the write multiplexer of a buffer, one or two to a path.
+
+``syn/layout/hold_report.tcl`` lists, for a finished layout, the chains of hold buffers in front of each pin, what drives each chain (a port, a register or other logic) and the minimum-delay paths through the longest chains between registers with the clock arrival at both ends. It is not part of ``make pnr``. It runs on the final database through the flow's ``run`` target with ``RUN_SCRIPT`` set to it, as ``signoff.tcl`` does, and the figures below come from it. It was not run on the tag store.
+
+The longest chains left are on the reset. ``rst_ni`` keeps its minimum input delay from the ideal clock edge, so its removal check at the flip-flops needs hold delay worth the clock insertion delay: 20 buffers on one branch in the sub-block array (about 310 ps, against a clock arrival of 196 ps at ``BC``) and 18 at the port in the decoder. Counting the reset's minimum delay from the unit's clock, as for the data ports, is expected to remove them, but was not tried.
+
+Between registers, one to three buffers per path remain. They come from clock skew, the hold times of the macros and the margin of the hold repair:
+
+* In the sub-block array the register-to-register buffers sit in front of the write data of the ``fakeram7_256x256`` macros. The macro's Liberty hold time is 50 ps, against about 13 ps for a flip-flop, and the macro's clock pin is reached about 21 ps after the skid registers that feed it at ``BC``, with the common part of the clock tree counted once.
+* In the buffer only 95 of the 2,646 hold buffers sit on chains that a register drives directly, one per path, on shift registers with no logic between the flip-flops, such as the encoder's pipeline (``u_enc.ep1_eng_q`` into ``u_enc.ep2_eng_q``). Both ends sit on the same clock leaf, so the skew is nearly zero, and without the buffer the path meets hold by about 2 ps. The hold repair keeps a margin of 20 ps (``HOLD_SLACK_MARGIN``), which adds one buffer to such a path. Most of the other buffers sit behind other logic, one or two to a path, and 498 on chains from ports, 8 of them on the reset.
+* In the decoder the register-to-register buffers sit on direct flip-flop to flip-flop wires, such as the parser's window table (``u_tab.next_tab_o``) into the check stage (``u_check.check_win_q``). Both ends hang off the engine's gated clock, whose AND gate was cloned in layout, and they sit on different leaves, 13 ps apart at ``BC`` with the common part counted once. Without buffers such a path misses hold by under 1 ps, and the repair's margin of 20 ps took three buffers (48 ps).
 
 Equivalence
 ~~~~~~~~~~~
 
 The routed netlist of each unit is proved equal to the RTL of the same unit, with registers matched freely and fill, tap and decap cells left out. Where the reference holds unknown values (an index past the end of an array or an explicit x), the netlist may take any value there.
 
-The decoder (``jg_dcmp_layout``) is proved in two parts, because one check of the whole routed netlist against the RTL gave no answer within its budget. The synthesized netlist is first proved equal to the RTL in the same way, and the routed netlist is then proved equal to the synthesized one with every register paired with the register of the same name. Layout keeps every register and its name and only resizes and buffers the gates between them, so the second part splits into one check per register. Each part has its own budget of 3,600 s, and the layout counts as proved only if both parts pass. The units checked in this way are listed in Tools, Synthesis and layout.
+The decoder (``jg_dcmp_layout``) is checked in two parts, because one check of the whole routed netlist against the RTL gave no answer within its budget. The routed netlist is checked against the synthesized one with every register paired with the register of the same name, and the synthesized netlist against the RTL as in the single check, guided by the stages of synthesis. Layout keeps the registers and their names and changes only the gates between them, so the check against the routed netlist is cut at the registers into the parts listed in ``syn/layout/jg_dcmp_layout.parts`` by ``syn/layout/cut_netlist.py``. Each part holds the registers whose names begin with one of its prefixes and the logic in front of every pin of theirs, the clock gates included. A register of another part that this logic reads becomes an input port of the same name in both netlists, and every register of the part drives an output port, so none is swept. Registers that match no prefix form the part ``rest``, and the logic in front of the output ports forms the part ``ports``. The checks of all parts together cover every register and every output of the unit.
 
+Layout removes registers that nothing observable reads (in the one-engine decoder, the 20 registers of the dispatch tracker's data and write pointer, whose engine number has no bits). The cut leaves a register of one netlist out only if no output port and no register of both netlists reads it, and stops otherwise.
+
+Each part of the synthesized-against-routed check has the budget ``EQ_PART_BUDGET_S`` (600 s unless set), and the RTL-against-synthesized check ``EQ_BUDGET_S`` (3,600 s unless set). The layout counts as proved only if every check passes. The results are written to ``summary.txt`` in the unit's ``eq`` folder.
+
+The decoder's layout of the present RTL was checked in this way. Every part of the synthesized-against-routed check passed, in 3 to 30 s each and about 7 minutes with the cut and the reference. Register names below are under ``u_dcmp.g_eng[0]``.
+
+.. list-table:: Decoder, synthesized against routed netlist, by part
+   :header-rows: 1
+
+   * - part
+     - registers of
+     - registers
+     - cut inputs
+     - time (s)
+   * - ``inbuf``
+     - ``u_engine.inbuf_q``
+     - 16,384
+     - 25
+     - 14
+   * - ``engine``
+     - the rest of ``u_engine``
+     - 358
+     - 1,368
+     - 3
+   * - ``scan``
+     - ``u_parse.u_scan``
+     - 114
+     - 6,267
+     - 5
+   * - ``table``
+     - ``u_parse.u_tab``
+     - 10,643
+     - 16,454
+     - 28
+   * - ``check``
+     - ``u_parse.u_check``
+     - 1,265
+     - 10,492
+     - 12
+   * - ``history``
+     - ``u_copy.hist_q``
+     - 8,192
+     - 16,720
+     - 30
+   * - ``copy``
+     - the rest of ``u_copy``
+     - 730
+     - 26,412
+     - 27
+   * - ``fifos``
+     - ``u_seq_fifo`` and ``u_line_fifo``
+     - 3,361
+     - 26,624
+     - 28
+   * - ``rest``
+     - dispatch, skid buffers and clock gate
+     - 1,123
+     - 786
+     - 3
+   * - ``ports``
+     - logic in front of the output ports
+     - 0
+     - 557
+     - under 5
+
+The part ``ports`` first failed because its check could not start (an output port driven straight from a register of another part was left without a source in the cut). The cut now ties such a port to its cut input, and the part then passed in a second run of the same cut and check. The other parts are of the first run. The check of the synthesized netlist against the RTL gave no answer within its budget of 600 s, so the decoder's routed netlist is still not proved equal to its RTL.
+
+To confirm that the cut checks can fail, one AND gate in front of a register of the part ``scan`` was changed into an OR gate in a copy of the routed netlist. The check of that part reported the netlists not equal.
 Not run
 -------
 
 * The layout of the encoder with two engines (about 481,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
-* The layout of the encoder with one engine on the RTL whose match selection is split into a walk and a select stage (``make pnr-jg_cmp_layout``). Its row above is of the earlier RTL.
+* The layouts of the tracker (``make pnr-jg_host_trk``), the encoder with one engine (``make pnr-jg_cmp_layout``) and the table cache (``make pnr-jg_stt_layout``) on the present RTL. Their rows above are of earlier RTL.
+* A whole ``make pnr-jg_dcmp_layout`` with the present cut. The part ``ports`` was checked again by hand after the cut was mended, the other parts are of the run before.
+* The check of the decoder's synthesized netlist against its RTL with a budget over 600 s.
 * The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
 * ``make synth`` and ``make synth SYN_TOP=jg_dcmp`` on the present decoder RTL.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
