@@ -22,8 +22,15 @@ write-back with a dirty bit per entry.
      - entry arrays, boundary registers, DRAM request, fill, write-data and
        response queues, status
    * - ``jg_stt_lookup``
-     - the stage 3 decisions, the bypass buffer, the refill register, the
-       fatal state and the entry-array port
+     - stages 0 to 3 joined: the pick, the tag stages, the lookups of the
+       ways, the spare line and the slots, the decisions and the entry-array
+       port
+   * - ``jg_stt_decide``
+     - the stage 3 decisions and the fatal state
+   * - ``jg_stt_port``
+     - the entry-array port a cycle after stage 3, the install slot, the
+       bypass buffer, the refill register with the lines a flush visit has
+       read again, and the failed-read flags of the MSHRs
    * - ``jg_stt_pick``
      - stage 0 pick and the empty slot after an install
    * - ``jg_stt_tags``
@@ -42,8 +49,8 @@ write-back with a dirty bit per entry.
    * - ``jg_stt_mshr``
      - miss table and parked requests
 
-The operation kinds, the park entry, the stage 4 output type and the queue
-entries are in ``jg_stt_pkg``.
+The operation kinds, the park entry, the spare line and slot lookups with their
+actions, the stage 4 output type and the queue entries are in ``jg_stt_pkg``.
 
 .. list-table:: Storage
    :header-rows: 1
@@ -68,8 +75,8 @@ entries are in ``jg_stt_pkg``.
      - the four entries updated during a bypass and their valid bits, in flops
    * - refused-line slots
      - ``SttSlots`` (2) lines of four entries, each with its line number, a
-       held and a poison bit per entry and a count of writes in flight, in
-       flops
+       held, a poison and a known bit per entry and a count of writes in
+       flight, in flops
 
 .. list-table:: Tag row fields of one way
    :header-rows: 1
@@ -176,13 +183,15 @@ A set can hold four lines that DRAM keeps refusing to write, or lines whose
 updates wait beside unknown entries. An install into such a set finds no free or
 clean way, no way that may be written back, and no way that a replay or a B
 response will release. It then takes the spare line, a fifth line in flops that
-any set can use. The spare line has the fields of a way and is treated as one
-by reads, updates, installs, line writes, B responses, UnitFlush, UnitDrop and
-UnitZero. Reads of it return the entry from flops through stages 4 to 6. The
-install takes the spare line if it is free or clean and the MSHR that last
-installed it has finished its replays. If the spare line holds dirty entries
-with fewer than two failed writes, the install writes it back and is retried
-later. While it is pinned or being written, the install is retried later.
+any set can use. The spare line has the fields of a way and is treated as one by
+reads, updates, installs, line writes, B responses, UnitFlush, UnitDrop and
+UnitZero. Reads of it return the entry from flops through stages 4 to 6. A fill
+is written into the spare line in the empty cycle after its install, from the
+head of the fill queue, as for a way. The install takes the spare line if it is
+free or clean and the MSHR that last installed it has finished its replays. If
+the spare line holds dirty entries with fewer than two failed writes, the
+install writes it back and is retried later. While it is pinned or being
+written, the install is retried later.
 
 When the spare line itself is refused, the fill is served without a line (a
 bypass). It stays at the head of the fill queue, installs wait, and the parked
@@ -218,18 +227,31 @@ releases every held entry that is not poisoned. A slot is free once no entry is
 held and no write is in flight. An update kept after a failed fill is held and
 poisoned at once.
 
-Every read answered in stage 3 first looks for a held entry of its line. A
-held entry answers the read from flops, with the poison bit if it is poisoned,
-whether the line is in a way, in the spare line or bypassed. A write of the
-entry into a way or the spare line releases it, and UnitZero releases the whole
-line. UnitFlush writes every slot with poisoned entries and no write in flight,
-with the held entries as mask and the poison bit set, after the dirty ways and
-the spare line of the set. Stage 0 holds the replay of an update for a bypass
-while no slot is free for its line and some slot still has a write in flight.
-If no slot can free, the update is written without a slot, the unit reports
-ErrSttLost (code 9) with the line address and enters the fatal state, in which
-every read response carries ``err``. The fatal state ends with the first
-UnitZero, which only FORMAT sends.
+A line write always carries all four entries, so a slot also keeps the entries
+that it does not hold, and a known bit marks those that equal the newest copy.
+An update made with a good fill copies the other entries from the fill, and a
+good fill that is served by bypass completes the slot of its line in the empty
+cycle after its install. An update kept after a failed fill knows only its own
+entries.
+
+Every read answered in stage 3 first looks for a held entry of its line. A held
+entry answers the read from flops, with the poison bit if it is poisoned. A line
+that a slot holds entries of is never in a way or in the spare line. An install
+of the line into a way or the spare line moves the held entries there as dirty
+entries, ``lost`` set on those that are poisoned, and releases them from the
+slot. An install after a failed fill keeps them beside unknown entries. UnitZero
+releases the whole line. UnitFlush writes every slot whose entries are all known
+and that has poisoned entries and no write in flight, with the held entries as
+mask and the poison bit set, after the dirty ways and the spare line of the set.
+A slot with unknown entries is not written. UnitFlush reads its line again (a
+refill), and the fill completes the slot or moves its entries into the way or
+spare line that it takes. A fill that no request waits for ends its bypass at
+once, and one that takes the spare line does not pin it. Stage 0 holds the
+replay of an update for a bypass while no slot is free for its line and some
+slot still has a write in flight. If no slot can free, the update is written
+without a slot, the unit reports ErrSttLost (code 9) with the line address and
+enters the fatal state, in which every read response carries ``err``. The fatal
+state ends with the first UnitZero, which only FORMAT sends.
 
 Line writes
 -----------
@@ -289,8 +311,9 @@ error.
    * - second failed read of a line that a bypass would serve
      - ``err_o`` reports ErrSttRead with the DRAM address of the line. Parked
        reads get ``err`` unless a slot holds their entry, and parked writes are
-       kept poisoned in a slot. A second failed read of a line that takes the
-       spare line installs it with every entry unknown, as for a way.
+       kept poisoned in a slot. UnitFlush writes that slot only after a good
+       read of the line. A second failed read of a line that takes the spare
+       line installs it with every entry unknown, as for a way.
    * - update of a bypassed line that no slot can take
      - ``err_o`` reports ErrSttLost with the DRAM address of the line, and the
        fatal state fails every read until UnitZero.
@@ -322,12 +345,13 @@ Maintenance
        of an earlier write is visited again until it can be written. If a line
        write failed during the step, every set is visited once more. After that
        second pass the step ends even if a write failed again, and the failed
-       lines stay dirty. A line with dirty and unknown entries is not written.
-       Instead the visit posts a read of it (a refill), one at a time, which
-       completes the unknown entries through a normal MSHR with no parked
-       request, and a second pass is made once the refills and writes of the
-       first have ended. A refill that fails twice is reported with ErrSttRead
-       and leaves the line as it was
+       lines stay dirty. A line with dirty and unknown entries, and a slot with
+       unknown entries, is not written. Instead the visit posts a read of it (a
+       refill), which completes the unknown entries through a normal MSHR with
+       no parked request. The visit stays on its set until every such line of
+       the set has been read once, one at a time, and a second pass is made
+       once the refills and writes of the first have ended. A refill that fails
+       twice is reported with ErrSttRead and leaves the line as it was
    * - UnitDrop
      - holds new requests, waits until no miss is outstanding, and clears every
        tag row without writing anything, except the ways that hold dirty entries
@@ -353,13 +377,15 @@ Limits
   writes. With DRAM latencies of R and W cycles, this is about
   2 * (110 + 2R + 2W) cycles, the bound that the top-level tests check.
 * There are two refused-line slots. Once both hold lines whose writes DRAM keeps
-  refusing, a third line served by bypass puts the unit in the fatal state, and
-  every read fails until FORMAT.
+  refusing, or whose reads failed twice and that no UnitFlush has read again, a
+  third line updated by bypass puts the unit in the fatal state, and every read
+  fails until FORMAT.
 * UnitDrop keeps the lines that UnitFlush could not write. In FORMAT, which
   has no UnitFlush before the drop, every dirty line survives the drop, and only
   those in the range are then cleared by UnitZero.
 * UnitFlush takes about three cycles per set plus one pass per dirty line, and
-  twice that after a write error or a refill.
+  twice that after a write error or a refill. A line whose refills fail in
+  both passes keeps its poisoned updates on chip until the next UnitFlush.
 
 Timing and layout
 -----------------
@@ -369,12 +395,15 @@ The full build is synthesized alone at the slow corner. The layout runs
 the same flow and constraints as the other units. Cells after layout exclude
 fill and tap cells, and slacks are taken on the extracted parasitics.
 
-The figures below were measured on the RTL of this release. In synthesis the
-worst path runs inside the miss table, and every path out of stage 3 has at
-least 350 ps to spare. Before the forwarded row was registered in stage 2 and the
-fill order push and the response slot release were registered, the worst
-setup slack was −41.4 ps, from the forwarding select of stage 3 into the
-response slot count and the fill order queue.
+The synthesis figures were measured on the RTL of this release. The worst path
+runs from the stage 3 operation through the install decisions into the failure
+count of the spare line. A fill of the spare line and the completion of a slot
+are written in the cycle after their install, because written in stage 3 they
+put the install decisions on the enables of 512 entry flops, with a worst setup
+slack of −15.5 ps and −6.9 ps. The layout figures were measured on the RTL of
+the previous release, before the slots kept their known entries and the stage 3
+decisions moved into ``jg_stt_decide``. The layout has not been run on this
+RTL.
 
 .. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
    :header-rows: 1
@@ -383,11 +412,11 @@ response slot count and the fill order queue.
    * - figure
      - value
    * - worst setup slack
-     - +286.9 ps
+     - +221.1 ps
    * - cells, macros included
-     - 59,921
+     - 62,302
    * - registers
-     - 16,579
+     - 16,604
 
 .. list-table:: Layout (``make pnr-jg_stt_layout``)
    :header-rows: 1
@@ -483,12 +512,22 @@ failed.
      - a write parked on a line whose fill fails twice is written by UnitFlush
        beside the entries that DRAM holds, once the line can be read. While it
        cannot, UnitFlush ends without writing the line
+   * - stt_slot_flush
+     - four ways and the spare line of one set refuse every write. A slot freed
+       by one line is taken by a line whose read fails twice, and a second line
+       keeps an update whose write fails. While the first line cannot be read,
+       UnitFlush writes the second slot and not the first. Once it can,
+       UnitFlush writes the first line exactly once. A third line whose read
+       fails twice is installed, with its kept update, once DRAM takes writes
+       again, and DRAM then holds every update, the kept ones poisoned, beside
+       the entries that it held
    * - stt_error_stress
      - 3,000 random reads and writes over two sets, with UnitFlush now and then,
        while four lines of one set refuse every write and random lines fail one
        or two reads. Every answer is the model's entry, its poisoned form or an
        error, and after recovery DRAM holds the model's entry or its poisoned
-       form
+       form. If an update found no slot, UnitZero ends the fatal state before
+       the next test
    * - stt_victim_retry
      - four dirty lines of one set, each of whose first write fails, are pushed
        out by three misses. Every line is written exactly twice, DRAM equals
@@ -567,6 +606,16 @@ failed.
    * - ``cp_slot_kept``, ``cp_slot_poisoned``
      - ``jg_stt_slots``
      - update of a bypassed line kept in a slot, and its write refused
+   * - ``cp_slot_completed``
+     - ``jg_stt_slots``
+     - slot with unknown entries completed by a fill
+   * - ``cp_slot_merged``, ``cp_slot_refill``
+     - ``jg_stt_decide``
+     - held entries moved into the way or spare line that their line takes,
+       and UnitFlush reading a slot's line again
+   * - ``cp_bypass_no_replay``
+     - ``jg_stt_port``
+     - bypassed fill that no request waits for
    * - ``cp_flush_refill``, ``cp_refill_read``
      - ``jg_stt_lookup``
      - UnitFlush reading a line with updates beside unknown entries

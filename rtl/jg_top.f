@@ -61,6 +61,8 @@ stt/jg_stt_tags.sv
 stt/jg_stt_ways.sv
 stt/jg_stt_spare.sv
 stt/jg_stt_slots.sv
+stt/jg_stt_decide.sv
+stt/jg_stt_port.sv
 stt/jg_stt_lookup.sv
 stt/jg_stt_out.sv
 stt/jg_stt_maint.sv

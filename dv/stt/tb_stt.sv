@@ -81,6 +81,7 @@ module tb;
   int unsigned errors;
   int unsigned misses;
   int unsigned err_events;
+  int unsigned lost_events;
   jg_err_t     last_err;
 
   always @(posedge clk) begin
@@ -255,6 +256,7 @@ module tb;
     if (rst_n && err_valid) begin
       err_events++;
       last_err = err;
+      if (err.code == ErrSttLost) lost_events++;
     end
   end
 
@@ -282,7 +284,7 @@ module tb;
     if (rst_n && dut.u_lookup.bypass_start) begin
       bypasses++;
     end
-    if (rst_n && dut.u_lookup.spare_take) begin
+    if (rst_n && dut.u_lookup.spare_next.take) begin
       spare_takes++;
     end
   end
@@ -405,6 +407,7 @@ module tb;
     b_hold        = 1'b0;
     misses        = 0;
     err_events    = 0;
+    lost_events   = 0;
     reads_done    = 0;
     cycle         = 0;
     rst_n         = 1'b0;
@@ -800,6 +803,103 @@ module tb;
     end
     report("stt_flush_refill", start_errors);
 
+    // slots of a stuck set are written only with the whole line known, from a fill of the line
+    start_errors = errors;
+    maintenance(UnitDrop, '0);
+    begin
+      jg_granule_t   refused_line  [5];
+      jg_granule_t   kept;
+      jg_granule_t   unread;
+      jg_granule_t   merged;
+      jg_stt_entry_t kept_entry;
+      jg_stt_entry_t unread_entry;
+      jg_stt_entry_t merged_entry;
+
+      // four ways and the spare line of set 6 hold updates that DRAM refuses
+      for (int k = 0; k < 5; k++) begin
+        refused_line[k] = jg_granule_t'(4 * (6 + 8 * k));
+        bad_writes[granule_line_addr(refused_line[k])] = 1000;
+      end
+      for (int k = 0; k < 4; k++) begin
+        send(SttWrite, refused_line[k], random_entry(), 1'b0);
+      end
+      maintenance(UnitFlush, '0);
+      send(SttRead, refused_line[4] + 1, '0, 1'b0);
+      send(SttWrite, refused_line[4], random_entry(), 1'b0);
+      maintenance(UnitFlush, '0);
+
+      // a slot used and freed by one line keeps its entries when a second line takes it
+      g = jg_granule_t'(4 * (6 + 8 * 7) + 2);
+      send(SttWrite, g, random_entry(), 1'b0);
+      send(SttRead, g, '0, 1'b0);
+      wait_reads();
+      repeat (200) @(posedge clk);
+      unread = jg_granule_t'(4 * (6 + 8 * 6) + 1);
+      unread_entry = random_entry();
+      bad_reads[granule_line_addr(unread)] = 2;
+      send(SttWrite, unread, unread_entry, 1'b0);
+      send(SttRead, unread + 1, '0, 1'b1);
+      wait_reads();
+      ref_table[unread] = poisoned(unread_entry);
+      kept = jg_granule_t'(4 * (6 + 8 * 5));
+      kept_entry = random_entry();
+      bad_writes[granule_line_addr(kept)] = 1;
+      send(SttWrite, kept, kept_entry, 1'b0);
+      send(SttRead, kept + 3, '0, 1'b0);
+      wait_reads();
+      repeat (200) @(posedge clk);
+      ref_table[kept] = poisoned(kept_entry);
+
+      // while the line cannot be read, its slot is not written
+      bad_line[granule_line_addr(unread)] = 1'b1;
+      line_writes.delete();
+      maintenance(UnitFlush, '0);
+      if (line_writes.exists(granule_line_addr(unread))) begin
+        $display("FAIL stt_slot_flush slot written while its line could not be read");
+        errors++;
+      end
+      if (dram_line(granule_line_addr(kept))[127:0] !== ref_table[kept]) begin
+        $display("FAIL stt_slot_flush refused bypass update not written by UnitFlush");
+        errors++;
+      end
+
+      // once it can, the fill completes the slot and the next pass writes it
+      bad_line.delete();
+      line_writes.delete();
+      maintenance(UnitFlush, '0);
+      if (line_writes[granule_line_addr(unread)] != 1) begin
+        $display("FAIL stt_slot_flush completed slot written %0d times",
+                 line_writes[granule_line_addr(unread)]);
+        errors++;
+      end
+
+      // a slot whose line is installed in a way moves its update there
+      merged = jg_granule_t'(4 * (6 + 8 * 7) + 3);
+      merged_entry = random_entry();
+      bad_reads[granule_line_addr(merged)] = 2;
+      send(SttWrite, merged, merged_entry, 1'b0);
+      send(SttRead, merged - 1, '0, 1'b1);
+      wait_reads();
+      ref_table[merged] = poisoned(merged_entry);
+      bad_writes.delete();
+      maintenance(UnitFlush, '0);
+      for (int e = 0; e < 4; e++) begin
+        send(SttRead, merged - 3 + e, '0, 1'b0);
+      end
+      wait_reads();
+      maintenance(UnitFlush, '0);
+      for (int k = 0; k < 5; k++) begin
+        for (int e = 0; e < 4; e++) begin
+          g = refused_line[k] + e;
+          if (dram_line(granule_line_addr(g))[128*e+:128] === poisoned(ref_table[g])) begin
+            ref_table[g] = poisoned(ref_table[g]);
+          end
+        end
+      end
+    end
+    check_lines("stt_slot_flush");
+    report("stt_slot_flush", start_errors);
+
     // random traffic on two sets while four lines of one refuse every write and lines fail reads
     start_errors = errors;
     maintenance(UnitDrop, '0);
@@ -810,6 +910,7 @@ module tb;
     err_answers = 0;
     bypasses    = 0;
     spare_takes = 0;
+    lost_events = 0;
     begin
       int unsigned start_cycle;
       start_cycle = cycle;
@@ -830,8 +931,8 @@ module tb;
         end
       end
       wait_reads();
-      $display("stt_error_stress: %0d cycles, %0d spare takes, %0d bypasses, %0d error answers",
-               cycle - start_cycle, spare_takes, bypasses, err_answers);
+      $display("stt_error_stress: %0d cycles, %0d spare takes, %0d bypasses, %0d error answers, %0d updates without a slot",
+               cycle - start_cycle, spare_takes, bypasses, err_answers, lost_events);
     end
     if (spare_takes == 0) begin
       $display("FAIL stt_error_stress no line was taken by the spare line");
@@ -852,6 +953,13 @@ module tb;
                    line[128*e+:128], ref_table[4*l+e]);
           errors++;
         end
+      end
+    end
+    // an update that found no free slot leaves every read failing until UnitZero
+    if (lost_events != 0) begin
+      maintenance(UnitZero, '0);
+      for (int e = 0; e < 4; e++) begin
+        ref_table[e] = '0;
       end
     end
     maintenance(UnitDrop, '0);

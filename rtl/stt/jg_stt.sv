@@ -224,6 +224,7 @@ module jg_stt
   logic                                replay_pop;
   logic                                replay_done;
   logic                                replay_last;
+  logic                                replay_none;
   logic                                drop_init;
   logic                                refill_alloc;
   mshr_t                               refill_idx;
@@ -309,6 +310,7 @@ module jg_stt
       .replay_done_i(replay_done),
       .replay_done_idx_i(s3_mshr),
       .replay_last_o(replay_last),
+      .replay_none_o(replay_none),
       .fill_i(fill_done),
       .fill_idx_i(s3_mshr),
       .fill_failed_i(fill_failed),
@@ -462,6 +464,7 @@ module jg_stt
       .replay_data_i(replay_data),
       .replay_failed_i(replay_failed),
       .replay_last_i(replay_last),
+      .replay_none_i(replay_none),
       .replay_line_i(replay_line),
       .replay_pop_o(replay_pop),
       .replay_done_o(replay_done),

@@ -35,6 +35,7 @@ module jg_stt_mshr #(
     input  logic                replay_done_i,
     input  logic  [  MshrW-1:0] replay_done_idx_i,
     output logic                replay_last_o,
+    output logic                replay_none_o,
     // fill result
     input  logic                fill_i,
     input  logic  [  MshrW-1:0] fill_idx_i,
@@ -176,13 +177,16 @@ module jg_stt_mshr #(
 
   assign active_o = active_q;
 
-  // the replay in stage 3 is the last of its list unless a park lands beside it
+  // the replay in stage 3 is the last of its list unless a park lands beside it, and a fill in
+  // stage 3 has nothing to replay only if no park lands either
   always_comb begin
     replay_last_o = 1'b0;
+    replay_none_o = 1'b0;
     for (int m = 0; m < NumMshr; m++) begin
       if (replay_done_idx_i == MshrW'(m)) begin
         replay_last_o = (pending_q[m] == (ParkW + 1)'(1)) &&
                         !(park_pend_valid && (park_pend_idx == MshrW'(m)));
+        replay_none_o = (pending_q[m] == '0) && !(park_pend_valid && (park_pend_idx == MshrW'(m)));
       end
     end
   end

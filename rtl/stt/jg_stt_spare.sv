@@ -1,46 +1,27 @@
 module jg_stt_spare
   import jg_pkg::*;
+  import jg_stt_pkg::*;
 #(
     parameter int unsigned LineW = 25,
     parameter int unsigned SetW = 9,
     parameter int unsigned MshrW = 3,
     localparam int unsigned EntriesPerLine = 4
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // stage 3 lookup
-    input  logic          [         LineW-1:0] line_i,
-    input  logic          [               1:0] idx_i,
-    output logic                               valid_o,
-    output logic                               hit_o,
-    output logic                               in_set_o,
-    output logic          [         LineW-1:0] line_o,
-    output jg_stt_entry_t                      entry_o,
-    output logic          [EntriesPerLine-1:0] dirty_o,
-    output logic          [EntriesPerLine-1:0] lost_o,
-    output logic          [EntriesPerLine-1:0] unknown_o,
-    output logic                               writing_o,
-    output logic          [               1:0] fails_o,
-    output logic                               writable_o,
-    output logic                               incomplete_o,
-    output logic                               free_o,
-    output logic                               retry_o,
-    output logic                               waits_o,
+    input  logic          [LineW-1:0] line_i,
+    input  logic          [      1:0] idx_i,
+    output spare_t                    look_o,
     // next state from stage 3
-    input  logic                               valid_d_i,
-    input  logic          [EntriesPerLine-1:0] dirty_d_i,
-    input  logic          [EntriesPerLine-1:0] lost_d_i,
-    input  logic                               writing_d_i,
-    input  logic          [               1:0] fails_d_i,
-    input  logic                               take_i,
-    input  logic          [         MshrW-1:0] mshr_i,
-    input  logic                               replay_i,
-    input  logic                               replay_last_i,
-    input  logic          [EntriesPerLine-1:0] fill_mask_i,
-    input  jg_data_t                           fill_data_i,
-    input  logic                               write_i,
-    input  jg_stt_entry_t                      entry_i,
-    output jg_data_t                           line_data_o
+    input  spare_next_t               next_i,
+    input  logic                      pin_i,
+    input  logic          [MshrW-1:0] mshr_i,
+    input  logic                      replay_i,
+    input  logic                      replay_last_i,
+    input  jg_data_t                  fill_data_i,
+    input  jg_stt_entry_t             entry_i,
+    output jg_data_t                  line_data_o
 );
 
   localparam int unsigned EntryW = 128;
@@ -51,29 +32,40 @@ module jg_stt_spare
   // It takes the same fields as a way, and is pinned while the MSHR that installed it replays.
   logic                               valid_q;
   logic          [         LineW-1:0] line_q;
-  jg_stt_entry_t                      entry_q   [EntriesPerLine];
+  jg_stt_entry_t                      entry_q     [EntriesPerLine];
   logic          [EntriesPerLine-1:0] dirty_q;
   logic          [EntriesPerLine-1:0] lost_q;
   logic                               writing_q;
   logic          [               1:0] fails_q;
   logic                               pinned_q;
   logic          [         MshrW-1:0] mshr_q;
+  logic          [EntriesPerLine-1:0] fill_mask_q;
 
-  assign valid_o      = valid_q;
-  assign hit_o        = valid_q && (line_q == line_i);
-  assign in_set_o     = valid_q && (line_q[SetW-1:0] == line_i[SetW-1:0]);
-  assign line_o       = line_q;
-  assign entry_o      = entry_q[idx_i];
-  assign dirty_o      = dirty_q;
-  assign lost_o       = lost_q;
-  assign writing_o    = writing_q;
-  assign fails_o      = fails_q;
-  assign unknown_o    = lost_q & ~dirty_q;
-  assign writable_o   = valid_q && (dirty_q != '0) && !writing_q && (unknown_o == '0);
-  assign incomplete_o = valid_q && (dirty_q != '0) && !writing_q && (unknown_o != '0);
-  assign waits_o      = valid_q && (pinned_q || writing_q);
-  assign free_o       = !valid_q || (!waits_o && (dirty_q == '0));
-  assign retry_o      = !waits_o && writable_o && (fails_q < 2'(WriteTries - 1));
+  logic          [EntriesPerLine-1:0] unknown;
+  logic                               writable;
+  logic                               waits;
+
+  assign unknown = lost_q & ~dirty_q;
+  assign writable = valid_q && (dirty_q != '0) && !writing_q && (unknown == '0);
+  assign waits = valid_q && (pinned_q || writing_q);
+
+  assign look_o = '{
+          valid: valid_q,
+          hit: valid_q && (line_q == line_i),
+          in_set: valid_q && (line_q[SetW-1:0] == line_i[SetW-1:0]),
+          line: line_q,
+          entry: entry_q[idx_i],
+          dirty: dirty_q,
+          lost: lost_q,
+          unknown: unknown,
+          writing: writing_q,
+          fails: fails_q,
+          writable: writable,
+          incomplete: valid_q && (dirty_q != '0) && !writing_q && (unknown != '0),
+          free: !valid_q || (!waits && (dirty_q == '0)),
+          retry: !waits && writable && (fails_q < 2'(WriteTries - 1)),
+          waits: waits
+      };
 
   always_comb begin
     for (int e = 0; e < EntriesPerLine; e++) begin
@@ -91,15 +83,17 @@ module jg_stt_spare
       fails_q   <= '0;
       pinned_q  <= 1'b0;
       mshr_q    <= '0;
+      fill_mask_q <= '0;
     end else begin
-      valid_q   <= valid_d_i;
-      dirty_q   <= dirty_d_i;
-      lost_q    <= lost_d_i;
-      writing_q <= writing_d_i;
-      fails_q   <= fails_d_i;
-      if (take_i) begin
+      fill_mask_q <= next_i.fill_mask;
+      valid_q   <= next_i.valid;
+      dirty_q   <= next_i.dirty;
+      lost_q    <= next_i.lost;
+      writing_q <= next_i.writing;
+      fails_q   <= next_i.fails;
+      if (next_i.take) begin
         line_q   <= line_i;
-        pinned_q <= 1'b1;
+        pinned_q <= pin_i;
         mshr_q   <= mshr_i;
       end else if (replay_i && (mshr_i == mshr_q) && replay_last_i) begin
         pinned_q <= 1'b0;
@@ -107,22 +101,25 @@ module jg_stt_spare
     end
   end
 
+  // A fill is written a cycle after its install, from the fill queue head and the slots, which
+  // keeps the install decision off the enables of the entry flops. No stage 3 op runs in that
+  // cycle.
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < EntriesPerLine; e++) begin
-      if (fill_mask_i[e]) begin
+      if (fill_mask_q[e]) begin
         entry_q[e] <= jg_stt_entry_t'(fill_data_i[EntryW*e+:EntryW]);
       end
     end
-    if (write_i) begin
+    if (next_i.write) begin
       entry_q[idx_i] <= entry_i;
     end
   end
 
 `ifndef SYNTHESIS
   a_take_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> free_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_i.take |-> look_o.free);
   a_write_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> hit_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_i.write |-> look_o.hit);
 `endif
 
 endmodule

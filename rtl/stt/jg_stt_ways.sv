@@ -13,6 +13,7 @@ module jg_stt_ways
     input  logic [          TagW-1:0] tag_i,
     input  logic [               1:0] idx_i,
     input  logic [          Ways-1:0] pin_ways_i,
+    input  logic [          Ways-1:0] refill_skip_i,
     input  logic                      advance_i,
     // the way of the line
     output logic                      hit_o,
@@ -29,7 +30,8 @@ module jg_stt_ways
     output logic [          WayW-1:0] dirty_way_o,
     output logic                      dirty_more_o,
     output logic [          Ways-1:0] writing_vec_o,
-    // lines with updates beside unknown entries, and the first unknown entry of the first one
+    // lines with updates beside unknown entries not yet read again in this visit, and the first
+    // unknown entry of the first one
     output logic [          Ways-1:0] incomplete_vec_o,
     output logic [          TagW-1:0] incomplete_tag_o,
     output logic [               1:0] incomplete_idx_o,
@@ -86,7 +88,7 @@ module jg_stt_ways
     incomplete_idx_o = '0;
     for (int w = 0; w < Ways; w++) begin
       incomplete_vec_o[w] = row_i[w].valid && !row_i[w].writing && (row_i[w].dirty != '0) &&
-                            ((row_i[w].lost & ~row_i[w].dirty) != '0);
+                            ((row_i[w].lost & ~row_i[w].dirty) != '0) && !refill_skip_i[w];
     end
     for (int w = Ways - 1; w >= 0; w--) begin
       if (incomplete_vec_o[w]) begin
