@@ -366,7 +366,7 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - yes
      - not recorded
 
-The rows of ``jg_gbuf``, ``jg_tag_layout``, ``jg_sba_layout`` and ``jg_dcmp_layout`` are of the present RTL. The decoder was laid out from its RTL as it stood at the time of the run, and its designer may still change it. The rows of ``jg_ctl``, ``jg_sec``, ``jg_mem``, ``jg_gen`` and ``jg_stt_layout`` were laid out earlier in this release, with the minimum input and output delays counted from the unit's clock. The rows of the tracker and the encoder are of earlier RTL with the minimum delays counted from the ideal clock edge.
+The rows of ``jg_gbuf``, ``jg_tag_layout`` and ``jg_sba_layout`` are of the present RTL. The decoder was laid out from an intermediate RTL of this release, before its last timing changes (the window fed from the input buffer only, the window select copies and the next-token table). The rows of ``jg_ctl``, ``jg_sec``, ``jg_mem`` and ``jg_gen`` were laid out earlier in this release on their present RTL, and the row of ``jg_stt_layout`` on the table cache's RTL before its slot fix, all with the minimum input and output delays counted from the unit's clock. The rows of the tracker and the encoder are of earlier RTL with the minimum delays counted from the ideal clock edge.
 
 The decoder's synthesis in this run gave −58 ps before repair (the parser's window-table loads), and its layout meets the clock at both corners with 466 ps to spare at ``WC``.
 
@@ -444,7 +444,7 @@ Layout removes registers that nothing observable reads (in the one-engine decode
 
 Each part of the synthesized-against-routed check has the budget ``EQ_PART_BUDGET_S`` (600 s unless set), and the RTL-against-synthesized check ``EQ_BUDGET_S`` (3,600 s unless set). The layout counts as proved only if every check passes. The results are written to ``summary.txt`` in the unit's ``eq`` folder.
 
-The decoder's layout of the present RTL was checked in this way. Every part of the synthesized-against-routed check passed, in 3 to 30 s each and about 7 minutes with the cut and the reference. Register names below are under ``u_dcmp.g_eng[0]``.
+The decoder's layout of that intermediate RTL was checked in this way. Every part of the synthesized-against-routed check passed, in 3 to 30 s each and about 7 minutes with the cut and the reference. Register names below are under ``u_dcmp.g_eng[0]``.
 
 .. list-table:: Decoder, synthesized against routed netlist, by part
    :header-rows: 1
