@@ -521,6 +521,14 @@ failed.
        fails twice is installed, with its kept update, once DRAM takes writes
        again, and DRAM then holds every update, the kept ones poisoned, beside
        the entries that it held
+   * - stt_slot_fill
+     - four ways and the spare line of one set refuse every write. The fill of
+       a read completes the slot of a line whose read failed twice, so
+       UnitFlush writes that slot without reading its line, and reads the line
+       of a second incomplete slot exactly once before writing it. Two more
+       lines with kept updates take the spare line and a way that UnitZero
+       freed, every entry reads back, the kept ones poisoned, and DRAM holds
+       them after UnitFlush
    * - stt_error_stress
      - 3,000 random reads and writes over two sets, with UnitFlush now and then,
        while four lines of one set refuse every write and random lines fail one

@@ -98,6 +98,7 @@ module tb;
   int       bad_reads  [addr_t];
   int       bad_writes [addr_t];
   int       line_writes[addr_t];
+  int       line_reads [addr_t];
   typedef struct {
     logic  we;
     addr_t addr;
@@ -154,6 +155,8 @@ module tb;
       if (dreq_q.size() != 0) begin
         if (!dreq_q[0].we) begin
           jg_mrdata_t beat;
+          if (line_reads.exists(dreq_q[0].addr)) line_reads[dreq_q[0].addr]++;
+          else line_reads[dreq_q[0].addr] = 1;
           beat.data = dram_line(dreq_q[0].addr);
           beat.last = 1'b1;
           beat.err  = bad_line.exists(dreq_q[0].addr);
@@ -386,6 +389,17 @@ module tb;
         end
       end
     end
+  endtask
+
+  // an update parked on a line whose read fails twice is kept poisoned beside unknown entries
+  task automatic keep_after_failed_fill(jg_granule_t g, jg_granule_t other);
+    jg_stt_entry_t e;
+    e = random_entry();
+    bad_reads[granule_line_addr(g)] = 2;
+    send(SttWrite, g, e, 1'b0);
+    send(SttRead, other, '0, 1'b1);
+    wait_reads();
+    ref_table[g] = poisoned(e);
   endtask
 
   task automatic report(string name, int unsigned start_count);
@@ -899,6 +913,139 @@ module tb;
     end
     check_lines("stt_slot_flush");
     report("stt_slot_flush", start_errors);
+
+    // a slot with unknown entries is completed by a fill, and its entries move into the spare
+    // line or a way once its line can take one
+    start_errors = errors;
+    lost_events  = 0;
+    maintenance(UnitDrop, '0);
+    begin
+      jg_granule_t refused_line[5];
+      jg_granule_t read_line;
+      jg_granule_t refill_line;
+      jg_granule_t spare_line;
+      jg_granule_t way_line;
+
+      // four ways and the spare line of set 7 hold updates that DRAM refuses
+      for (int k = 0; k < 5; k++) begin
+        refused_line[k] = jg_granule_t'(4 * (7 + 8 * k));
+        bad_writes[granule_line_addr(refused_line[k])] = 1000;
+      end
+      for (int k = 0; k < 4; k++) begin
+        send(SttWrite, refused_line[k], random_entry(), 1'b0);
+      end
+      maintenance(UnitFlush, '0);
+      send(SttRead, refused_line[4] + 1, '0, 1'b0);
+      send(SttWrite, refused_line[4], random_entry(), 1'b0);
+      maintenance(UnitFlush, '0);
+
+      // the fill of a read completes the slot of its line
+      read_line = jg_granule_t'(4 * (7 + 8 * 5));
+      keep_after_failed_fill(read_line + 1, read_line + 2);
+      bypasses = 0;
+      send(SttRead, read_line + 3, '0, 1'b0);
+      wait_reads();
+      if (bypasses != 1) begin
+        $display("FAIL stt_slot_fill %0d bypasses for the read beside the slot", bypasses);
+        errors++;
+      end
+
+      // UnitFlush writes the completed slot as it is and reads the line of an incomplete one
+      refill_line = jg_granule_t'(4 * (7 + 8 * 6));
+      keep_after_failed_fill(refill_line + 2, refill_line);
+      line_reads.delete();
+      line_writes.delete();
+      bypasses = 0;
+      maintenance(UnitFlush, '0);
+      if (line_reads.exists(granule_line_addr(read_line))) begin
+        $display("FAIL stt_slot_fill completed slot read again by UnitFlush");
+        errors++;
+      end
+      if (!line_reads.exists(granule_line_addr(refill_line)) ||
+          (line_reads[granule_line_addr(refill_line)] != 1)) begin
+        $display("FAIL stt_slot_fill incomplete slot not read exactly once by UnitFlush");
+        errors++;
+      end
+      if (bypasses == 0) begin
+        $display("FAIL stt_slot_fill refill of the incomplete slot not served by bypass");
+        errors++;
+      end
+
+      // the third refused write of each line poisons its update
+      foreach (refused_line[k]) begin
+        ref_table[refused_line[k]] = poisoned(ref_table[refused_line[k]]);
+      end
+      for (int n = 0; n < 2; n++) begin
+        g = (n == 0) ? read_line : refill_line;
+        if (!line_writes.exists(granule_line_addr(g)) ||
+            (line_writes[granule_line_addr(g)] != 1)) begin
+          $display("FAIL stt_slot_fill slot of granule %0d not written exactly once", g);
+          errors++;
+        end
+        for (int e = 0; e < 4; e++) begin
+          if (dram_line(granule_line_addr(g))[128*e+:128] !== ref_table[g+e]) begin
+            $display("FAIL stt_slot_fill granule %0d holds %h, expected %h", g + e,
+                     dram_line(granule_line_addr(g))[128*e+:128], ref_table[g+e]);
+            errors++;
+          end
+        end
+      end
+
+      // UnitZero frees the spare line and then one way, and each takes a line with held entries
+      spare_line = refill_line;
+      way_line   = jg_granule_t'(4 * (7 + 8 * 7));
+      keep_after_failed_fill(spare_line + 2, spare_line);
+      keep_after_failed_fill(way_line + 3, way_line + 1);
+      line_writes.delete();
+      spare_takes = 0;
+      bad_writes.delete(granule_line_addr(refused_line[4]));
+      maintenance(UnitZero, refused_line[4]);
+      for (int e = 0; e < 4; e++) begin
+        ref_table[refused_line[4]+e] = '0;
+      end
+      send(SttRead, spare_line, '0, 1'b0);
+      wait_reads();
+      bad_writes.delete(granule_line_addr(refused_line[0]));
+      maintenance(UnitZero, refused_line[0]);
+      for (int e = 0; e < 4; e++) begin
+        ref_table[refused_line[0]+e] = '0;
+      end
+      send(SttRead, way_line + 1, '0, 1'b0);
+      wait_reads();
+      if (spare_takes != 1) begin
+        $display("FAIL stt_slot_fill %0d lines taken by the spare line, expected 1", spare_takes);
+        errors++;
+      end
+      for (int e = 0; e < 4; e++) begin
+        send(SttRead, spare_line + e, '0, 1'b0);
+        send(SttRead, way_line + e, '0, 1'b0);
+      end
+      wait_reads();
+      if (line_writes.exists(granule_line_addr(spare_line)) ||
+          line_writes.exists(granule_line_addr(way_line))) begin
+        $display("FAIL stt_slot_fill held entries written before UnitFlush");
+        errors++;
+      end
+
+      // DRAM takes writes again, and each line is written once with its poisoned update
+      bad_writes.delete();
+      line_writes.delete();
+      maintenance(UnitFlush, '0);
+      for (int n = 0; n < 2; n++) begin
+        g = (n == 0) ? spare_line : way_line;
+        if (!line_writes.exists(granule_line_addr(g)) ||
+            (line_writes[granule_line_addr(g)] != 1)) begin
+          $display("FAIL stt_slot_fill line of granule %0d not written exactly once", g);
+          errors++;
+        end
+      end
+    end
+    check_lines("stt_slot_fill");
+    if (lost_events != 0) begin
+      $display("FAIL stt_slot_fill %0d updates found no slot", lost_events);
+      errors++;
+    end
+    report("stt_slot_fill", start_errors);
 
     // random traffic on two sets while four lines of one refuse every write and lines fail reads
     start_errors = errors;
