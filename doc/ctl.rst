@@ -82,7 +82,9 @@ request is valid in the cycle after a step ends.
      - gbuf UnitFlush, tag UnitFlush, stt UnitFlush, sec UnitSpill
    * - INVALIDATE
      - drain, the FLUSH steps, gbuf UnitDrop, tag UnitDrop,
-       ``sba_pool_reset_o`` for one cycle, stt UnitDrop
+       ``sba_pool_reset_o`` for one cycle, stt UnitDrop. When the tag
+       UnitFlush ended with ``tag_mnt_err_i``, tag UnitDrop and the pool reset
+       are left out
    * - ZERO
      - for each granule from ``RANGE_BASE``: gbuf UnitZero, tag UnitZero,
        gbuf UnitZero

@@ -111,7 +111,7 @@ Maintenance beside host traffic
    * - FLUSH
      - Host traffic continues. Every write whose B was sent before the ``CMD`` write is in DRAM when ``STATUS.MNT_BUSY`` falls, except in a granule on which the command gave up (code 8). Later writes may or may not be.
    * - INVALIDATE
-     - New requests are held (``s_awready`` and ``s_arready`` low) from the ``CMD`` write until the command ends. Outstanding requests complete first, except writes waiting for sectors and reads of a line that such a write precedes, which stay queued and complete after the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved.
+     - New requests are held (``s_awready`` and ``s_arready`` low) from the ``CMD`` write until the command ends. Outstanding requests complete first, except writes waiting for sectors and reads of a line that such a write precedes, which stay queued and complete after the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved. When the command gives up on a tag (code 8), the compressed cache is kept whole, so that tag stays on chip beside the clean ones.
    * - ZERO
      - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero. A write that waits for sectors never holds up a ZERO, even of its own granule, and is then ordered after it.
    * - FORMAT

@@ -851,7 +851,7 @@ No test of the list fails in ``make test``. The table holds a run that is left o
 
 ``stt_err_random`` passes in both configurations with seeds 1 to 6 in the simulator (``make sim``). Per run of the full configuration, DRAM refused 77 to 102 table reads and 31 to 40 table writes, and 7 to 12 granules were answered SLVERR; in the small configuration 130 to 165 reads and 49 to 69 writes, and 9 to 14 granules. Seeds 4 and 6 of the full configuration each record one code 8 under the rule above. Every other granule read back exactly after the refusals. With the code 8 check applied to code 3 reports the test fails on the first one, and with three refused reads required for a code 5 it fails on the first code 5. Seeds 1 to 3 are in the list.
 
-In the coverage build (Verilator) the full configuration with seed 1 fails: a read of line 5 of granule ``0x310C`` is answered OKAY with byte 0 zero instead of ``0xDB`` at cycle 187,279, after the refusals. The run is marked ``known-coverage`` and the fault is not yet traced. It fails on the table cache before and after its slot fix, so that change did not cause it. An earlier tree once gave a similar wrong read in the simulator (small configuration, seed 2, granule ``0x1E0`` line 6), which did not recur. The test cannot check that every read of a poisoned granule records code 3, because ``ERR_STATUS`` keeps one address, nor that a tag given up by FLUSH keeps its data, because its line's code 5 allows SLVERR for the granule.
+In the coverage build (Verilator) the full configuration passes with seeds 1 to 3. With seed 1 the FLUSH of an INVALIDATE gives up on granule ``0x310C`` after its table line fails a second read in a row. The granule's tag holds a poisoned ZERO, written back by the buffer after a fill of the granule failed, and it is kept through the command and written by the next FLUSH, so later reads of the granule get SLVERR. While INVALIDATE still dropped the compressed cache after such a give-up, that update was lost, and a read of line 5 was answered OKAY from the older ZERO entry in DRAM. An earlier tree once gave a similar wrong read in the simulator (small configuration, seed 2, granule ``0x1E0`` line 6). The test cannot check that every read of a poisoned granule records code 3, because ``ERR_STATUS`` keeps one address, nor that a tag given up by FLUSH keeps its data, because its line's code 5 allows SLVERR for the granule.
 
 Specification questions:
 
@@ -1014,16 +1014,14 @@ The two waived rows cannot change any output under the unit contracts, but their
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``), then runs ``make lint``, ``make elab`` and ``make formal`` in turn. The proofs run alone, because their time limits are wall-clock limits. ``make coverage`` then starts in the background, and ``make mutants`` and ``make test`` run beside it. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make test`` and ``make coverage``.
+CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``), then runs ``make lint`` beside ``make elab``, then ``make formal`` and ``make coverage``, each alone, and last ``make test`` beside ``make mutants``. The proofs run alone because their time limits are wall-clock limits, and the coverage target because its top-level compiles take up to 1.7 GB each. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``.
 
-``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. The simulator compiles the design for each run itself, which takes about 2.4 s of processor time for the top level, because its batch mode, which shares one compile between runs, refuses the random two-state start that every run uses.
-
-The top-level coverage build used to hold every test in one coroutine of 213,000 lines (one 13 MB C++ file), which took about 35 minutes at ``-O1`` while the other cores idled. Each test now runs in a fork of its own (Running, above), which Verilator compiles as a function of its own, so the build is split over many files that compile in parallel.
+``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded: with one run per core, several threads per run took about twice the processor time. The simulator compiles the design for each run itself, which takes about 2.4 s of processor time for the top level, because its batch mode, which shares one compile between runs, refuses the random two-state start that every run uses. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (about 330 s of processor time), so it ends only a run that the testbench's cycle watchdog did not.
 
 Step times
 ~~~~~~~~~~
 
-The processor time is the figure that carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. The figures below come from one ``.ci/run`` in a fresh clone with an empty home folder on the machine of eight cores, with ``JOBS`` at 8 and only light other work on the machine.
+The processor time is the figure that carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. The figures below come from one ``.ci/run`` in a fresh clone, at a folder depth other than the working tree's, with an empty home folder on the machine of eight cores and ``JOBS`` at 8, while one other simulation ran beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1034,35 +1032,32 @@ The processor time is the figure that carries over to another machine, because t
      - processor
      - notes
    * - lint
-     - 102 s
-     - 32 s
-     -
+     - 25 s
+     - 25 s
+     - beside elab
    * - elab
-     - 12 s
-     - 8 s
+     - 6 s
+     - 6 s
      -
    * - formal
-     - 231 s
-     - 607 s
+     - 107 s
+     - 444 s
      - every task passed
    * - coverage
-     - 1,228 s
-     - 7,462 s
-     - the two top-level builds took 443 and 559 s of wall time each, against about 35 minutes for the top-level build before each test ran in a fork of its own
+     - 804 s
+     - 4,780 s
+     - builds 2,060 s and runs 2,709 s of processor time. The top-level builds took 450 s (top_full) and 310 s (top_small) of wall time. The target failed on four new cover properties of the table cache that only the unit suite reaches, which are now waived, and passes on the same data with the waivers (lines 99.2%, branches 99.0%)
    * - mutants
-     - 2,403 s
-     - 3,988 s
-     - beside the coverage target. The proofs of M12 and M18 on the whole parser stopped at the runner's limit of 2,400 s, which set the wall time. They were then replaced by proofs of the single stage module that each row changes, which took 41 and 405 s alone
+     - 869 s
+     - 636 s
+     - beside the tests, 30 passed. The proof of M18 takes about 13 minutes alone
    * - test
-     - 1,318 s
-     - 9,241 s
-     - after the mutants, 157 runs, 157 passed
+     - 1,014 s
+     - 5,885 s
+     - 157 runs, 157 passed
    * - whole run
-     - 4,066 s
-     - 21,340 s
+     - 1,950 s
+     - 11,776 s
      -
 
-In that run the coverage target failed on the two runs that are now marked ``known-coverage`` and on four cover waivers whose points are now hit, and the mutants failed on the two proof time-outs. Those were corrected after the run, and ``.ci/run`` was not run again. With the mutants' proofs at their new length the whole run is expected to take about 45 minutes on eight cores.
-
-The run was not held to two cores. Its processor time, about 19,000 s without the two timed-out proofs, needs at least 158 minutes on two cores, which is past the limit of 120 minutes for CI. The simulator's runs of ``make test`` (about 9,200 s) and the Verilator builds and runs of ``make coverage`` (about 7,500 s) take most of it.
-
+{CI2_TEXT}

@@ -319,7 +319,7 @@ module jg_ctl_tb;
   endfunction
 
   function automatic void expected_steps(jg_mnt_cmd_e cmd, int unsigned base, int unsigned count,
-                                         ref step_t list[$]);
+                                         bit gave_up, ref step_t list[$]);
     list.delete();
     if (((cmd == MntZero) || (cmd == MntFormat)) && (count == 0)) return;
     if ((cmd == MntFlush) || (cmd == MntInvalidate)) begin
@@ -330,8 +330,10 @@ module jg_ctl_tb;
     end
     if ((cmd == MntInvalidate) || (cmd == MntFormat)) begin
       push_step(list, UnitGbuf, UnitDrop);
-      push_step(list, UnitTag, UnitDrop);
-      push_step(list, UnitPool, UnitFlush);
+      if (!(gave_up && (cmd == MntInvalidate))) begin
+        push_step(list, UnitTag, UnitDrop);
+        push_step(list, UnitPool, UnitFlush);
+      end
       push_step(list, UnitStt, UnitDrop);
     end
     if (cmd == MntFormat) begin
@@ -373,7 +375,7 @@ module jg_ctl_tb;
     step_t        want  [$];
     logic  [31:0] data;
     bit           holds;
-    expected_steps(cmd, base, count, want);
+    expected_steps(cmd, base, count, inject_err, want);
     holds = (want.size() != 0) && ((cmd == MntInvalidate) || (cmd == MntFormat));
     reg_write(AddrRangeBase, base);
     reg_write(AddrRangeCount, count);

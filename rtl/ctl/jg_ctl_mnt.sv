@@ -139,6 +139,8 @@ module jg_ctl_mnt
   assign item_end  = unit_end && ((step_q == StGbufRezero) || (step_q == StSttZero));
   assign step_end  = drain_end || unit_end || (step_q == StSbaReset) || (step_q == StDone);
 
+  // A tag that the flush gave up on still holds the only copy of its data, so INVALIDATE then
+  // keeps the whole compressed cache and its sub-block pool rather than drop that tag.
   always_comb begin
     step_next = StIdle;
     case (step_q)
@@ -147,7 +149,7 @@ module jg_ctl_mnt
       StTagFlush:   step_next = StSttFlush;
       StSttFlush:   step_next = StSecSpill;
       StSecSpill:   step_next = (cmd_q == MntInvalidate) ? StGbufDrop : StDone;
-      StGbufDrop:   step_next = StTagDrop;
+      StGbufDrop:   step_next = (mnt_err_q && (cmd_q == MntInvalidate)) ? StSttDrop : StTagDrop;
       StTagDrop:    step_next = StSbaReset;
       StSbaReset:   step_next = StSttDrop;
       StSttDrop:    step_next = (cmd_q == MntFormat) ? StSecDrop : StDone;
