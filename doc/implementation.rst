@@ -55,17 +55,17 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
    * - figure
      - value
    * - cells, macros included
-     - 2,330,379
+     - 2,329,739
    * - registers
-     - 363,254
+     - 361,210
    * - area
-     - 797,124 um²
+     - 797,256 um²
    * - worst setup slack, before repair
-     - −195 ps
+     - −234 ps
    * - total negative slack, before repair
-     - −17,371 ps
+     - −29,221 ps
    * - setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers, repair)
-     - +11 ps
+     - +3 ps
 
 .. list-table:: Macros of the full-size build (``make synth``)
    :header-rows: 1
@@ -93,12 +93,12 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
      - 8
      - 1,835
 
-The run took 39 minutes of processor time and 15.2 GB of memory. It was made on the RTL of this release except for the table cache's last timing change (the stage-2 forwarded row, the registered order push and slot release), which came after it. A second full-size run on the final RTL was not made.
+The run took 31 minutes of processor time (14 minutes of wall time with ``JOBS=6``) and 15.3 GB of memory, on the RTL of this release before the last change of the control unit (the INVALIDATE sequence skipping the tag drop after a give-up, one next-state term). The previous full-size run, on the RTL before this release's last timing changes, gave −195 ps and −17,371 ps in total, and the one before it −481 ps. A second run on this RTL was not made.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
-Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Four units miss the clock, and 222 endpoints fail, 179 of them in the encoder.
+Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Three units miss the clock: the decoder in the position loop of its parser's scan stage, the sub-block array in the count of its free pool, and the tracker in the R pick. The sub-block array did not change in this release and met the clock by 264 ps in the previous run, so its miss shows how far the slack of unchanged logic moves between runs.
 
 .. list-table::
    :header-rows: 1
@@ -108,56 +108,56 @@ Each row is the worst setup path that ends in the unit, from ``make synth``, bef
      - slack (ps)
      - startpoint
      - endpoint
-   * - ``u_cmp``
-     - −195
-     - ``g_eng[0].u_eng.u_sel.back_pos_q[6]``
-     - ``g_eng[0].u_eng.u_sel.u_parsed.skid_data_q[65]``
-   * - ``u_host_trk``
-     - −133
-     - ``u_rd.u_send_pick.any_q[1]``
-     - ``u_rd.u_send_pick.cand_q[0][12]``
    * - ``u_dcmp``
-     - −54
-     - ``g_eng[1].u_engine.u_parse.u_scan.pos_copy_q[9]``
-     - ``g_eng[1].u_engine.u_parse.u_check.check_pre_q[4][6]``
-   * - ``u_stt``
-     - −39
-     - ``u_mshr.active_q[0]``
-     - ``u_mshr.head_q[0][0]``
-   * - ``u_tag``
-     - +29
-     - ``u_lookup.s3_q[252]``
-     - ``u_lookup.wq_q[32]``
-   * - ``u_gbuf``
-     - +195
-     - ``u_read.rd_q_valid``
-     - ``u_state.line_valid_o[56]``
+     - −234
+     - ``g_eng[2].u_engine.u_parse.u_scan.pos_copy_q[24]``
+     - ``g_eng[2].u_engine.u_parse.u_scan.pos_copy_q[0]``
    * - ``u_sba``
-     - +264
+     - −120
      - ``u_pool.ram_write_q``
-     - ``u_pool.ram_wdata_q[0]``
+     - ``u_pool.ram_count_q[13]``
+   * - ``u_host_trk``
+     - −31
+     - ``ar_q[44]``
+     - ``u_rd.u_send_pick.cand_q[1][15]``
+   * - ``u_cmp``
+     - +59
+     - ``g_eng[0].u_eng.u_sel.u_counted.out_data_q[164]``
+     - ``g_eng[0].u_eng.u_sel.out_q[178]``
+   * - ``u_stt``
+     - +87
+     - ``u_lookup.u_stages.s3_op_q[136]``
+     - ``mq_mask_q[3]``
+   * - ``u_tag``
+     - +90
+     - ``u_evicts.u_evict_ctl.flush_ptr_q[2]``
+     - ``u_evicts.u_evict_ctl.flush_ptr_q[9]``
+   * - ``u_gbuf``
+     - +110
+     - ``u_fill.fs_entry_q[1]``
+     - ``u_read.u_rdq.u_pick.mask_q[33]``
    * - ``u_sec``
-     - +311
+     - +335
      - ``u_list.stack_count_q[0]``
      - ``u_list.loss_count_q[27]``
    * - ``u_mem``
-     - +314
-     - ``u_stt.u_req.head_q[19]``
-     - ``u_hazard.u_scatter_track.valid_q[0]``
+     - +436
+     - ``u_gather.burst_sector_q[26]``
+     - ``u_lst.u_req.head_q[37]``
    * - ``u_gen``
-     - +432
-     - ``scan_level_q[0]``
-     - ``win_level_q[46][1]``
+     - +483
+     - ``win_valid_q``
+     - ``cand_idx_q[0]``
    * - ``u_ctl``
-     - +500
+     - +494
      - ``paddr_i[8]``
-     - ``u_mnt.mnt_q[0]``
+     - ``rdata_q[1]``
 
 Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock.
 
-The previous full-size run, before this release's timing changes, gave −481 ps and −128,226 ps in total, with six units failing. Each unit's own synthesis on this RTL, with 750 ps of input and output delay on its ports, gives the slacks below. The slack before repair moves by a few hundred picoseconds between such runs on the same logic, because synthesis gives spare time back for area until its own estimate of the layout just meets the clock. The tracker, for example, meets the clock by 138 ps alone and misses it by 133 ps in the full-size run, on the same path class (the two-level R pick).
+Each unit's own synthesis, with 750 ps of input and output delay on its ports, gives the slacks below. The slack before repair moves by a few hundred picoseconds between such runs on the same logic, because synthesis gives spare time back for area until its own estimate of the layout just meets the clock. The tracker, for example, meets the clock by 251 ps alone and misses it by 31 ps in the full-size run, on the same path class (the R pick).
 
-.. list-table:: Unit syntheses on this RTL
+.. list-table:: Unit syntheses
    :header-rows: 1
 
    * - unit
@@ -176,10 +176,10 @@ The previous full-size run, before this release's timing changes, gave −481 ps
      - +352
      - ``make synth SYN_TOP=jg_gen``
    * - ``jg_stt``
-     - +287
+     - +221
      - ``make synth SYN_TOP=jg_stt``
    * - ``jg_host_trk``
-     - +138
+     - +251
      - ``make synth SYN_TOP=jg_host_trk``
    * - ``jg_tag_layout``
      - +188
@@ -187,19 +187,22 @@ The previous full-size run, before this release's timing changes, gave −481 ps
    * - ``jg_gbuf``
      - +97
      - ``make synth SYN_TOP=jg_gbuf``
-   * - ``jg_cmp_layout`` (one engine)
-     - +208
-     - ``make synth SYN_TOP=jg_cmp_layout``
+   * - ``jg_cmp`` (two engines)
+     - +227
+     - ``make synth SYN_TOP=jg_cmp``
    * - ``jg_dcmp_layout`` (one engine)
-     - −196
-     - synthesis step of ``make pnr-jg_dcmp_layout``
+     - +20
+     - ``make synth SYN_TOP=jg_dcmp_layout``
+   * - ``jg_dcmp`` (four engines)
+     - −137
+     - ``make synth SYN_TOP=jg_dcmp``
 
-The decoder's worst paths alone are the window-table loads of the parser (−196, −114 and −69 ps) and the scan position (−16 ps). Their logic did not change in this release, and the same loads met the clock by 29 ps in the previous run of the same step.
+The rows of ``jg_ctl``, ``jg_mem``, ``jg_sec``, ``jg_gen``, ``jg_tag_layout`` and ``jg_gbuf`` are of RTL that did not change since. The four-engine decoder misses in the table of the token three ahead (−137 ps), the sums of the scan stage's output lengths (−60 ps), the check stage's error flag (−40 ps), the next-token table (−40 ps) and the scan position loop (−20 ps), and the worst path moves between these, the window tables and the copy stage from run to run.
 
 Gate-level run
 ~~~~~~~~~~~~~~
 
-``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist above passed the test ``smoke``, with every valid, ready and interrupt output known after reset.
+``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist above passed the test ``smoke``, with every valid, ready and interrupt output known after reset (11 s of wall time, 3.4 GB).
 
 Layout
 ------
