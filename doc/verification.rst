@@ -1060,4 +1060,4 @@ The processor time is the figure that carries over to another machine, because t
      - 11,776 s
      -
 
-{CI2_TEXT}
+The run has not been measured held to two cores. From its processor time, about 11,800 s, it needs at least 98 minutes there, against the aim of 100 minutes and the limit of 120 for CI.

@@ -46,7 +46,7 @@ make mutants  # planted test bugs, each applied to a copy and run against its te
 make coverage # line and branch coverage in Verilator
 ```
 
-CI runs `.ci/run`, which installs the packages it needs and runs `make lint`, `make elab` and `make formal` in turn, then `make coverage` in the background beside `make mutants` and `make test`, and closes with a table of each step's result, wall time and processor time. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
+CI runs `.ci/run`, which installs the packages it needs and runs `make lint` beside `make elab`, then `make formal` and `make coverage` each alone, then `make test` beside `make mutants`, and closes with a table of each step's result, wall time and processor time. Simulator runs are single-threaded, one per job. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
 
 ## Measured results
 
@@ -55,49 +55,49 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | figure | target | measured | test or target |
 | --- | --- | --- | --- |
 | first R beat, buffer hit | 12 cycles | 9 | lat_gbuf_hit |
-| first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 99 | lat_cache_hit, dr13 |
+| first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
 | read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.958, 0.957, 0.959, 0.957 | bw_stream |
-| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.804, 0.805, 0.803, 0.803 | bw_stream |
-| read streaming in the coverage build, seeds 1 to 4 | 0.75 beats per cycle | 0.958/0.799, 0.957/0.805, 0.959/0.803, 0.957/0.803 (many IDs/one ID) | bw_stream in `make coverage` |
+| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.796, 0.796, 0.795, 0.795 | bw_stream |
+| read streaming in the coverage build, seeds 1 to 4 | 0.75 beats per cycle | 0.958/0.799, 0.957/0.796, 0.959/0.795, 0.957/0.795 (many IDs/one ID) | bw_stream in `make coverage` |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
-| decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 74 to 75 | dcmp_rate |
+| decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
-| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 444 | held_write_progress |
-| worst setup slack, full-size design, slow corner, before repair | 0 ps | −195 ps (−17.4 ns total); +11 ps by the synthesis estimate of the layout | `make synth` |
-| unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | control unit, DRAM master, sector manager, replacement unit and table cache on this RTL; the others not laid out again (Known issues) | `make pnr` |
-| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
-| line coverage of the RTL | 90% | 99.2% (3,215 of 3,241) | `make coverage` |
-| branch coverage of the RTL | 90% | 98.9% (2,157 of 2,182) | `make coverage` |
-| cover properties hit | every one, or listed with a reason | every one but those of the 7 waivers in dv/coverage_exclude.txt | `make coverage` |
+| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 400 (small configuration), 320 (full) | held_write_progress |
+| worst setup slack, full-size design, slow corner, before repair | 0 ps | −234 ps (−29.2 ns total); +3 ps by the synthesis estimate of the layout | `make synth` |
+| worst setup slack of each unit in its own full-size synthesis, before repair | 0 ps | tracker +251 ps, encoder +227 ps, table cache +221 ps, decoder −137 ps (one engine +20 ps) | `make synth SYN_TOP=jg_host_trk`, `jg_cmp`, `jg_stt`, `jg_dcmp`, `jg_dcmp_layout` |
+| unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | control unit (before the INVALIDATE change), DRAM master, sector manager, replacement unit, tag store, buffer and sub-block array; the decoder (intermediate RTL) met and routed but not proved equal to its RTL; the tracker, encoder and table cache not laid out again on this RTL | `make pnr` |
+| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass (netlist of the `make synth` run above) | `make gatesim` |
+| line coverage of the RTL | 90% | 99.2% (3,304 of 3,331) | `make coverage` |
+| branch coverage of the RTL | 90% | 99.0% (2,198 of 2,220) | `make coverage` |
+| cover properties hit | every one, or listed with a reason | every one but those of the 11 waivers in dv/coverage_exclude.txt | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI, `.ci/run` on 8 cores | about 35 minutes | 68 minutes (4,066 s), of which 40 went to two proofs that hit their time limit and were replaced; about 45 expected | `.ci/run` |
-| CI, `.ci/run` held to 2 cores | within 100 minutes | not measured; at least 158 minutes from the processor time of the 8-core run | `.ci/run` |
+| CI, `.ci/run` on 8 cores | about 35 minutes | 32.5 minutes (1,950 s wall, 11,776 s processor), from a clean clone with an empty home folder; its coverage step failed on four new cover properties that are now waived (Known issues) | `.ci/run` |
+| CI, `.ci/run` held to 2 cores | within 100 minutes | not measured; at least 98 minutes from the processor time of the 8-core run | `.ci/run` |
 
 ## Known issues
 
-These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared: the full-size design still misses 400 MHz before repair in `make synth`, the tracker, tag store, buffer, encoder and sub-block array have not been laid out again on this RTL, the decoder's routed netlist has not been proved equal to its RTL, and the table cache can return a wrong entry under heavy table-region errors (below).
+These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared: the full-size design still misses 400 MHz before repair in `make synth`, the decoder's routed netlist is not proved equal to its RTL, and not every unit has been laid out again on this RTL (below).
 
 | item | reason |
 | --- | --- |
-| Timing at 400 MHz: the full-size design misses 2.5 ns at the slow corner before repair by 195 ps, with −17.4 ns total over 222 endpoints (`make synth`). The encoder (−195 ps, match walk into the select stage's skid), the tracker (−133 ps, two-level R pick), the decoder (−54 ps, scan into check) and the table cache (−39 ps, miss table) fail. The synthesis estimate of the layout meets the clock by 11 ps. | Fourth timing pass, best full-size figure so far (from −481 ps and −128 ns). Each unit meets the clock in its own synthesis except the decoder, whose one-engine build misses by 196 ps in the parser's window-table loads, which met by 29 ps in an earlier run of the same logic. The slack before repair swings by a few hundred picoseconds between runs. The full-size run was made once, before the table cache's last timing change, whose own synthesis now meets by 287 ps. doc/implementation.rst lists the paths. |
-| Layouts not run again on this RTL: the tracker, the tag store, the buffer, the encoder and the sub-block array | They were not laid out again after their RTL changed in this release. Their rows in doc/implementation.rst are of the previous RTL and the previous minimum delays. |
-| The decoder's routed netlist is not proved equal to its RTL | The two-part check (RTL against the synthesized netlist, then against the routed one with registers paired) did not answer within its budget. The layout of the one-engine decoder passes sign-off, on the RTL before the new job dispatch, and still counts the minimum delays from the ideal clock edge (47,036 hold buffers). |
-| Hold buffers | Counted from the unit's own clock, the minimum input and output delays no longer need a hold buffer per port bit: the DRAM master went from 50,920 to 416 hold buffers after the clock tree, the control unit from 255 to 8, the sector manager from 4,463 to 28, the replacement unit from 2,846 to 189, and the table cache has 2,511. The units not laid out again keep the old counts. |
-| The table cache's unit suite on seed 1 and `stt_err_random` on seed 2 fail in the coverage build (Verilator) and are marked `known-coverage` | In `tb_stt`, `stt_error_stress` reads five wrong table entries. It passes with seed 1 in the simulator, but fails there with seed 6, which is not in the list, so the table cache can return a wrong entry under heavy table-region errors. Not traced. In `stt_err_random`, code 8 (FLUSH gave up on a tag) is recorded while only table lines are refused, which the test does not allow. The specification does not say whether FLUSH may give up on a tag whose table line cannot be read. Both pass in the simulator. |
-| CI time: one `.ci/run` from a clean clone took 68 minutes on 8 cores and needs at least 158 minutes on 2 | Second pass at CI time. Each top-level test now runs in a fork of its own, which took the top-level coverage builds from about 35 to 7 to 9 minutes, and the proofs of the decoder's planted bugs from their 40-minute limit to under 7 minutes. The processor time is still about 19,000 s, mostly the simulator's top-level runs in `make test` (9,200 s) and the coverage builds and runs (7,500 s), so a 2-core machine would pass the 120-minute limit. The run was not held to 2 cores. doc/verification.rst gives each step. |
-| `stt_err_random` failed on an intermediate merge of this release (full configuration seed 3 recorded code 8, and small configuration seed 2 read wrong data) | Both pass on this RTL, with the other four runs, and the cause of the earlier failures was not traced. A fault that shows only under some timing may remain. |
-| Error code 3 after table errors | The specification says that a poisoned table entry records nothing more, while its error-code table gives code 3 for every read of a poisoned granule, and the ports cannot tell which poison caused it. `stt_err_random` accepts code 3 only for granules whose SLVERR is allowed. |
+| Timing at 400 MHz | The full-size design misses 2.5 ns at the slow corner before repair by 234 ps, with −29.2 ns total (`make synth`, one run on this RTL before the last change of the control unit's INVALIDATE sequence, one next-state term). The decoder (−234 ps, the position loop of the parser's scan stage), the sub-block array (−120 ps, its free-pool count) and the tracker (−31 ps, R pick) fail. The synthesis estimate of the layout meets the clock by 3 ps. Fifth timing pass, listed with its figures: the best full-size figure remains −195 ps, on the previous RTL. In this pass the encoder went from −195 to +59 ps and the table cache from −39 to +87 ps in the full-size run. Alone, the tracker meets by 251 ps, the encoder by 227 ps and the table cache by 221 ps, while the four-engine decoder misses by 137 ps and the one-engine decoder meets by 20 ps. The sub-block array's logic did not change and met by 264 ps in the previous run, and the slack before repair of unchanged logic moves by a few hundred picoseconds between runs. doc/implementation.rst lists the paths. |
+| The decoder's routed netlist is not proved equal to its RTL | The routed netlist of `jg_dcmp_layout` is proved equal to its synthesized netlist, cut at the registers into ten parts that each pass in 3 to 30 s. The check of the synthesized netlist against the RTL gave no answer within 600 s. The layout was made from an intermediate decoder RTL and meets timing at both corners with 3,471 hold buffers. Third attempt, listed with how far the check got. |
+| Layouts not run again on this RTL: the tracker, the encoder and the table cache | Their RTL changed for timing and for the table cache's slot fix after their last layouts, whose rows in doc/implementation.rst are of the previous RTL. |
+| Hold buffers | With the minimum port delays counted from the unit's own clock, the layouts hold 1,492 hold buffers (sub-block array), 2,646 (buffer), 1,458 (tag store) and 3,471 (decoder), against 38,000 in the buffer and 47,036 in the decoder before. The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (20 buffers on one branch of the sub-block array). Between registers one to three remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
+| CI time | Third pass at CI time. On 8 cores `.ci/run` took 32.5 minutes (1,950 s of wall time, 11,776 s of processor time) against about 35. Simulator runs are now single-threaded, which about halved their processor time under a full machine, and the coverage builds share one runtime and compile the testbench at -O0. The run held to 2 cores was not measured, and its processor time needs at least 98 minutes there, close to the aim of 100 minutes. The top-level runs take most of it: about 5,900 s in the simulator and 2,700 s in Verilator, where a profile puts about 45% of a run in the decoder engines' combinational copies. |
+| Four cover properties of the table cache's slots are waived in the top-level builds | `cp_slot_completed`, `cp_slot_merged`, `cp_slot_refill` and `cp_bypass_no_replay` came with the slot fix. The unit suite hits them in both simulators (`stt_slot_flush`, `stt_slot_fill`), but no top-level test reaches these cases, so their copies in the top-level coverage builds are waived with that reason. |
+| INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. Before this, the tag was dropped and a later read could return the older table entry with OKAY (`stt_err_random` seed 1 in the coverage build). A wrong read seen once in the simulator on an intermediate tree (small configuration, seed 2) fits the same cause but was not traced again. |
 | Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction up to the first list error, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound and the claim watermark rule after a list error are checked to 20 cycles only, its memory model answers every write in the next cycle, and its environment keeps a refused claim request up until it is granted, while the buffer now withdraws it during a host hold (doc/formal.rst). |
-| Decoder single-job latency 74 to 75 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (99). |
-| Encoder and decoder laid out with one engine each | The two-engine encoder (about 481,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
+| Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
+| Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
 | Sector manager loses the stack below a failed list read or write | The loss is taken off FREE_COUNT exactly, and the sectors come back only at the next FORMAT. |
 | The drain of INVALIDATE and FORMAT parks every read that waits on an unanswered write once a write is held on sectors | The interface specification exempts only reads of a line that a held write precedes. The wider set completes after the command as well, so no data is affected. |
 | Host hold is registered | One request can still be accepted in the cycle of the CMD write that starts INVALIDATE or FORMAT. It is then drained and preserved. |
 | Sub-block and sector takes of the tag unit run at every other cycle | Their readies are registered at the unit boundary. |
-| Design read warnings SV-258 | Registers on a gated clock read registers of the same edge, seen because the clock gate is read as a black box. They do not fail `make elab`. |
+| Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
 
 ## Layout
