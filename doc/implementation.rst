@@ -219,7 +219,7 @@ For each unit, ``make pnr`` synthesizes it, runs the flow to the final layout, r
 Results
 ~~~~~~~
 
-Slacks are taken on the extracted parasitics of the final layout. The run time is the wall time of ``make pnr-UNIT`` from synthesis to the end of ``signoff.tcl`` with ``JOBS=4``, on a machine shared with other jobs. The time of the equivalence check is given beside its result.
+Slacks are taken on the extracted parasitics of the final layout. The run time is the wall time of ``make pnr-UNIT`` from synthesis to the end of ``signoff.tcl`` on a machine shared with other jobs, with ``JOBS=4``, or with ``JOBS=3`` for the tracker, the table cache, the encoder, the decoder and the control unit, which were laid out two at a time on six cores. The time of the equivalence check is given beside its result.
 
 .. list-table:: Unit layouts (``make pnr``)
    :header-rows: 1
@@ -238,16 +238,16 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - run time (min)
    * - ``jg_ctl``
      - shipped
-     - 3,778
-     - 639
+     - 3,761
+     - 637
      - 46 %
-     - 678.8 / 822.5
-     - 24.4 / 20.6
-     - 1,264.0 / 44.3
+     - 680.6 / 824.0
+     - 23.9 / 20.4
+     - 1,470.0 / 45.0
      - 0
      - 0
-     - yes
-     - not recorded
+     - yes (under 0.1 min)
+     - 1.5
    * - ``jg_sec``
      - shipped
      - 20,409
@@ -261,17 +261,17 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - yes
      - not recorded
    * - ``jg_host_trk``
-     - shipped, RTL before the two-level R pick (not rerun)
-     - 63,734
-     - 14,514
-     - 53 %
-     - 349.0 / 882.5
-     - 62.9 / 16.7
-     - 854.1 / 79.5
+     - shipped
+     - 68,261
+     - 12,680
+     - 44 %
+     - 811.6 / 879.2
+     - 34.5 / 19.8
+     - 900.7 / 161.4
      - 0
      - 0
-     - yes
-     - not recorded
+     - yes (0.5 min)
+     - 4.4
    * - ``jg_mem``
      - shipped
      - 92,780
@@ -322,16 +322,16 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 6
    * - ``jg_stt_layout``
      - layout
-     - 58,891
-     - 15,923
+     - 59,569
+     - 16,194
      - 42 %
-     - 1,001.0 / 1,399.5
-     - 25.8 / 17.1
-     - 1,089.0 / 115.7
+     - 981.5 / 1,390.4
+     - 29.2 / 15.2
+     - 1,025.0 / 111.9
      - 0
      - 0
-     - yes
-     - not recorded
+     - yes (0.5 min)
+     - 4.4
    * - ``jg_sba_layout``
      - layout
      - 30,702
@@ -346,34 +346,34 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 9
    * - ``jg_dcmp_layout``
      - one engine
-     - 283,920
-     - 42,849
+     - 281,235
+     - 42,336
      - 44 %
-     - 466.3 / 537.4
-     - 44.2 / 19.0
-     - 535.6 / 201.3
+     - 387.8 / 520.3
+     - 24.0 / 11.9
+     - 484.4 / 211.8
      - 0
      - 0
-     - not proved: synthesized against routed proved part by part, RTL against synthesized gave no answer in 600 s
-     - 30
+     - not proved: synthesized against routed proved part by part (1.5 min), RTL against synthesized stopped after 4 min without an answer
+     - 37.6
    * - ``jg_cmp_layout``
-     - one engine, RTL before the walk and select split (not rerun)
-     - 230,287
-     - 50,360
-     - 51 %
-     - 114.1 / 317.1
-     - 35.4 / 14.5
-     - 447.4 / 120.6
+     - one engine
+     - 234,230
+     - 44,579
+     - 44 %
+     - 330.8 / 645.8
+     - 32.9 / 15.0
+     - 447.3 / 247.1
      - 0
      - 0
-     - yes
-     - not recorded
+     - yes (12 min)
+     - 25.5
 
-The rows of ``jg_gbuf``, ``jg_tag_layout`` and ``jg_sba_layout`` are of the present RTL. The decoder was laid out from an intermediate RTL of this release, before its last timing changes (the window fed from the input buffer only, the window select copies and the next-token table). The rows of ``jg_ctl``, ``jg_sec``, ``jg_mem`` and ``jg_gen`` were laid out earlier in this release on their present RTL, and the row of ``jg_stt_layout`` on the table cache's RTL before its slot fix, all with the minimum input and output delays counted from the unit's clock. The rows of the tracker and the encoder are of earlier RTL with the minimum delays counted from the ideal clock edge.
+Every row is of the present RTL, with the minimum input and output delays counted from the unit's clock. The rows of ``jg_sec``, ``jg_mem`` and ``jg_gen`` were laid out earlier in this release, and the others after the last change to their RTL (for the control unit, INVALIDATE keeping the compressed cache after a FLUSH gave up on a tag).
 
-The decoder's synthesis in this run gave −58 ps before repair (the parser's window-table loads), and its layout meets the clock at both corners with 466 ps to spare at ``WC``.
+The decoder's synthesis in this run gave +20 ps before repair (the scan stage's offset flag, from ``pos_copy_q``), and its layout meets the clock at both corners with 388 ps to spare at ``WC``.
 
-The worst setup path of the encoder at ``WC`` runs from ``obuf_rd_valid_i`` to the enable of the engine clock gate. Between registers the worst slack is 220.6 ps.
+The worst setup path of the encoder at ``WC`` runs between registers of its packing stage (``u_pack.piece_len_q`` into ``u_pack.stage_q``).
 
 Hold buffers
 ~~~~~~~~~~~~
@@ -393,8 +393,8 @@ Hold buffers were a large share of each layout while the minimum input and outpu
      - 2,569
    * - ``jg_ctl``
      - 255
-     - 8
-     - 8
+     - 5
+     - 7
    * - ``jg_sec``
      - 4,463
      - 28
@@ -405,16 +405,16 @@ Hold buffers were a large share of each layout while the minimum input and outpu
      - 213
    * - ``jg_stt_layout``
      - not run
-     - 2,229
-     - 2,511
+     - 2,420
+     - 2,665
    * - ``jg_sba_layout``
      - not run
      - 668
      - 1,492
    * - ``jg_dcmp_layout``
      - not run
-     - 1,902
-     - 3,471
+     - 1,458
+     - 2,358
    * - ``jg_gbuf``
      - not run
      - 282
@@ -423,18 +423,27 @@ Hold buffers were a large share of each layout while the minimum input and outpu
      - not run
      - 1,356
      - 1,458
+   * - ``jg_host_trk``
+     - not run
+     - 1,962
+     - 2,828
+   * - ``jg_cmp_layout``
+     - not run
+     - 3,067
+     - 6,786
 
 Before the change, 24,686 of the DRAM master's 50,920 hold buffers after the clock tree sat directly behind an input port or its input buffer, 7,685 directly behind a register and the rest behind other logic. The worst endpoint was the gather skid register, whose input arrived at 102 ps against a clock at 280 ps (``WC``). Of the 2,569 left in the finished layout, 1,958 sit just ahead of a register's data pin behind the write multiplexer of a buffer, one or two to a path.
 
-``syn/layout/hold_report.tcl`` lists, for a finished layout, the chains of hold buffers in front of each pin, what drives each chain (a port, a register or other logic) and the minimum-delay paths through the longest chains between registers with the clock arrival at both ends. It is not part of ``make pnr``. It runs on the final database through the flow's ``run`` target with ``RUN_SCRIPT`` set to it, as ``signoff.tcl`` does, and the figures below come from it. It was not run on the tag store.
+``syn/layout/hold_report.tcl`` lists, for a finished layout, the chains of hold buffers in front of each pin, what drives each chain (a port, a register or other logic) and the minimum-delay paths through the longest chains between registers with the clock arrival at both ends. It is not part of ``make pnr``. It runs on the final database through the flow's ``run`` target with ``RUN_SCRIPT`` set to it, as ``signoff.tcl`` does, and the figures below come from it. It was not run on the tag store, the table cache or the control unit.
 
-The longest chains left are on the reset. ``rst_ni`` keeps its minimum input delay from the ideal clock edge, so its removal check at the flip-flops needs hold delay worth the clock insertion delay: 20 buffers on one branch in the sub-block array (about 310 ps, against a clock arrival of 196 ps at ``BC``) and 18 at the port in the decoder. Counting the reset's minimum delay from the unit's clock, as for the data ports, is expected to remove them, but was not tried.
+The longest chains left are on the reset. ``rst_ni`` keeps its minimum input delay from the ideal clock edge, so its removal check at the flip-flops needs hold delay worth the clock insertion delay: 20 buffers on one branch in the sub-block array (about 310 ps, against a clock arrival of 196 ps at ``BC``), 26 in the decoder (8 at the port and 18 on one branch), 23 on one branch in the encoder and 14 in the tracker. Counting the reset's minimum delay from the unit's clock, as for the data ports, is expected to remove them, but was not tried.
 
-Between registers, one to three buffers per path remain. They come from clock skew, the hold times of the macros and the margin of the hold repair:
+Between registers, one to three buffers per path remain, and up to six in the encoder. They come from clock skew, the hold times of the macros and the margin of the hold repair:
 
 * In the sub-block array the register-to-register buffers sit in front of the write data of the ``fakeram7_256x256`` macros. The macro's Liberty hold time is 50 ps, against about 13 ps for a flip-flop, and the macro's clock pin is reached about 21 ps after the skid registers that feed it at ``BC``, with the common part of the clock tree counted once.
 * In the buffer only 95 of the 2,646 hold buffers sit on chains that a register drives directly, one per path, on shift registers with no logic between the flip-flops, such as the encoder's pipeline (``u_enc.ep1_eng_q`` into ``u_enc.ep2_eng_q``). Both ends sit on the same clock leaf, so the skew is nearly zero, and without the buffer the path meets hold by about 2 ps. The hold repair keeps a margin of 20 ps (``HOLD_SLACK_MARGIN``), which adds one buffer to such a path. Most of the other buffers sit behind other logic, one or two to a path, and 498 on chains from ports, 8 of them on the reset.
-* In the decoder the register-to-register buffers sit on direct flip-flop to flip-flop wires, such as the parser's window table (``u_tab.next_tab_o``) into the check stage (``u_check.check_win_q``). Both ends hang off the engine's gated clock, whose AND gate was cloned in layout, and they sit on different leaves, 13 ps apart at ``BC`` with the common part counted once. Without buffers such a path misses hold by under 1 ps, and the repair's margin of 20 ps took three buffers (48 ps).
+* In the decoder the register-to-register buffers sit on direct flip-flop to flip-flop wires, such as the parser's window table (``u_tab.next_tab_o``) into the check stage (``u_check.check_win_q``). Both ends hang off the engine's gated clock, whose AND gate was cloned in layout, and they sit on different leaves, 6 ps apart at ``BC``. Without buffers such a path meets hold by about 3 ps, and the repair's margin of 20 ps took two buffers (33 ps).
+* In the encoder the longest chains between registers, five or six buffers, sit between ``u_hash.port_wdata_q`` and the write data of the hash table's ``fakeregfile_32x46`` macros, whose hold time is also 50 ps. With the final wires such a path meets hold by about 60 ps at ``BC``, more than the repair's margin.
 
 Equivalence
 ~~~~~~~~~~~
@@ -447,7 +456,7 @@ Layout removes registers that nothing observable reads (in the one-engine decode
 
 Each part of the synthesized-against-routed check has the budget ``EQ_PART_BUDGET_S`` (600 s unless set), and the RTL-against-synthesized check ``EQ_BUDGET_S`` (3,600 s unless set). The layout counts as proved only if every check passes. The results are written to ``summary.txt`` in the unit's ``eq`` folder.
 
-The decoder's layout of that intermediate RTL was checked in this way. Every part of the synthesized-against-routed check passed, in 3 to 30 s each and about 7 minutes with the cut and the reference. Register names below are under ``u_dcmp.g_eng[0]``.
+The decoder's layout of the present RTL was checked in this way by ``make pnr-jg_dcmp_layout``. Every part of the synthesized-against-routed check passed, in 1 to 21 s each and about 3.5 minutes with the reference and the cut. Register names below are under ``u_dcmp.g_eng[0]``.
 
 .. list-table:: Decoder, synthesized against routed netlist, by part
    :header-rows: 1
@@ -461,64 +470,62 @@ The decoder's layout of that intermediate RTL was checked in this way. Every par
      - ``u_engine.inbuf_q``
      - 16,384
      - 25
-     - 14
+     - 11
    * - ``engine``
      - the rest of ``u_engine``
-     - 358
-     - 1,368
+     - 382
+     - 1,369
      - 3
    * - ``scan``
      - ``u_parse.u_scan``
-     - 114
-     - 6,267
-     - 5
+     - 234
+     - 6,265
+     - 3
    * - ``table``
      - ``u_parse.u_tab``
-     - 10,643
-     - 16,454
-     - 28
+     - 9,258
+     - 16,598
+     - 21
    * - ``check``
      - ``u_parse.u_check``
-     - 1,265
-     - 10,492
-     - 12
+     - 1,267
+     - 9,107
+     - 9
    * - ``history``
      - ``u_copy.hist_q``
      - 8,192
      - 16,720
-     - 30
+     - 16
    * - ``copy``
      - the rest of ``u_copy``
      - 730
-     - 26,412
-     - 27
+     - 26,413
+     - 7
    * - ``fifos``
      - ``u_seq_fifo`` and ``u_line_fifo``
-     - 3,361
-     - 26,624
-     - 28
+     - 3,362
+     - 26,622
+     - 13
    * - ``rest``
      - dispatch, skid buffers and clock gate
      - 1,123
      - 786
-     - 3
+     - 1
    * - ``ports``
      - logic in front of the output ports
      - 0
      - 557
-     - under 5
+     - 1
 
-The part ``ports`` first failed because its check could not start (an output port driven straight from a register of another part was left without a source in the cut). The cut now ties such a port to its cut input, and the part then passed in a second run of the same cut and check. The other parts are of the first run. The check of the synthesized netlist against the RTL gave no answer within its budget of 600 s, so the decoder's routed netlist is still not proved equal to its RTL.
+The check of the synthesized netlist against the RTL was stopped after 4 minutes, well short of its budget of 3,600 s, because it had grown to 14 GB of memory, more than the shared machine allowed it. It had given no answer, so the decoder's routed netlist is still not proved equal to its RTL.
 
-To confirm that the cut checks can fail, one AND gate in front of a register of the part ``scan`` was changed into an OR gate in a copy of the routed netlist. The check of that part reported the netlists not equal.
+To confirm that the cut checks can fail, one AND gate in front of a register of the part ``scan`` was changed into an OR gate in a copy of the previous routed netlist. The check of that part reported the netlists not equal.
 Not run
 -------
 
 * The layout of the encoder with two engines (about 481,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
-* The layouts of the tracker (``make pnr-jg_host_trk``), the encoder with one engine (``make pnr-jg_cmp_layout``) and the table cache (``make pnr-jg_stt_layout``) on the present RTL. Their rows above are of earlier RTL.
-* A whole ``make pnr-jg_dcmp_layout`` with the present cut. The part ``ports`` was checked again by hand after the cut was mended, the other parts are of the run before.
-* The check of the decoder's synthesized netlist against its RTL with a budget over 600 s.
+* The check of the decoder's synthesized netlist against its RTL to the end of its budget of 3,600 s. It was stopped after 4 minutes at 14 GB of memory, with no answer.
 * The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
-* ``make synth`` and ``make synth SYN_TOP=jg_dcmp`` on the present decoder RTL.
+* A second full-size ``make synth`` on the present RTL, and one after the last change of the control unit.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
 * A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.
