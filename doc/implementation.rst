@@ -93,7 +93,9 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
      - 8
      - 1,835
 
-The run took 31 minutes of processor time (14 minutes of wall time with ``JOBS=6``) and 15.3 GB of memory, on the RTL of this release before the last change of the control unit (the INVALIDATE sequence skipping the tag drop after a give-up, one next-state term). The previous full-size run, on the RTL before this release's last timing changes, gave −195 ps and −17,371 ps in total, and the one before it −481 ps. A second run on this RTL was not made.
+The run took 31 minutes of processor time (14 minutes of wall time with ``JOBS=6``) and 15.3 GB of memory, on the RTL of this release before the last change of the control unit (the INVALIDATE sequence skipping the tag drop after a give-up, one next-state term). The previous full-size run, on the RTL before this release's last timing changes, gave −195 ps and −17,371 ps in total, and the one before it −481 ps.
+
+A second run on the final RTL gave −197 ps and −11,829 ps in total (2,326,480 cells, +11 ps by the synthesis estimate of the layout, 32 minutes of processor time, 15.4 GB). Its worst paths end in the tag store (−197 ps, ``u_lookup.s3_q[174]`` into ``u_lookup.wq_q[19]``), the decoder (−101 ps, ``g_eng[2].u_engine.u_copy.word_q[2]`` into ``u_seq_fifo.head_valid_q[3]``), the encoder (−53 ps, ``u_pack.seq_idx_q[0]`` into ``u_pack.plan_q[8]``) and the tracker (−11 ps, the R pick), while the sub-block array meets by 248 ps and the decoder's scan loop is no longer its worst path. The tag store's path met by 90 ps in the first run, and neither it nor the sub-block array changed between the two runs, so the worst slack before repair moves by about 300 ps between runs on the same logic. The table below is of the first run.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
@@ -526,6 +528,5 @@ Not run
 * The layout of the encoder with two engines (about 481,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
 * The check of the decoder's synthesized netlist against its RTL to the end of its budget of 3,600 s. It was stopped after 4 minutes at 14 GB of memory, with no answer.
 * The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
-* A second full-size ``make synth`` on the present RTL, and one after the last change of the control unit.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
 * A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.

@@ -65,7 +65,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 400 (small configuration), 320 (full) | held_write_progress |
-| worst setup slack, full-size design, slow corner, before repair | 0 ps | −234 ps (−29.2 ns total); +3 ps by the synthesis estimate of the layout | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair | 0 ps | −197 ps (−11.8 ns total) on the final RTL, −234 ps (−29.2 ns) in the run before it; +11 and +3 ps by the synthesis estimate of the layout | `make synth` |
 | worst setup slack of each unit in its own full-size synthesis, before repair | 0 ps | tracker +251 ps, encoder +227 ps, table cache +221 ps, decoder −137 ps (one engine +20 ps) | `make synth SYN_TOP=jg_host_trk`, `jg_cmp`, `jg_stt`, `jg_dcmp`, `jg_dcmp_layout` |
 | unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit on this RTL, the encoder and the decoder with one engine each; the decoder's routed netlist is proved equal to its synthesized netlist but not to its RTL | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass (netlist of the `make synth` run above) | `make gatesim` |
@@ -82,7 +82,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 
 | item | reason |
 | --- | --- |
-| Timing at 400 MHz | The full-size design misses 2.5 ns at the slow corner before repair by 234 ps, with −29.2 ns total (`make synth`, one run on this RTL before the last change of the control unit's INVALIDATE sequence, one next-state term). The decoder (−234 ps, the position loop of the parser's scan stage), the sub-block array (−120 ps, its free-pool count) and the tracker (−31 ps, R pick) fail. The synthesis estimate of the layout meets the clock by 3 ps. Fifth timing pass, listed with its figures: the best full-size figure remains −195 ps, on the previous RTL. In this pass the encoder went from −195 to +59 ps and the table cache from −39 to +87 ps in the full-size run. Alone, the tracker meets by 251 ps, the encoder by 227 ps and the table cache by 221 ps, while the four-engine decoder misses by 137 ps and the one-engine decoder meets by 20 ps. The sub-block array's logic did not change and met by 264 ps in the previous run, and the slack before repair of unchanged logic moves by a few hundred picoseconds between runs. doc/implementation.rst lists the paths. |
+| Timing at 400 MHz | The full-size design misses 2.5 ns at the slow corner before repair in both runs of `make synth` made in this release's last pass: by 234 ps (−29.2 ns total) on the RTL before the last one-term change of the control unit, failing in the decoder (scan position loop), the sub-block array (free-pool count) and the tracker (R pick), and by 197 ps (−11.8 ns total) on the final RTL, failing in the tag store (lookup stage 3 into the write queue), the decoder (copy word into the sequence FIFO), the encoder (pack plan) and the tracker (−11 ps). The synthesis estimate of the layout meets the clock by 3 and 11 ps. The tag store and the sub-block array did not change between the runs and moved by about 300 ps, so the slack before repair of unchanged logic swings that far from run to run. Alone, the tracker meets by 251 ps, the encoder by 227 ps and the table cache by 221 ps, the one-engine decoder by 20 ps, while the four-engine decoder misses by 137 ps. Fifth timing pass, listed with its figures; the best full-size figure is −195 ps (previous RTL) and −197 ps on this RTL. doc/implementation.rst lists the paths. |
 | The decoder's routed netlist is not proved equal to its RTL | The routed netlist of `jg_dcmp_layout` is proved equal to its synthesized netlist, cut at the registers into ten parts that each pass in 1 to 21 s. The check of the synthesized netlist against the RTL gave no answer: once within a budget of 600 s, and once stopped after 4 minutes at 14 GB of memory. The layout meets timing at both corners with 2,358 hold buffers. Third attempt, listed with how far the check got. |
 | Hold buffers | With the minimum port delays counted from the unit's own clock, every layout now holds between 7 (control unit) and 6,786 (encoder) hold buffers, against 38,000 in the buffer and 47,036 in the decoder before (doc/implementation.rst, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
 | CI time | Third pass at CI time. On 8 cores `.ci/run` took 32.5 minutes (1,950 s of wall time, 11,776 s of processor time) against about 35. Simulator runs are now single-threaded, which about halved their processor time under a full machine, and the coverage builds share one runtime and compile the testbench at -O0. The run held to 2 cores was not measured, and its processor time needs at least 98 minutes there, close to the aim of 100 minutes. The top-level runs take most of it: about 5,900 s in the simulator and 2,700 s in Verilator, where a profile puts about 45% of a run in the decoder engines' combinational copies. |
