@@ -204,7 +204,7 @@ The rows of ``jg_ctl``, ``jg_mem``, ``jg_sec``, ``jg_gen``, ``jg_tag_layout`` an
 Gate-level run
 ~~~~~~~~~~~~~~
 
-``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist above passed the test ``smoke``, with every valid, ready and interrupt output known after reset (11 s of wall time, 3.4 GB).
+``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlists of both full-size runs above passed the test ``smoke``, with every valid, ready and interrupt output known after reset (11 s of wall time, 3.4 GB).
 
 Layout
 ------

@@ -68,7 +68,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | worst setup slack, full-size design, slow corner, before repair | 0 ps | −197 ps (−11.8 ns total) on the final RTL, −234 ps (−29.2 ns) in the run before it; +11 and +3 ps by the synthesis estimate of the layout | `make synth` |
 | worst setup slack of each unit in its own full-size synthesis, before repair | 0 ps | tracker +251 ps, encoder +227 ps, table cache +221 ps, decoder −137 ps (one engine +20 ps) | `make synth SYN_TOP=jg_host_trk`, `jg_cmp`, `jg_stt`, `jg_dcmp`, `jg_dcmp_layout` |
 | unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit on this RTL, the encoder and the decoder with one engine each; the decoder's routed netlist is proved equal to its synthesized netlist but not to its RTL | `make pnr` |
-| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass (netlist of the `make synth` run above) | `make gatesim` |
+| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass, on the netlists of both `make synth` runs | `make gatesim` |
 | line coverage of the RTL | 90% | 99.2% (3,304 of 3,331) | `make coverage` |
 | branch coverage of the RTL | 90% | 99.0% (2,198 of 2,220) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but those of the 11 waivers in dv/coverage_exclude.txt | `make coverage` |
