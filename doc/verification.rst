@@ -1060,4 +1060,41 @@ The processor time is the figure that carries over to another machine, because t
      - 11,776 s
      -
 
-The run has not been measured held to two cores. From its processor time, about 11,800 s, it needs at least 98 minutes there, against the aim of 100 minutes and the limit of 120 for CI.
+A second run, from another clean clone at another folder depth with an empty home folder, was held to two cores (``taskset -c 0,1`` with ``JOBS=2``) on the same commit as the 8-core run with the four cover waivers added. It passed every step in 5,872 s (98 minutes), against the aim of 100 minutes and the limit of 120 for CI. Part of it ran beside layout and synthesis jobs pinned to the other six cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 58
+
+   * - step
+     - wall
+     - processor
+     - notes
+   * - lint
+     - 25 s
+     - 25 s
+     - beside elab
+   * - elab
+     - 7 s
+     - 7 s
+     -
+   * - formal
+     - 272 s
+     - 518 s
+     - every task passed
+   * - coverage
+     - 2,914 s
+     - 4,723 s
+     - lines 99.2%, branches 99.0%
+   * - mutants
+     - 1,351 s
+     - 569 s
+     - beside the tests, 30 passed
+   * - test
+     - 2,662 s
+     - 4,752 s
+     - 157 runs, 157 passed
+   * - whole run
+     - 5,872 s
+     - 10,594 s
+     -
