@@ -14,10 +14,12 @@ $(BUILD)/$(1)/dpi.so: $(2)
 endef
 
 # one simulation run: $(call sim_cmd,BUILD-DIR,FILE-ARGS,TOP,DUT,SEED,PLUSARGS,PARAMS)
-# Runs are single-threaded by default, because the test and mutant runners already keep every core
-# busy with one run each, and several threads per run then took about twice the processor time.
+# Runs are single-threaded, because the test and mutant runners already keep every core busy with
+# one run each. A build thread beside the run cost about 5 s of processor time per top-level run
+# and never paid back, so the build runs in the simulation thread (--build-threads 0).
 SIM_THREADS ?= 1
-sim_cmd = cd $(1) && $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) $(2) \
+SIM_BUILD_THREADS ?= 0
+sim_cmd = cd $(1) && $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_BUILD_THREADS) $(2) \
   -sv_lib $(abspath $(1))/dpi --top $(3) --seed $(5) \
   --two-state=random:$(5) --two-state-module $(4) $(addprefix -G,$(7)) +seed=$(5) $(6)
 
