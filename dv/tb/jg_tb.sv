@@ -250,6 +250,8 @@ module jg_tb;
 `include "jg_tb_image.svh"
 `include "jg_tb_tests.svh"
 `include "jg_tb_tests_errors.svh"
+`include "jg_tb_tests_maint.svh"
+`include "jg_tb_tests_slots.svh"
 
   // reset falls at time zero so that the asynchronous reset acts before the first clock edge. The
   // fall waits for #0 because the simulator loads its random start state after the first

@@ -2348,7 +2348,12 @@
       "stt_err_random": fork test_stt_err_random(); join
       "held_write_progress": fork test_held_write_progress(); join
       "stt_wr_err_slots_full": fork test_stt_wr_err_slots_full(); join
-      default: fail({"unknown test ", name});
+      default: begin
+        bit found;
+        run_maint_test(bare, found);
+        if (!found) run_slot_test(bare, found);
+        if (!found) fail({"unknown test ", name});
+      end
     endcase
     if (!passed) fail("test returned without a verdict");
   endtask
