@@ -202,6 +202,10 @@ burst shape, WLAST and the outstanding limits.
    * - mem_reset_traffic
      - reset during gathers, AXI valid and ready outputs low in reset, then one
        request of each kind
+   * - mem_write_loses
+     - with AR held, a list read of a sector is queued ahead of a table-line
+       write into it, and the write's AW must follow the read's last R beat
+       with DRAM holding the written data
 
 The cover points are ``cp_read_waits_on_write`` and ``cp_write_waits_on_read``
 in ``jg_mem`` (sector hazard in each direction), ``cp_write_loses_same_sector``

@@ -11,6 +11,7 @@ module tb;
   localparam int unsigned SharedBase = 32'h0500;
   localparam int unsigned RegionSectors = 64;
   localparam int unsigned NumSubBlocks = 256;
+  localparam logic [DramIdW-1:0] LstId = DramIdW'(1);
 
   typedef logic [DramAddrW-1:0] addr_t;
   typedef logic [DramAddrW-7:0] beat_addr_t;
@@ -230,12 +231,13 @@ module tb;
 
   int unsigned r_pick;
   int unsigned b_pick;
+  bit          ar_hold;
 
   always @(posedge clk) begin
     r_toss  <= ($urandom_range(0, 3) != 0);
     aw_toss <= ($urandom_range(0, 3) != 0);
     w_toss  <= ($urandom_range(0, 4) != 0);
-    arready <= ($urandom_range(0, 3) != 0);
+    arready <= ($urandom_range(0, 3) != 0) && !ar_hold;
     awready <= ($urandom_range(0, 3) != 0);
     if (!rst_n) begin
       rq.delete();
@@ -749,8 +751,72 @@ module tb;
     else $display("FAIL %s %0d mismatches", name, errors - start_count);
   endtask
 
+  // handshakes on one sector, and the cycles in which a write candidate waits on a read candidate
+  int unsigned probe_sector;
+  int unsigned probe_ar_cycle;
+  int unsigned probe_r_last_cycle;
+  int unsigned probe_aw_cycle;
+  int unsigned probe_aw_count;
+  int unsigned write_waits;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (arvalid && arready && (araddr[DramAddrW-1:8] == probe_sector)) probe_ar_cycle = cycle;
+      if (rvalid && rready && rlast && (rid == LstId)) probe_r_last_cycle = cycle;
+      if (awvalid && awready && (awaddr[DramAddrW-1:8] == probe_sector)) begin
+        probe_aw_cycle = cycle;
+        probe_aw_count++;
+      end
+      if ((dut.u_wr.req_i & dut.u_wr.wr_wait) != '0) write_waits++;
+    end
+  end
+
+  // A table-line write of a sector is offered while a list read of the same sector waits behind
+  // a stalled AR channel, so the write loses its turn and follows the read.
+  task automatic write_loses_same_sector();
+    int unsigned start_errors;
+    int unsigned release_cycle;
+    int unsigned line;
+    beat_addr_t  a;
+    jg_data_t    old_data;
+    start_errors = errors;
+
+    // gathers fill the AR path while it is held
+    probe_sector = LstBase + 7;
+    ar_hold = 1'b1;
+    for (int i = 0; i < 3; i++) start_gather(GatherBase, 16, 1'b1);
+    repeat (20) @(negedge clk);
+
+    // the read, then the write of a line of the same sector
+    line = (probe_sector - SttBase) * 4 + 2;
+    a = beat_addr_t'(SttBase * 4 + line);
+    old_data = ref_beat(a);
+    lst_op(1'b0, probe_sector - LstBase);
+    stt_op(1'b1, line);
+    repeat (40) @(negedge clk);
+    if (probe_aw_count != 0) fail("mem_write_loses write of the sector issued while its read waits");
+    release_cycle = cycle;
+    ar_hold = 1'b0;
+    drain();
+
+    if (write_waits == 0) fail("mem_write_loses write never waited on a read candidate");
+    if ((probe_ar_cycle < release_cycle) || (probe_aw_count != 1) ||
+        (probe_aw_cycle <= probe_ar_cycle) || (probe_aw_cycle <= probe_r_last_cycle)) begin
+      fail($sformatf("mem_write_loses AR at %0d, last R at %0d, AW at %0d (%0d), released at %0d",
+                     probe_ar_cycle, probe_r_last_cycle, probe_aw_cycle, probe_aw_count,
+                     release_cycle));
+    end
+    if ((dram_beat(a) !== ref_mem[a]) || (dram_beat(a) === old_data)) begin
+      fail("mem_write_loses DRAM does not hold the write after the read");
+    end
+    $display("mem_write_loses: write waited %0d cycles, AR at %0d, last R at %0d, AW at %0d",
+             write_waits, probe_ar_cycle, probe_r_last_cycle, probe_aw_cycle);
+    report("mem_write_loses", start_errors);
+  endtask
+
   // tests
   initial begin
+    string       test_name;
     int unsigned start_errors;
     int unsigned beats_expected_rd;
     int unsigned clean_err_events;
@@ -779,8 +845,22 @@ module tb;
     scatter        = '0;
     for (int i = 0; i < NumSubBlocks; i++) sb_busy[i] = 1'b0;
     for (int i = 0; i < 2 * NumSubBlocks; i++) sba[i] = random_data();
+    ar_hold            = 1'b0;
+    probe_sector       = '1;
+    probe_ar_cycle     = 0;
+    probe_r_last_cycle = 0;
+    probe_aw_cycle     = 0;
+    probe_aw_count     = 0;
+    write_waits        = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tb_mem";
+    if (test_name == "mem_write_loses") begin
+      write_loses_same_sector();
+      if (errors != 0) $fatal(1, "mem_write_loses failed");
+      $finish;
+    end
 
     // all four classes at once, each on its own region, data checked
     start_errors = errors;
