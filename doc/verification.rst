@@ -931,12 +931,6 @@ Results
    * - M05
      - tag release queue popped outside idle
      - killed by ``tag:tag_random``
-   * - M06
-     - buffer ``busy_o`` encoder terms joined by AND
-     - waived (below)
-   * - M07
-     - sector manager ``busy_o`` inverted
-     - killed by ``sec:tb_sec``
    * - M08
      - tag insert operation valid inverted
      - killed by ``tag:tag_random``
@@ -979,9 +973,6 @@ Results
    * - M22
      - buffer fill run flag not cleared when the fill is done
      - killed by ``gbuf:tb_gbuf``
-   * - M23
-     - host read tracker ``idle_o`` inverted
-     - killed by ``host_trk:random``
    * - M24
      - sub-block pool count decremented on return
      - killed by ``sba:tb_sba``
@@ -991,25 +982,34 @@ Results
    * - M26
      - tag victim operation not marked in progress
      - killed by ``tag:tag_random``
-   * - M27
-     - tag sub-block ready on OR of its terms
-     - killed by ``tag:tag_random``
    * - M28
      - tag index FIFO pushes on OR of its terms
      - killed by ``tag:tag_random``
    * - M29
      - encoder insert order check inverted
      - killed by ``cmp_e2:cmp_backpressure``
-   * - M31
-     - free-list write valid inverted for spill sends
-     - killed by ``sec:tb_sec``
-   * - M32
-     - encoder clock enable terms joined with and
+   * - M33
+     - encoder match-length count of the hash compare stepped down instead of up
      - killed by ``cmp_e2:cmp_backpressure``
+   * - M34
+     - tag fill completion matched on a different tag
+     - killed by ``tag:tag_random``
+   * - M35
+     - tag insert stores a granted sub-block pointer outside its allocation state
+     - killed by ``tag:tag_random``
+   * - M36
+     - buffer error report valid set instead of cleared by reset
+     - killed by ``top_full:reset_mid_traffic``, which finds ``IRQ_STATUS`` set after reset
+   * - M37
+     - buffer insert wait flag set instead of cleared when the insert is done
+     - killed by ``gbuf:tb_gbuf`` (assertion)
+   * - M38
+     - decoder copy roll-over compare made inclusive
+     - killed by ``dcmp_e4:dcmp_random``
 
-Row M09 (sector manager claim lock) left the table when its line was rewritten to lock claims until the available count is current, and the first row M30 (table cache third stage) left it when the table cache was split and the line renamed. Rows M31 and M32 were drawn with seed 2 to keep thirty rows, and committed before they were run.
+Row M09 (sector manager claim lock) left the table when its line was rewritten to lock claims until the available count is current, and the first row M30 (table cache third stage) left it when the table cache was split and the line renamed. Rows M06, M07, M23, M27, M31 and M32 left it when a timing rewrite removed their lines, and M33 to M38 were drawn over every unit with seed 3, three in control and three in datapath logic, to keep thirty rows. Each added row was committed before it was run.
 
-The two waived rows cannot change any output under the unit contracts, but their proof needs an invariant over several registers, which a partitioned equivalence check cannot use. M06 breaks the ``busy_o`` term of the encoder read stage. That stage only holds a read of a write-back job, and the job's entry keeps its in-flight flag until the insert is done, so ``busy_o`` is already high whenever the term differs. M20 sets the victim bit of insert operations. The decide stage reads that bit only for victim and evict operations, and an insert keeps its kind through the pipeline and the replay queue.
+The waived row cannot change any output under the unit contracts, but its proof needs an invariant over several registers, which a partitioned equivalence check cannot use. M20 sets the victim bit of insert operations. The decide stage reads that bit only for victim and evict operations, and an insert keeps its kind through the pipeline and the replay queue.
 
 Continuous integration
 ----------------------
