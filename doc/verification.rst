@@ -1014,14 +1014,23 @@ The waived row cannot change any output under the unit contracts, but its proof 
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``), then runs ``make lint`` beside ``make elab``, then ``make formal`` and ``make coverage``, each alone, and last ``make test`` beside ``make mutants``. The proofs run alone because their time limits are wall-clock limits, and the coverage target because its top-level compiles take up to 1.7 GB each. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``.
+CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``) and then runs the six targets, each with the whole machine, and lets the kernel share the cores. ``make mutants`` starts first, in the background, because its proofs are the longest single jobs. ``make lint`` runs beside ``make elab``, then ``make formal`` runs, both beside the planted test bugs. Once lint is done, ``make coverage`` and ``make test`` start side by side at a lower priority (``nice -n 10``), so that they take only what the proofs leave idle. The proofs keep their wall-clock limits, and the simulations have limits far above their run times. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``. The run must end within 70 minutes on two cores and within 30 minutes on eight.
 
-``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded: with one run per core, several threads per run took about twice the processor time. The simulator compiles the design for each run itself, which takes about 2.4 s of processor time for the top level, because its batch mode, which shares one compile between runs, refuses the random two-state start that every run uses. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (about 330 s of processor time), so it ends only a run that the testbench's cycle watchdog did not.
+``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded, and the simulator builds the design in the same thread as the run. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (about 200 s of processor time), so it ends only a run that the testbench's cycle watchdog did not.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The simulator starts a build thread beside each run unless it is told not to. That thread kept a second core busy for the first seconds of every run, and on a machine with one run per core it competed with the runs themselves. Pinned to one core, ``dr01`` took 12.8 s of processor time with the build thread and 7.8 s without it, and ``uc4_watermarks`` took 20 to 21 s against 13 to 15 s, with the same results. ``dr04``, which runs far longer, gained about 6%. The runs now build in their own thread, and ``make test`` took 1,805 s of processor time with ``JOBS=6`` against 2,288 s before with ``JOBS=4``. The older CI figures of about 5,900 s for ``make test`` were measured with two runs per core (tests beside planted test bugs on every core), where the build threads of both took their share.
+
+Of the samples that the simulator's profile of ``dr04`` gives to source lines, about 20% fall in the replacement unit (18% in its per-tag update of 2,048 tags each cycle), 11% in the tracker, 9% in the encoder and under 3% in the four decoder engines. A profile of the Verilator coverage build of the same test spreads the time over the large blocks of logic that Verilator evaluates on every clock edge, and its largest single function (10%) holds the granule buffer's age matrix with other registered logic. Neither profile gives the decoder engines the share that an earlier profile of ``dr01`` in the coverage build gave them (about 45%), and no RTL was changed for simulation speed.
 
 Step times
 ~~~~~~~~~~
 
-The processor time is the figure that carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. The figures below come from one ``.ci/run`` in a fresh clone, at a folder depth other than the working tree's, with an empty home folder on the machine of eight cores and ``JOBS`` at 8, while one other simulation ran beside it.
+The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Each run below started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder, on the machine of eight cores.
+
+Held to two cores (``taskset -c 0,1`` with ``JOBS=2``), on the commit that introduced the present step order, ``.ci/run`` passed every step in 2,610 s (43.5 minutes) of wall time and 5,028 s of processor time, while other simulations, proofs and a layout ran on the other six cores.
 
 .. list-table::
    :header-rows: 1
@@ -1032,69 +1041,30 @@ The processor time is the figure that carries over to another machine, because t
      - processor
      - notes
    * - lint
-     - 25 s
-     - 25 s
-     - beside elab
+     - 45 s
+     - 17 s
+     - beside elab and the planted test bugs
    * - elab
-     - 6 s
-     - 6 s
+     - 9 s
+     - 4 s
      -
    * - formal
-     - 107 s
-     - 444 s
-     - every task passed
-   * - coverage
-     - 804 s
-     - 4,780 s
-     - builds 2,060 s and runs 2,709 s of processor time. The top-level builds took 450 s (top_full) and 310 s (top_small) of wall time. The target failed on four new cover properties of the table cache that only the unit suite reaches, which are now waived, and passes on the same data with the waivers (lines 99.2%, branches 99.0%)
+     - 220 s
+     - 249 s
+     - beside the planted test bugs, every task passed
    * - mutants
-     - 869 s
-     - 636 s
-     - beside the tests, 30 passed. The proof of M18 takes about 13 minutes alone
+     - 426 s
+     - 280 s
+     - from the start, 30 passed (26 killed, 3 proved equivalent, 1 waived)
    * - test
-     - 1,014 s
-     - 5,885 s
-     - 157 runs, 157 passed
-   * - whole run
-     - 1,950 s
-     - 11,776 s
-     -
-
-A second run, from another clean clone at another folder depth with an empty home folder, was held to two cores (``taskset -c 0,1`` with ``JOBS=2``) on the same commit as the 8-core run with the four cover waivers added. It passed every step in 5,872 s (98 minutes), against the aim of 100 minutes and the limit of 120 for CI. Part of it ran beside layout and synthesis jobs pinned to the other six cores.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 14 14 58
-
-   * - step
-     - wall
-     - processor
-     - notes
-   * - lint
-     - 25 s
-     - 25 s
-     - beside elab
-   * - elab
-     - 7 s
-     - 7 s
-     -
-   * - formal
-     - 272 s
-     - 518 s
-     - every task passed
+     - 2,048 s
+     - 1,874 s
+     - beside coverage, 157 runs, 157 passed
    * - coverage
-     - 2,914 s
-     - 4,723 s
-     - lines 99.2%, branches 99.0%
-   * - mutants
-     - 1,351 s
-     - 569 s
-     - beside the tests, 30 passed
-   * - test
-     - 2,662 s
-     - 4,752 s
-     - 157 runs, 157 passed
+     - 2,381 s
+     - 2,605 s
+     - builds 1,214 s and runs 1,386 s of processor time, lines 99.2%, branches 99.1%
    * - whole run
-     - 5,872 s
-     - 10,594 s
+     - 2,610 s
+     - 5,028 s
      -
