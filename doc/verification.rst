@@ -312,6 +312,14 @@ A request whose table line misses must be answered within twice the sum of the c
      - as ``stt_wr_err_spare``, but granules of four more lines of the set are written with every write to the table region refused, so that the first fills the spare line, the next two fill both refused-line slots and the fourth finds none. ``ERR_STATUS`` must then hold code 9 with the address of the fourth line, and a read of a stored granule of another set, which no error touched, must return SLVERR. After FORMAT of the first 64 granules with the error removed, reads of a formatted granule of the set and of the stored granule return zero. The test ends there, because the granules outside the range are still in use
      - update of a line outside a refused set that no slot can keep
      - table-cache error paths
+   * - ``stt_slot_refill``
+     - one table-cache set is filled with four lines whose writes DRAM refuses and a fifth held in the spare line. A granule of a sixth line is written back by FLUSH while that line's reads fail, so its update is kept in a refused-line slot with unknown entries beside it, and code 5 must name the line. With the error gone, a read of another entry of the line must read it exactly once and complete the slot. A second slot is made the same way in a seventh line, and the next FLUSH must read that line once and write it once. Both kept entries must carry the poison bit in DRAM and decode to the written data beside zero entries. After INVALIDATE a read of a kept granule returns SLVERR with code 3. Final image check
+     - slot completed by a fill, slot refilled by UnitFlush, bypassed fill with no request waiting
+     - table-cache error paths
+   * - ``stt_slot_merge``
+     - as ``stt_slot_refill``, but a trivial granule is written into a sixth line whose writes DRAM refuses (code 4), and then only the slot's line stays refused. A read of another entry of the line must read it once and install it in a clean way, with the held entry merged. Once DRAM takes the line, FLUSH must write it exactly once without reading it, with ``ERR_STATUS`` staying 0, and the kept entry must carry the poison bit in DRAM. Final image check
+     - held entry merged into the way that its line takes
+     - table-cache error paths
 
 A write whose claim fits may still wait for one write-back of another granule. Its bound is twice the sum of the compressed-cache hit budget (110 cycles), the compression of one granule at 8 bytes per cycle (128 cycles), an eviction of 16 beats from the compressed cache with one write response, and that eviction's table update of two table-line reads and two table-line writes, each at the DRAM model's latency and jitter. With the default latencies the bound is 756 cycles.
 

@@ -85,7 +85,6 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Timing at 400 MHz | The full-size design misses 2.5 ns at the slow corner before repair in both runs of `make synth` made in this release's last pass: by 234 ps (−29.2 ns total) on the RTL before the last one-term change of the control unit, failing in the decoder (scan position loop), the sub-block array (free-pool count) and the tracker (R pick), and by 197 ps (−11.8 ns total) on the final RTL, failing in the tag store (lookup stage 3 into the write queue), the decoder (copy word into the sequence FIFO), the encoder (pack plan) and the tracker (−11 ps). The synthesis estimate of the layout meets the clock by 3 and 11 ps. The tag store and the sub-block array did not change between the runs and moved by about 300 ps, so the slack before repair of unchanged logic swings that far from run to run. Alone, the tracker meets by 251 ps, the encoder by 227 ps and the table cache by 221 ps, the one-engine decoder by 20 ps, while the four-engine decoder misses by 137 ps. Fifth timing pass, listed with its figures; the best full-size figure is −195 ps (previous RTL) and −197 ps on this RTL. doc/implementation.rst lists the paths. |
 | The decoder's routed netlist is not proved equal to its RTL | The routed netlist of `jg_dcmp_layout` is proved equal to its synthesized netlist, cut at the registers into ten parts that each pass in 1 to 21 s. The check of the synthesized netlist against the RTL gave no answer: once within a budget of 600 s, and once stopped after 4 minutes at 14 GB of memory. The layout meets timing at both corners with 2,358 hold buffers. Third attempt, listed with how far the check got. |
 | Hold buffers | With the minimum port delays counted from the unit's own clock, every layout now holds between 7 (control unit) and 6,786 (encoder) hold buffers, against 38,000 in the buffer and 47,036 in the decoder before (doc/implementation.rst, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
-| Four cover properties of the table cache's slots are waived in the top-level builds | `cp_slot_completed`, `cp_slot_merged`, `cp_slot_refill` and `cp_bypass_no_replay` came with the slot fix. The unit suite hits them in both simulators (`stt_slot_flush`, `stt_slot_fill`), but no top-level test reaches these cases, so their copies in the top-level coverage builds are waived with that reason. |
 | INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. Before this, the tag was dropped and a later read could return the older table entry with OKAY (`stt_err_random` seed 1 in the coverage build). A wrong read seen once in the simulator on an intermediate tree (small configuration, seed 2) fits the same cause but was not traced again. |
 | Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction up to the first list error, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound and the claim watermark rule after a list error are checked to 20 cycles only, its memory model answers every write in the next cycle, and its environment keeps a refused claim request up until it is granted, while the buffer now withdraws it during a host hold (doc/formal.rst). |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
