@@ -111,11 +111,11 @@ Maintenance beside host traffic
    * - FLUSH
      - Host traffic continues. Every write whose B was sent before the ``CMD`` write is in DRAM when ``STATUS.MNT_BUSY`` falls, except in a granule on which the command gave up (code 8). Later writes may or may not be.
    * - INVALIDATE
-     - New requests are held (``s_awready`` and ``s_arready`` low) from the ``CMD`` write until the command ends. Outstanding requests complete first, except writes waiting for sectors and reads of a line that such a write precedes, which stay queued and complete after the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved. When the command gives up on a tag (code 8), the compressed cache is kept whole, so that tag stays on chip beside the clean ones.
+     - New requests are held (``s_awready`` and ``s_arready`` low) from the ``CMD`` write until the command ends. Outstanding requests complete first. Once a write waits for sectors, the drain no longer waits for unanswered writes, for reads that wait on an unanswered write, or for reads ordered behind those on their ID. These stay queued and complete after the command, in their order. The buffer holds one write on sectors, and every later write that needs a lookup waits behind it in AW order, so a write about to be answered cannot be told from one that waits on the held write, and waiting for either could hang the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved. When the command gives up on a tag (code 8), the compressed cache is kept whole, so that tag stays on chip beside the clean ones.
    * - ZERO
      - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero. A write that waits for sectors never holds up a ZERO, even of its own granule, and is then ordered after it.
    * - FORMAT
-     - New requests are held as for INVALIDATE. Every on-chip copy of granule data is dropped without write-back, table-cache lines with dirty entries are kept and written back later, the sector allocator is reset to the data region, claims are cleared, and the table entries of the range are written as ZERO without being read. The range is rounded out to whole table lines of four granules. FORMAT is for initialization: sectors held by granules outside the range become free, so the range must cover every granule in use.
+     - New requests are held and drained as for INVALIDATE, and a write that the drain leaves queued takes effect after the command. Every on-chip copy of granule data is dropped without write-back, table-cache lines with dirty entries are kept and written back later, the sector allocator is reset to the data region, claims are cleared, and the table entries of the range are written as ZERO without being read. The range is rounded out to whole table lines of four granules. FORMAT is for initialization: sectors held by granules outside the range become free, so the range must cover every granule in use.
 
 Reset and enable
 ~~~~~~~~~~~~~~~~

@@ -114,7 +114,7 @@ Maintenance
    * - FLUSH
      - buffer UnitFlush (write back every entry dirty at the start and wait for its insert), tag UnitFlush (write every dirty tag to DRAM), table UnitFlush, sectors UnitSpill
    * - INVALIDATE
-     - hold the tracker, wait until every outstanding read is done or ordered behind a write that is still unanswered (such reads stay parked until the hold is released) and every outstanding write is either done or held on sectors, then the FLUSH steps, then buffer UnitDrop, tag UnitDrop, sub-block pool reset, table UnitDrop, release the hold
+     - hold the tracker, wait until every outstanding read is done or ordered behind a write that is still unanswered (such reads stay parked until the hold is released), and until every outstanding write is done or one write is held on sectors (the writes still unanswered then complete after the command), then the FLUSH steps, then buffer UnitDrop, tag UnitDrop, sub-block pool reset, table UnitDrop, release the hold
    * - ZERO
      - for each granule: buffer UnitZero (wait for the entry's fill or write-back, drop it, release its claim if dirty), then tag UnitZero (wait until the tag is not busy, drop it, free its sub-blocks, release its claim if dirty, read the table entry, write it ZERO, return its sectors)
    * - FORMAT

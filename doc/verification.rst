@@ -320,6 +320,18 @@ A request whose table line misses must be answered within twice the sum of the c
      - as ``stt_slot_refill``, but a trivial granule is written into a sixth line whose writes DRAM refuses (code 4), and then only the slot's line stays refused. A read of another entry of the line must read it once and install it in a clean way, with the held entry merged. Once DRAM takes the line, FLUSH must write it exactly once without reading it, with ``ERR_STATUS`` staying 0, and the kept entry must carry the poison bit in DRAM. Final image check
      - held entry merged into the way that its line takes
      - table-cache error paths
+   * - ``cmd_refused``
+     - a FLUSH of 8 dirty granules runs while ``CMD`` is written with ZERO, FORMAT, INVALIDATE and FLUSH. Every such write must complete with PSLVERR, a read of ``CMD`` must return the running FLUSH, and ``STATUS.MNT_BUSY`` must stay high. The FLUSH must end without ``MNT_ERR`` and with every granule written before it decoding from DRAM to the model, ``CMD`` must then read 0, and ``MNT_DONE`` must not be raised again. Every line is read back, and final image check
+     - ``CMD`` write while a command runs
+     - registers, maintenance
+   * - ``irq_set_and_clear``
+     - an idle FLUSH takes a fixed number of cycles, which the test measures, and then a write of 0x9 to ``IRQ_STATUS`` (clearing LOW, set beforehand by raising ``WM_LOW``, and ``MNT_DONE``) is placed at seven offsets around the end of the command. At every offset LOW must be clear afterwards, and ``MNT_DONE`` set when the write lands on or before the end and clear when it lands after, with ``irq_o`` following the enabled bits. One offset must land exactly on the end
+     - ``IRQ_STATUS`` write in the cycle of a new event
+     - registers, interrupts
+   * - ``drain_held_write``
+     - a write to an absent granule is refused its claim (``WM_CRIT`` at its maximum) with a read of its line behind it, then a write to a dirty granule is accepted with its W beat withheld, with a read of its line and a read on the same ID behind it, and a read of another granule that waits on no write is outstanding. INVALIDATE, and in a second round FORMAT, is then written. The command must end while the W beat is still withheld, with the held write unanswered and the read that waits on no write answered. Once the W beat is sent and ``WM_CRIT`` lowered, every queued request must complete in its order with the model's data. After INVALIDATE every line keeps its data. After FORMAT both queued writes take effect after the command, the rest of their granules and every other formatted granule read zero. Final image check
+     - drain of INVALIDATE and FORMAT with a write held on sectors
+     - maintenance, UC4
 
 A write whose claim fits may still wait for one write-back of another granule. Its bound is twice the sum of the compressed-cache hit budget (110 cycles), the compression of one granule at 8 bytes per cycle (128 cycles), an eviction of 16 beats from the compressed cache with one write response, and that eviction's table update of two table-line reads and two table-line writes, each at the DRAM model's latency and jitter. With the default latencies the bound is 756 cycles.
 

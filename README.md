@@ -91,7 +91,6 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
 | Sector manager loses the stack below a failed list read or write | The loss is taken off FREE_COUNT exactly, and the sectors come back only at the next FORMAT. |
-| The drain of INVALIDATE and FORMAT parks every read that waits on an unanswered write once a write is held on sectors | The interface specification exempts only reads of a line that a held write precedes. The wider set completes after the command as well, so no data is affected. |
 | Host hold is registered | One request can still be accepted in the cycle of the CMD write that starts INVALIDATE or FORMAT. It is then drained and preserved. |
 | Sub-block and sector takes of the tag unit run at every other cycle | Their readies are registered at the unit boundary. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
