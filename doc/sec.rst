@@ -76,7 +76,17 @@ allocation pool. With both empty, it waits for a refill while the DRAM stack
 holds list sectors, and otherwise takes the next sector of the untouched range.
 A refill starts only when the offer register and both pools are empty, so list
 sectors stay in DRAM until they are needed. Returned sectors enter the return
-buffer, and when it is full its 64 sectors are spilled to DRAM.
+buffer, and when it is full while a sector is offered, its 64 sectors are
+spilled to DRAM. If the offer register is empty or allocated in that cycle, it
+takes the head of the return buffer instead, and the spill waits until the
+buffer is full again. Otherwise the offer would wait for the refill of the list
+sector just written.
+
+While a spill runs, the offer register is not loaded from the pools, because
+the spill counted their sectors when it started. A refill also waits for the
+spill to end, so in that time the offer register is loaded from the untouched
+range, once the spill no longer needs the offered sector or a list sector from
+that range.
 
 List sectors
 ------------
@@ -144,26 +154,29 @@ Maintenance
 
 A step is taken into a request register while ``mnt_ready_o`` is high, and
 ``mnt_ready_o`` stays low until the cycle after ``mnt_done_o``. The step starts
-once a spill, refill or rewrite in progress has finished. UnitSpill
-spills the return buffer and then the allocation pool, as many list
-sectors as needed, and waits for every B response. The sectors counted at the
+once a spill, refill or rewrite in progress has finished. UnitSpill spills the
+return buffer and then the allocation pool, as many list sectors as needed, and
+waits for every B response. An empty offer register is loaded in the cycle the
+step starts, before the sectors on chip are counted. The sectors counted at the
 start are spilled, and sectors returned meanwhile may stay on chip. The offered
 sector is written into the last list sector as well, unless it came from the
-untouched range, where ``BUMP`` already counts it (``BUMP`` reads as the offered
-sector then). If nothing else is on chip, a list sector is taken from the
-untouched range to hold it. The offered sector is never the first sector of a
-batch, which would make it a list sector, so a batch of 64 is cut to 63 when
-only the offered sector would remain. The offered sector stays offered. If it is then
-allocated, its word is struck out by rewriting that one beat of its list sector,
-and a refill of that list sector while it is still offered leaves it out. No
-rewrite starts in the cycle in which a list error drops the chain, because the
-rewrite would then take one more sector off a stack count that is already zero. After
-UnitSpill with no other traffic, the chain from ``FREE_HEAD``, the range from
-``BUMP`` to ``DATA_LAST`` and the allocated sectors name every data-region
-sector exactly once, and ``FREE_COUNT`` equals the number of free sectors named.
-Allocation waits while a spill takes sectors. An offered sector from the pools
-cannot be listed when nothing else is on chip and the untouched range is empty,
-and the image then misses that one sector until it is allocated.
+untouched range, where ``BUMP`` already counts it (``BUMP`` reads as the
+offered sector then). If nothing else is on chip, a list sector is taken from
+the untouched range to hold it. The offered sector is never the first sector of
+a batch, which would make it a list sector, so a batch of 64 is cut to 63 when
+only the offered sector would remain. The offered sector stays offered. If it
+is then allocated, its word is struck out by rewriting that one beat of its
+list sector, and a refill of that list sector while it is still offered leaves
+it out. If the offer register is empty before a batch that takes sectors from
+the pools, it is loaded with the first of them. That sector stays on chip, and
+the step then lists no offered sector. No rewrite starts in the cycle in which
+a list error drops the chain, because the rewrite would then take one more
+sector off a stack count that is already zero. After UnitSpill with no other
+traffic, the chain from ``FREE_HEAD``, the range from ``BUMP`` to ``DATA_LAST``
+and the allocated sectors name every data-region sector exactly once, and
+``FREE_COUNT`` equals the number of free sectors named. An offered sector from
+the pools cannot be listed when nothing else is on chip and the untouched range
+is empty, and the image then misses that one sector until it is allocated.
 
 UnitDrop waits for the list engine to finish, then sets ``BUMP`` to
 ``DATA_FIRST``, empties the stack and both pools, sets ``free_count`` to
@@ -231,6 +244,12 @@ a model of the allocator written from this page.
    * - sec_list_error
      - a failed beat on the head list sector, ErrListRead with its address,
        loss counted exactly, allocation continues
+   * - sec_offer_spill
+     - the offer is allocated in the cycle a full return buffer would spill,
+       then in the cycle after such a spill starts, and each time a UnitSpill
+       follows, with one more sector returned once it is taken. A sector is
+       offered within the bound of ``a_offer_soon`` throughout, and the free
+       count is exact (its own run, ``+test=sec_offer_spill``)
    * - sec_loss_rewrite
      - a spill lists the offered sector and its list write fails, and the
        offer is allocated while the error is pending, so its rewrite is due in

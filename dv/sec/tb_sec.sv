@@ -197,6 +197,8 @@ module tb;
   jg_sector_t  ret_q             [$];
   bit          take_en;
   bit          take_on_write_err;
+  bit          take_at_full;
+  bit          take_after_spill;
   int unsigned allocs;
   int unsigned frees;
 
@@ -217,7 +219,10 @@ module tb;
       end
       alloc_ready <= (take_en && ($urandom_range(
           0, 2
-      ) != 0)) || (take_on_write_err && mb_valid && mb_err);
+      ) != 0)) || (take_on_write_err && mb_valid && mb_err) ||
+          (take_at_full && (dut.ret_count_next == Cfg.SecRetDepth) &&
+           (dut.ret_count != Cfg.SecRetDepth)) ||
+          (take_after_spill && dut.list_spill && dut.mnt_idle);
     end
   end
 
@@ -280,6 +285,34 @@ module tb;
       if (dut.x_patch_q && !dut.x_capture_q && dut.list_idle) patch_at_loss++;
     end
     if (rst_n && (loss_events != 0) && mreq_valid && mreq_ready && mreq.we) writes_after_loss++;
+  end
+
+  // cycles in which the idle list engine drops the stack after a failed list write
+  // The state is compared by name, because Verilator faults on a hierarchical reference to the
+  // enum literal.
+  int unsigned write_error_drops;
+
+  always @(posedge clk) begin
+    if (rst_n && (dut.u_list.state_q.name() == "StIdle") && !dut.u_list.drop_i &&
+        dut.u_list.write_err_q && !dut.u_list.writes_pending_o) begin
+      write_error_drops++;
+    end
+  end
+
+  // longest run of cycles with free sectors and no offer
+  localparam int unsigned OfferBound = 24;
+
+  bit          offer_watch;
+  int unsigned offer_wait;
+  int unsigned offer_wait_max;
+
+  always @(posedge clk) begin
+    if (rst_n && offer_watch && !alloc_valid && (free_count != '0)) begin
+      offer_wait++;
+      if (offer_wait > offer_wait_max) offer_wait_max = offer_wait;
+    end else begin
+      offer_wait = 0;
+    end
   end
 
   // free a random owned sector
@@ -441,13 +474,9 @@ module tb;
     return count;
   endfunction
 
-  // sectors named by a whole chain, list sectors included, less the owned ones
-  function automatic int unsigned chain_sectors(logic [31:0] link);
-    bit          named [int unsigned];
-    int unsigned hops;
-    int unsigned count;
-    hops = 0;
-    while (link[31] && (hops < RegionSize)) begin
+  // sectors named by a whole chain, list sectors included
+  function automatic void chain_named(logic [31:0] link, ref bit named[int unsigned]);
+    for (int hops = 0; link[31] && (hops < RegionSize); hops++) begin
       addr_t base;
       base = {link[SectorW-1:0], 8'h00};
       named[link[SectorW-1:0]] = 1'b1;
@@ -457,14 +486,87 @@ module tb;
         if (line[32*(w%16)+31]) named[line[32*(w%16)+:SectorW]] = 1'b1;
       end
       link = dram_line(base) [31:0];
-      hops++;
     end
+  endfunction
+
+  // sectors named by a whole chain, list sectors included, less the owned ones
+  function automatic int unsigned chain_sectors(logic [31:0] link);
+    bit          named [int unsigned];
+    int unsigned count;
+    chain_named(link, named);
     count = 0;
     foreach (named[k]) begin
       if (!owned.exists(k)) count++;
     end
     return count;
   endfunction
+
+  // The list write of a spill of a full return buffer fails after the engine has gone idle, so
+  // the idle engine drops the stack, which holds only that list sector.
+  task automatic write_error_drop();
+    int unsigned start_errors;
+    int unsigned count_before;
+    int unsigned writes_before;
+    int unsigned dropped;
+    logic [31:0] head_at_error;
+    bit          named        [int unsigned];
+    start_errors = errors;
+
+    // a spill of a full return buffer with its list write failing
+    take_en = 1'b1;
+    while (owned.size() < 150) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    count_before  = free_count;
+    writes_before = list_writes;
+    err_events    = 0;
+    fail_writes   = 1'b1;
+    give_back(Cfg.SecRetDepth);
+    while (!(mb_valid && mb_err)) @(negedge clk);
+    head_at_error = free_head;
+    fail_writes   = 1'b0;
+    settle();
+
+    // the whole stack is lost and taken off the free count, and the unit reports nothing itself
+    chain_named(head_at_error, named);
+    dropped = 0;
+    foreach (named[k]) if (!owned.exists(k)) dropped++;
+    lost = lost + dropped;
+    if ((list_writes != writes_before + 1) || !head_at_error[31] || free_head[31] ||
+        (dropped != Cfg.SecRetDepth)) begin
+      $error("FAIL sec_write_error_drop %0d list writes, head %h at the error, %h after, %0d lost",
+             list_writes - writes_before, head_at_error, free_head, dropped);
+      errors++;
+    end
+    if (free_count != (SectorW + 1)'(count_before)) begin
+      $error("FAIL sec_write_error_drop free count %0d, expected %0d", free_count, count_before);
+      errors++;
+    end
+    if (err_events != 0) begin
+      $error("FAIL sec_write_error_drop %0d errors reported by the sector manager", err_events);
+      errors++;
+    end
+    if (write_error_drops == 0) begin
+      $error("FAIL sec_write_error_drop the idle list engine never dropped the stack");
+      errors++;
+    end
+    check_count("sec_write_error_drop");
+
+    // allocation continues and never hands out a lost sector
+    take_en = 1'b1;
+    repeat (150) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    foreach (named[k]) begin
+      if (owned.exists(k)) begin
+        $error("FAIL sec_write_error_drop lost sector %0d allocated", k);
+        errors++;
+      end
+    end
+    check_count("sec_write_error_drop after");
+    $display("sec_write_error_drop: %0d sectors lost, %0d allocations", dropped, allocs);
+    report("sec_write_error_drop", start_errors);
+  endtask
 
   // A spill lists the offered sector and its list write fails. The offer is taken while the
   // engine waits out the error, so its rewrite is due in the cycle the loss drops the chain.
@@ -540,6 +642,77 @@ module tb;
     report("sec_loss_rewrite", start_errors);
   endtask
 
+  // The offer is taken in the cycle the return buffer fills, or in the cycle after its spill
+  // starts, and a UnitSpill follows with one more sector returned after it is taken. Untouched sectors stay free
+  // throughout, so a sector must be offered within the bound while the spills and any refill run.
+  task automatic offer_wait_at_spill();
+    int unsigned start_errors;
+    int unsigned target;
+    int unsigned writes_before;
+    start_errors = errors;
+
+    // owned sectors for two full return buffers, offer from the untouched range
+    take_en = 1'b1;
+    while (owned.size() < 2 * Cfg.SecRetDepth + 16) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    if (!alloc_valid || !dut.offer_bump_q || (dut.bump_left_q < 4)) begin
+      $error("FAIL sec_offer_spill offer valid %0b from the untouched range %0b, %0d untouched",
+             alloc_valid, dut.offer_bump_q, dut.bump_left_q);
+      errors++;
+    end
+
+    for (int phase = 0; phase < 2; phase++) begin
+      // fill the return buffer and take the offer as it spills
+      writes_before  = list_writes;
+      offer_wait_max = 0;
+      offer_watch    = 1'b1;
+      target         = allocs + 1;
+      if (phase == 0) begin
+        take_at_full = 1'b1;
+      end else begin
+        take_after_spill = 1'b1;
+      end
+      give_back(Cfg.SecRetDepth);
+      while (allocs < target) @(negedge clk);
+      take_at_full     = 1'b0;
+      take_after_spill = 1'b0;
+
+      // a UnitSpill with one more return once it is taken
+      while ((ret_q.size() != 0) || free_valid) @(negedge clk);
+      fork
+        maintenance(UnitSpill);
+        begin
+          while (!mnt_valid) @(negedge clk);
+          while (mnt_valid) @(negedge clk);
+          give_back(1);
+        end
+      join
+      settle();
+      offer_watch = 1'b0;
+      $display("sec_offer_spill %0d: longest wait for an offer %0d cycles, %0d list writes", phase,
+               offer_wait_max, list_writes - writes_before);
+      if (offer_wait_max >= OfferBound) begin
+        $error("FAIL sec_offer_spill %0d no offer for %0d cycles with %0d sectors free, bound %0d",
+               phase, offer_wait_max, free_count, OfferBound);
+        errors++;
+      end
+      if (list_writes == writes_before) begin
+        $error("FAIL sec_offer_spill %0d no list write", phase);
+        errors++;
+      end
+      check_count($sformatf("sec_offer_spill %0d", phase));
+    end
+
+    // allocation continues
+    take_en = 1'b1;
+    repeat (200) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    check_count("sec_offer_spill after");
+    report("sec_offer_spill", start_errors);
+  endtask
+
   initial begin
     string       test_name;
     int unsigned start_errors;
@@ -558,6 +731,11 @@ module tb;
     list_writes       = 0;
     take_en           = 1'b0;
     take_on_write_err = 1'b0;
+    take_at_full      = 1'b0;
+    take_after_spill  = 1'b0;
+    offer_watch       = 1'b0;
+    offer_wait        = 0;
+    offer_wait_max    = 0;
     fail_writes       = 1'b0;
     loss_events       = 0;
     patch_at_loss     = 0;
@@ -590,6 +768,16 @@ module tb;
     report("sec_format", start_errors);
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_sec";
+    if (test_name == "sec_write_error_drop") begin
+      write_error_drop();
+      if (errors != 0) $fatal(1, "sec_write_error_drop failed");
+      $finish;
+    end
+    if (test_name == "sec_offer_spill") begin
+      offer_wait_at_spill();
+      if (errors != 0) $fatal(1, "sec_offer_spill failed");
+      $finish;
+    end
     if (test_name == "sec_loss_rewrite") begin
       loss_with_rewrite_due();
       if (errors == 0) begin

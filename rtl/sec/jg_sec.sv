@@ -144,10 +144,14 @@ module jg_sec
   jg_sector_t                  offer_q;
   logic                        offer_bump_q;
   logic                        offer_take;
+  logic                        offer_need;
   logic                        offer_load;
   logic                        load_ret;
   logic                        load_pool;
   logic                        load_bump;
+  logic                        bump_in_spill;
+  logic                        batch_load;
+  logic                        batch_from_ret;
   jg_sector_t                  bump_q;
   count_t                      bump_left_q;
 
@@ -240,11 +244,24 @@ module jg_sec
 
   // allocation offer, registered
   assign offer_take = offer_valid_q && alloc_ready_i;
-  assign offer_load = (!offer_valid_q || offer_take) && !spilling && !dropping;
-  assign load_ret = offer_load && (ret_count != '0);
-  assign load_pool = offer_load && (ret_count == '0) && (pool_count != '0);
-  assign load_bump  = offer_load && (ret_count == '0) && (pool_count == '0) && !head_valid &&
-                      list_idle && (bump_left_q != '0);
+  assign offer_need = !offer_valid_q || offer_take;
+  assign offer_load = offer_need && !spilling && !dropping;
+  assign load_ret = (offer_load && (ret_count != '0)) || (batch_load && batch_from_ret);
+  assign load_pool = (offer_load && (ret_count == '0) && (pool_count != '0)) ||
+      (batch_load && !batch_from_ret);
+  assign load_bump = (bump_in_spill || (offer_load && (ret_count == '0) && (pool_count == '0) &&
+      !head_valid && list_idle)) && (bump_left_q != '0);
+
+  // a refill waits for the spill, so the offer comes from the untouched range meanwhile, once the
+  // spill needs neither the offer nor a list sector from that range
+  assign bump_in_spill = offer_need && spilling && !dropping && !batch_load &&
+      !spill_offer_left_q && !spill_bump_left_q;
+
+  // an offer allocated during UnitSpill is replaced before the next batch by a sector that batch
+  // would have written, and the offer is then left out of the spill
+  assign batch_from_ret = (spill_ret_left_q != '0);
+  assign batch_load = mnt_spill && list_idle && !list_patch && !offer_valid_q &&
+      (batch_from_ret ? (ret_count != '0) : ((spill_pool_left_q != '0) && (pool_count != '0)));
 
   assign ret_pop = load_ret || (src_pop && src_from_ret);
   assign pool_pop = load_pool || (src_pop && src_from_pool);
@@ -301,7 +318,7 @@ module jg_sec
     end else if (mnt_spill) begin
       // a batch never leaves the offered sector alone for the next one, where it would
       // become a list sector
-      list_spill = list_idle && spill_left;
+      list_spill = list_idle && spill_left && !batch_load;
       if (spill_total < SpillLeftW'(ListWords)) begin
         list_spill_count = 7'(spill_total);
       end else if ((spill_total == SpillLeftW'(ListWords + 1)) && spill_offer_left_q) begin
@@ -310,22 +327,30 @@ module jg_sec
         list_spill_count = 7'(ListWords);
       end
     end else if (mnt_idle) begin
-      list_spill = list_idle && (ret_count == RetCountW'(Cfg.SecRetDepth));
+      // an empty offer takes the head of a full ret buffer before it spills, so the offer is not
+      // left waiting for the refill of the list sector just written
+      list_spill = list_idle && (ret_count == RetCountW'(Cfg.SecRetDepth)) && !offer_need;
       list_refill = list_idle && !list_spill && head_valid && !list_writes_pending &&
                     !offer_valid_q && (ret_count == '0) && (pool_count == '0);
     end
   end
 
-  // the offer is not loaded while a spill takes sectors, so the spill count stays true
-  assign spilling = spill_start || mnt_spill || mnt_spill_wait || list_spill || spill_left;
+  // the pools do not load the offer while a spill counts on them. UnitSpill counts them after the
+  // load in its first cycle, and a spill of the full ret buffer never starts in a loading cycle
+  assign spilling = mnt_spill || mnt_spill_wait || spill_left;
 
   // snapshot of the sectors a spill takes. The offered sector is listed too, unless it sits in
   // the untouched range, so the image accounts for it while it is still offered
-  logic offer_listable;
-  logic others_on_chip;
+  logic                  offer_listable;
+  logic                  others_on_chip;
+  logic [ RetCountW-1:0] ret_left;
+  logic [PoolCountW-1:0] pool_left;
 
-  assign offer_listable = offer_valid_q && !offer_bump_q && !x_listed_q;
-  assign others_on_chip = (ret_count != '0) || ret_push || (pool_count != '0);
+  assign ret_left = ret_count + RetCountW'(ret_push) - RetCountW'(load_ret);
+  assign pool_left = pool_count - PoolCountW'(load_pool);
+  assign offer_listable = (load_ret || load_pool) ? !x_listed_q :
+      offer_valid_q && !offer_bump_q && !x_listed_q && !load_bump;
+  assign others_on_chip = (ret_left != '0) || (pool_left != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,10 +359,18 @@ module jg_sec
       spill_offer_left_q <= 1'b0;
       spill_bump_left_q  <= 1'b0;
     end else if (spill_start) begin
-      spill_ret_left_q   <= SpillLeftW'(ret_count) + SpillLeftW'(ret_push);
-      spill_pool_left_q  <= SpillLeftW'(pool_count);
+      spill_ret_left_q   <= SpillLeftW'(ret_left);
+      spill_pool_left_q  <= SpillLeftW'(pool_left);
       spill_offer_left_q <= offer_listable && (others_on_chip || (bump_left_q != '0));
       spill_bump_left_q  <= offer_listable && !others_on_chip && (bump_left_q != '0);
+    end else if (batch_load) begin
+      if (batch_from_ret) begin
+        spill_ret_left_q <= spill_ret_left_q - 1'b1;
+      end else begin
+        spill_pool_left_q <= spill_pool_left_q - 1'b1;
+      end
+      spill_offer_left_q <= 1'b0;
+      spill_bump_left_q  <= 1'b0;
     end else if (mnt_idle && list_spill) begin
       spill_ret_left_q <= SpillLeftW'(SpillChunk);
     end else if (src_pop) begin
