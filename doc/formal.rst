@@ -26,10 +26,10 @@ time, and exits non-zero unless every task passes. A failed, errored, timed-out
 or undecided task counts as a failure. Each task has a limit of 420 seconds,
 except those of the sub-block pool and the sector manager, which have 900. The
 pool's proof takes about 2 minutes of processor time, and the sector manager's
-three tasks about 2, 1 and 1.5 minutes. On a machine loaded six to eight times
-over the pool's proof took up to 14 minutes. On one loaded about four times
-over, the whole of ``make formal`` took 8.5 minutes, of which the pool's proof
-took 3.7 and the sector manager's induction 1.9.
+three tasks about 1.7, 2 and 0.5 minutes. On a machine loaded six to eight
+times over the pool's proof took up to 14 minutes. On one loaded about four
+times over, the whole of ``make formal`` took 8.5 minutes, of which the pool's
+proof took 3.7.
 
 Sub-block pool
 --------------
@@ -80,16 +80,43 @@ beat, and a full return buffer spills one list sector with one entry. The
 harness holds a DRAM model of the region that keeps the valid bit and the
 region index of every list word. It writes a beat at the address of the
 engine's request, which is the request the beat belongs to because a list write
-is one beat and the next request waits for it. The model takes a request or a
-beat and answers a read within 2 cycles, and sends the write response in the
-cycle after the write's request and beat have both been taken, so at most one
-response is owed. Any read and any write response may carry an error. Reset
-comes only at the start, because a later reset returns every register that a
-property reads to its reset value. ``WM_CRIT`` is any stable value from 0 to 7,
-``claim_hold_i`` is free, and both UnitDrop and UnitSpill are issued. While
-UnitDrop runs the environment takes, returns, claims and releases nothing, as
-FORMAT holds every client. Returned sectors are given as an index into the
-region.
+is one beat and the next request waits for it. Returned sectors are given as an
+index into the region. The environment is constrained by the rules below, and
+every input they do not name is free, ``claim_hold_i`` included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - assumption
+     - rule
+   * - ``m_start_in_reset``, ``m_reset_once``
+     - reset is asserted in the first cycle and never again, because a later
+       reset returns every register that a property reads to its reset value
+   * - ``m_wm_stable``
+     - ``WM_CRIT`` is any value from 0 to 7 and does not change
+   * - ``m_mnt_ops``
+     - the maintenance steps are UnitDrop and UnitSpill
+   * - ``m_quiet_in_format``
+     - while a maintenance step is requested and while UnitDrop runs, nothing
+       is taken, returned, claimed or released, as FORMAT holds every client
+   * - ``m_ret_legal``
+     - only a sector that the environment holds is returned
+   * - ``m_rel_legal``
+     - no more claims are released than are held
+   * - ``m_handshakes_kept``
+     - a waiting return keeps its sector and a waiting maintenance step keeps
+       its request until taken. A claim request is not held: it may rise and
+       fall in any cycle, and a request that was not granted may be withdrawn,
+       as the granule buffer does while the host is held
+   * - ``m_mreq_stall``, ``m_mw_stall``, ``m_rd_wait``
+     - the DRAM model takes a request or a beat, and answers a read, within 2
+       cycles
+   * - ``m_b_owed``, ``m_b_wait``
+     - a write response comes in the cycle after the write's request and beat
+       have both been taken, so at most one is owed
+
+Any read and any write response may carry an error.
 
 The ownership check counts, for every sector of the region, the places that
 hold it: the environment, the offer register, the return buffer, the
@@ -104,91 +131,112 @@ after one only the weaker check that no sector is in two places applies.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 56 20
+   :widths: 24 52 24
 
    * - property
      - statement
-     - result
+     - proof
    * - ``a_own_exact``
      - in every cycle after a format and up to the first list error, every
        sector of the region is in exactly one place
-     - proved
+     - induction
    * - ``a_own_once``
      - in every cycle after a format, list errors included, no sector is in
        two places
-     - proved
+     - induction
    * - ``a_list_write_in_region``
      - a list write goes to a list sector of the region, and every valid word
        names a sector of the region
-     - proved
+     - induction
    * - ``a_list_read_in_region``
      - a list read is of a list sector of the region
-     - proved
+     - induction
    * - ``a_offer_in_region``
      - after a format, an offered sector lies in the data region
-     - proved
+     - induction
    * - ``a_offer_not_held``
      - an offered sector is never one the environment holds
-     - proved
+     - induction
    * - ``a_count_exact``
      - ``free_count_o`` equals the free sectors of the cycle before, up to the
        first list error
-     - proved
+     - induction
    * - ``a_claimed_exact``
      - ``claimed_o`` equals 4 times the claims granted less those released, as
        of the cycle before, up to the first list error
-     - proved
+     - induction
    * - ``a_claim_fits``
-     - a claim is granted only while ``free - claimed - 4 >= WM_CRIT``
-     - proved up to the first list error, no failure to 20 cycles after one
+     - a claim is granted only while ``free - claimed - 4 >= WM_CRIT``, list
+       errors included
+     - induction
    * - ``a_claim_soon``
      - a claim that waits while it fits, with ``claim_hold_i`` low and no
        sector allocated or lost meanwhile, is granted within 4 cycles (it
        waits at most 3). Up to the first list error
-     - proved
+     - induction
    * - ``a_offer_soon``
      - while sectors are free, a sector is offered within 24 cycles, spills
        and refills included, up to the first list error
-     - no failure to 20 cycles
+     - BMC from reset to a depth of 44
 
 The task prove runs k-induction with ``smtbmc`` and yices at a depth of 6: the
 base case checks the first 6 cycles from reset, and the induction step shows
-that 6 cycles in which every property holds are always followed by one in
-which they hold again. The results therefore hold for every depth, and they
-cover every spill, refill, rewrite of a listed offer, UnitSpill batch, format
-and list error the environment allows. The step needs 65 helper invariants,
-which are properties of the harness checked like the others. They state that
-the queues, the untouched range, the chain root, the list sector in the
-engine and every beat word stay in the region, that the chain ends within 4
-list sectors, that the registered decodes match the maintenance state, that
-the claim count's high registers hold it plus and minus one, that the spill
+that 6 cycles in which every property holds are always followed by one in which
+they hold again. Its results therefore hold for every depth, and they cover
+every spill, refill, rewrite of a listed offer, UnitSpill batch, format, list
+error and withdrawn claim the environment allows. The step needs 73 helper
+invariants, which are properties of the harness checked like the others. They
+state that the queues, the untouched range, the chain root, the list sector in
+the engine and every beat word stay in the region, that the chain ends within 4
+list sectors, that the registered decodes match the maintenance state, that the
+claim count's high registers hold it plus and minus one, that the spill
 bookkeeping leaves enough sources and never makes the offer a list sector, how
 the listed offer relates to its list sector and its rewrite, how each engine
 state relates to the model's request, beat, read and write response, and that
-every state that follows a list error has seen one. Depths of 5 and 6 pass
-and 4 fails. A depth of 6 took about 2 minutes of processor time.
+every state that follows a list error has seen one. Two of them keep the counts
+exact across list errors. The stack count equals the list sectors and entries
+of the chain from ``FREE_HEAD`` in the DRAM model, which a failed list read
+leaves intact, less the entry a refill has skipped and, as a failed refill
+ends, the sectors it has pushed. The free count equals the sectors in the offer
+register, both pools, the untouched range, the stack and the spill being built,
+until the loss takes the stack away. After a list error the free count is
+therefore never above the environment's count, and the claim count stays exact,
+which is what ``a_claim_fits`` needs. The task took about 1.5 minutes of
+processor time.
 
-The task bmc checks the two properties that the induction leaves out, the
-offer bound and ``a_claim_fits`` after a list error, to 20 cycles, in about a
-minute. The ownership and count checks are left out of it, since the
-task prove covers them. The cover task reaches a claim at cycle 11, a returned
-sector offered again at 14, the list write of a spill at 16, an allocation
-after the refill of that list sector at 24, a claim granted after 3 cycles of
-waiting (so a bound of 3 would fail), a failed list read at 20 and the loss
-after a failed list write at 20. A depth of 20 therefore covers a spill and the
-read of a refill but not the end of the refill, and each cycle past 17 took
-about twice as long as the one before.
-``abc pdr`` did not converge in 5 minutes at this size, and ``abc bmc3`` after
-register merging was no faster than yices.
+The task bmc checks ``a_offer_soon`` alone, from reset to a depth of 44. The
+first format ends 8 cycles after reset at the earliest, so every wait that
+starts within 10 cycles of it is followed past the bound. On the earlier
+sector manager the check failed at step 37. In that trace an allocation emptied
+the offer register while the full return buffer spilled, a UnitSpill accepted
+meanwhile spilled a sector returned during that spill as a second list sector,
+and the refill of that list sector followed the batch. No sector was offered
+for 25 cycles, although one was still in the untouched range, and with longer
+stalls of the model the wait reached 28 cycles. The sector manager now lets a
+full return buffer feed an empty offer register before it spills, loads an
+empty offer register when a UnitSpill starts and before each of its batches,
+and offers from the untouched range while a spill runs, and the unit test
+``sec_offer_spill`` follows the trace. The task took about 2 minutes of
+processor time.
 
-What is not proved: the offer bound past 20 cycles, so not across a refill;
-the free and claim counts after a list error, which then fall below the
-environment's count by the sectors lost on purpose, and a claim after a list
-error past 20 cycles; write responses that come later than the cycle after the
-write; and sizes other than the ones above. In simulation the harness runs
-beside the unit testbench with write responses in the next cycle and about one
-read and one write response in 150 failing, so the list errors there are
-followed by a format.
+The cover task reaches a claim at cycle 11, a returned sector offered again at
+14, the list write of a spill at 16, an allocation after the refill of that
+list sector at 24, a claim granted after 3 cycles of waiting (so a bound of 3
+would fail), a failed list read at 20 and the loss after a failed list write
+at 20, in half a minute of processor time. ``abc pdr`` did not converge in 5
+minutes at this size, and ``abc bmc3`` after register merging was no faster
+than yices.
+
+What is not proved: the offer bound past a depth of 44, and at the shipped
+sizes, where a 64-word spill batch can still hold an offer taken while it runs
+longer than 24 cycles; ``free_count_o``
+after a list error, which then falls below the environment's count by the
+sectors lost on purpose; write responses that come later than the cycle after
+the write; and sizes other than the ones above. In simulation the harness runs
+beside the unit testbench with write responses in the next cycle, about one
+read and one write response in 150 failing at random and every one that
+follows 40 good ones of its kind failing, and claims that are refused and
+then withdrawn, so the list errors there are followed by a format.
 
 The induction found a fault in the first version of the rewrite of a listed
 offer. A rewrite could start in the cycle in which a failed list write dropped

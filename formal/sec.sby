@@ -8,7 +8,7 @@ timeout 900
 prove: mode prove
 prove: depth 6
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 44
 cover: mode cover
 cover: depth 26
 

@@ -6,6 +6,7 @@ module jg_sec_drive
 );
 
   localparam int unsigned RegionSize = 4;
+  localparam int unsigned ErrorGap = 40;
 
   logic              alloc_ready;
   logic              free_valid;
@@ -51,6 +52,10 @@ module jg_sec_drive
   logic mnt_wait;
   logic formatted;
   logic in_format;
+  logic read_beat;
+  logic write_beat;
+  int   clean_reads;
+  int   clean_writes;
   int   pick;
 
   assign formatted = u_harness.u_props.formatted_q;
@@ -62,13 +67,25 @@ module jg_sec_drive
     {mnt_valid, mreq_ready, mw_ready, mr_valid, mr_err, mb_valid, mb_err} = '0;
     free_index = '0;
     mnt = '0;
+    clean_reads = 0;
+    clean_writes = 0;
     forever begin
       @(negedge clk_i);
       free_wait  = free_valid && !u_harness.free_ready;
       claim_wait = claim_valid && !u_harness.claim_ready;
       mnt_wait   = mnt_valid && !u_harness.mnt_ready;
+      read_beat  = u_harness.mr_valid && u_harness.mr_ready;
+      write_beat = mb_valid;
       @(posedge clk_i);
       #1;
+
+      // list beats since the last failed one
+      if (read_beat) begin
+        clean_reads = mr_err ? 0 : clean_reads + 1;
+      end
+      if (write_beat) begin
+        clean_writes = mb_err ? 0 : clean_writes + 1;
+      end
 
       // maintenance holds every client, and a waiting request stays
       if (mnt_wait) begin
@@ -100,9 +117,12 @@ module jg_sec_drive
         end
       end
 
+      // claims that do not fit are asked for too, and a waiting claim is sometimes withdrawn
       if (!mnt_valid && !claim_wait) begin
-        // a claim that cannot be granted would wait for good and hold off maintenance
-        claim_valid = !in_format && u_harness.u_props.claim_fits && ($urandom_range(0, 15) == 0);
+        claim_valid = !in_format && (u_harness.u_props.claim_fits || ($urandom_range(0, 1) == 0)) &&
+            ($urandom_range(0, 15) == 0);
+      end else if (claim_wait && ($urandom_range(0, 7) == 0)) begin
+        claim_valid = 1'b0;
       end
       alloc_ready = !mnt_valid && !in_format && !claim_valid && ($urandom_range(0, 2) == 0);
       claim_rel_gbuf = !mnt_valid && !in_format && (u_harness.u_props.claims_q > 0) &&
@@ -117,9 +137,10 @@ module jg_sec_drive
       mb_valid = (u_harness.b_owed_q != '0);
       mr_valid = (u_harness.rd_wait_q != '0) || 1'($urandom_range(0, 1));
 
-      // rare list errors, each lifted by the next format
-      mr_err = ($urandom_range(0, 150) == 0);
-      mb_err = ($urandom_range(0, 150) == 0);
+      // rare list errors, each lifted by the next format. A run makes only about a hundred list
+      // reads and as many writes, so a beat also fails after ErrorGap clean ones
+      mr_err = (clean_reads >= ErrorGap) || ($urandom_range(0, 150) == 0);
+      mb_err = (clean_writes >= ErrorGap) || ($urandom_range(0, 150) == 0);
     end
   end
 

@@ -535,6 +535,90 @@ module jg_sec_harness
     end
   end
 
+  // sector accounts, exact across list errors. The stack is followed from FREE_HEAD in the DRAM
+  // model, which a failed list read leaves intact
+  logic                  skipped_q;
+  logic [RegionSize-1:0] stack_valid;
+  index_t                stack_index  [RegionSize];
+  int                    stack_places;
+  logic                  refill_busy;
+  logic                  x_in_stack;
+  int                    stack_held;
+  int                    free_places;
+  int                    free_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skipped_q <= 1'b0;
+    end else if (list_state == StRefillBeat) begin
+      skipped_q <= 1'b0;
+    end else if (u_sec.skip_done) begin
+      skipped_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    stack_valid[0] = u_sec.u_list.head_valid_q;
+    stack_index[0] = index_of(u_sec.u_list.head_q);
+    for (int k = 1; k < RegionSize; k++) begin
+      stack_valid[k] = stack_valid[k-1] && mem_valid_q[stack_index[k-1]][0];
+      stack_index[k] = mem_index_q[stack_index[k-1]][0];
+    end
+    stack_places = 0;
+    for (int k = 0; k < RegionSize; k++) begin
+      stack_places += int'(stack_valid[k]);
+      for (int w = 1; w < ListWords; w++) begin
+        if (stack_valid[k] && mem_valid_q[stack_index[k]][w] &&
+            !(u_sec.x_listed_q && (x_index == stack_index[k]) && (int'(u_sec.x_word_q) == w))) begin
+          stack_places += 1;
+        end
+      end
+    end
+  end
+
+  assign refill_busy = refill_words || (list_state == StRefillEnd) ||
+      ((list_state == StLoss) && u_sec.u_list.any_err_q);
+  assign x_in_stack = u_sec.x_listed_q && !u_sec.loss_valid &&
+      !(((list_state == StSpillBuild) || spill_built) && x_in_beat);
+  assign stack_held = stack_places + int'(x_in_stack) - int'(refill_busy && skipped_q) -
+      (((list_state == StLoss) && u_sec.u_list.any_err_q) ? int'(u_sec.u_list.pushed_q) : 0);
+
+  always_comb begin
+    free_places = int'(u_sec.offer_valid_q) + int'(u_sec.ret_count) + int'(u_sec.pool_count) +
+        int'(u_sec.bump_left_q) + int'(u_sec.u_list.stack_count_o) -
+        int'(u_sec.x_listed_q && !u_sec.loss_valid);
+    if ((list_state == StSpillBuild) || spill_built) begin
+      free_places += 1 + int'(u_sec.u_list.listed_q);
+    end
+    if (refill_words || (list_state == StRefillEnd)) begin
+      free_places -= int'(u_sec.u_list.pushed_q);
+    end
+    free_seen = int'(u_sec.u_count.free_count_q) + int'(u_sec.u_count.free_delta_q);
+    if (u_sec.loss_valid) begin
+      free_seen -= int'(u_sec.loss_count) - int'(u_sec.x_listed_q);
+    end
+  end
+
+  `SEC_INVARIANT(a_stack_count, list_state != StLoss || u_sec.u_list.any_err_q,
+                 int'(u_sec.u_list.stack_count_o) == stack_held)
+  `SEC_INVARIANT(a_free_places, 1'b1, free_seen == free_places)
+  `SEC_INVARIANT(a_refill_pushed, (list_state == StRefillBeat) || refill_words ||
+                 (list_state == StRefillEnd),
+                 (list_state == StRefillBeat) ?
+                 ((u_sec.u_list.pushed_q == '0) && !u_sec.u_list.any_err_q) :
+                 refill_words ? (int'(u_sec.u_list.pushed_q) == int'(u_sec.u_list.word_q)) :
+                 (int'(u_sec.u_list.pushed_q) ==
+                  1 + int'(beat_word[1].valid && !u_sec.u_list.beat_err_q && !skipped_q)))
+  `SEC_INVARIANT(a_x_entry,
+                 live && u_sec.x_listed_q && !u_sec.x_capture_q && (list_state != StPatchEnd),
+                 mem_valid_q[x_index][1])
+  `SEC_INVARIANT(a_refill_error, refill_words || (list_state == StRefillEnd),
+                 u_sec.u_list.any_err_q == u_sec.u_list.beat_err_q)
+  `SEC_INVARIANT(a_refill_skip, refill_busy && skipped_q, !refill_words && !u_sec.x_listed_q)
+  `SEC_INVARIANT(a_spill_listed,
+                 (list_state == StSpillLink) || (list_state == StSpillBuild) || spill_built,
+                 int'(u_sec.u_list.listed_q) == (spill_built ? int'(beat_word[1].valid) : 0))
+
   // sources a spill still pops: the list sector, then the entries
   assign spill_pops = (list_state == StSpillLink) ? 3'(u_sec.u_list.left_q) + 3'd1 :
       (list_state == StSpillBuild) ? 3'(u_sec.u_list.left_q) : 3'd0;
@@ -619,7 +703,10 @@ module jg_sec_harness
   `SEC_INVARIANT(a_free_exact, live && !u_props.lost_q,
                  int'(u_sec.u_count.free_count_q) + int'(u_sec.u_count.free_delta_q) ==
                  u_props.size_q - u_props.held_count_q)
-  `SEC_INVARIANT(a_claims_exact, live && !u_props.lost_q,
+  `SEC_INVARIANT(a_free_below, live,
+                 int'(u_sec.u_count.free_count_q) + int'(u_sec.u_count.free_delta_q) <=
+                 u_props.size_q - u_props.held_count_q)
+  `SEC_INVARIANT(a_claims_exact, live,
                  (int'(u_sec.u_count.claimed) + 4 * int'(u_sec.u_count.claim_delta_q) == 4 * u_props.claims_q) &&
                  (u_props.claims_q <= RegionSize / 4))
   `SEC_INVARIANT(a_crit_level, u_props.formatted_q,

@@ -172,10 +172,10 @@ module jg_sec_props
     end
   end
 
-  // a held handshake must stay
+  // a held handshake must stay. The granule buffer may withdraw a claim that was not granted, so
+  // the claim request is left free
   logic       free_wait_q;
   jg_sector_t free_sector_q;
-  logic       claim_wait_q;
   logic       mnt_wait_q;
   mnt_t       mnt_q;
 
@@ -183,13 +183,11 @@ module jg_sec_props
     if (!rst_ni) begin
       free_wait_q   <= 1'b0;
       free_sector_q <= '0;
-      claim_wait_q  <= 1'b0;
       mnt_wait_q    <= 1'b0;
       mnt_q         <= '0;
     end else begin
       free_wait_q   <= free_valid_i && !free_ready_o;
       free_sector_q <= free_sector_i;
-      claim_wait_q  <= claim_valid_i && !claim_ready_o;
       mnt_wait_q    <= mnt_valid_i && !mnt_ready_o;
       mnt_q         <= mnt_i;
     end
@@ -217,7 +215,7 @@ module jg_sec_props
       (!claim_valid_i && !free_valid_i && !alloc_ready_i && (released == 0));
   assign rel_legal = released <= claims_q;
   assign handshakes_kept = (!free_wait_q || (free_valid_i && (free_sector_i == free_sector_q))) &&
-      (!claim_wait_q || claim_valid_i) && (!mnt_wait_q || (mnt_valid_i && (mnt_i == mnt_q)));
+      (!mnt_wait_q || (mnt_valid_i && (mnt_i == mnt_q)));
   assign checked = !format_q && !format_done_q && !lost_q;
   assign count_exact = int'(free_count_o) == free_seen_q;
   assign claimed_exact = int'(claimed_o) == 4 * claims_seen_q;
@@ -247,15 +245,10 @@ module jg_sec_props
   assert property (@(posedge clk_i) !rst_ni || !checked || claimed_exact);
   a_claim_soon :
   assert property (@(posedge clk_i) !rst_ni || (32'(claim_late_q) < ClaimBound));
-`endif
-
-  // the same proof leaves a claim after a list error, and the offer bound, to the task bmc
-`ifdef FORMAL_SAFETY
-  a_claim_fits :
-  assert property (@(posedge clk_i) !rst_ni || !grant || lost_q || claim_fits);
-`else
   a_claim_fits :
   assert property (@(posedge clk_i) !rst_ni || !grant || claim_fits);
+`else
+  // offer bound, checked from reset by the task bmc
   a_offer_soon :
   assert property (@(posedge clk_i) !rst_ni || offer_soon);
 `endif
@@ -272,8 +265,7 @@ module jg_sec_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (free_valid_i && !free_ready_o |=> free_valid_i && $stable(
       free_sector_i
-  )) and(claim_valid_i && !claim_ready_o |=> claim_valid_i)
-      and(mnt_valid_i && !mnt_ready_o |=> mnt_valid_i && $stable(
+  )) and(mnt_valid_i && !mnt_ready_o |=> mnt_valid_i && $stable(
       mnt_i
   )));
 
