@@ -96,12 +96,16 @@ module jg_stt_mshr #(
     end
   end
 
+  logic alloc_idx_valid;
+
   always_comb begin
-    alloc_idx_o  = '0;
-    free_count_o = '0;
+    alloc_idx_o     = '0;
+    alloc_idx_valid = 1'b0;
+    free_count_o    = '0;
     for (int m = NumMshr - 1; m >= 0; m--) begin
       if (!active_q[m]) begin
-        alloc_idx_o = MshrW'(m);
+        alloc_idx_o     = MshrW'(m);
+        alloc_idx_valid = 1'b1;
       end
     end
     for (int m = 0; m < NumMshr; m++) begin
@@ -209,7 +213,7 @@ module jg_stt_mshr #(
     end else begin
       // The free entry takes the line of every stage 3 op, so the write needs no decision. An
       // entry's line is read only while it is active.
-      if (!active_q[alloc_idx_o]) begin
+      if (alloc_idx_valid) begin
         line_q[alloc_idx_o] <= alloc_line_i;
       end
       if (alloc_i) begin
