@@ -33,6 +33,26 @@ and the rest into one line per group of 64 tags, and a tag is selected by one
 line of each. The path from the event inputs into the per-tag state then holds
 two short decodes and no wide one.
 
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 25 75
+
+   * - module
+     - contents
+   * - ``jg_gen``
+     - the events that take a tag out of the pool, the clock gate and its
+       enable, and ``clk_en_o``
+   * - ``jg_gen_state``
+     - per-tag state with the event decode and the sweep select, and the
+       eligibility, levels and dirty flags of the window being loaded
+   * - ``jg_gen_sweep``
+     - lookup counter, pending sweep and sweep pointer
+   * - ``jg_gen_scan``
+     - window register, pick, pass level, parking of the scanner, and the
+       candidate register with its push decision
+   * - ``jg_gen_pool``
+     - victim pool slots and the offer
+
 Sweeps
 ------
 
@@ -192,7 +212,7 @@ Verification
      - 20 rounds of random traffic, after each the clock enable must be low
        within 64 cycles of the last event (measured: at most 30)
 
-Assertions in the module check that an offered tag is valid, not busy and in
+Assertions in these modules check that an offered tag is valid, not busy and in
 the pool, that no tag is in the pool twice, that a sweep lasts exactly 32
 cycles and that nothing moves while the clock is gated.
 

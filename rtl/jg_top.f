@@ -53,6 +53,10 @@ tag/jg_tag_evicts.sv
 tag/jg_tag_maint.sv
 tag/jg_tag_release.sv
 tag/jg_tag.sv
+gen/jg_gen_state.sv
+gen/jg_gen_sweep.sv
+gen/jg_gen_scan.sv
+gen/jg_gen_pool.sv
 gen/jg_gen.sv
 stt/jg_stt_pkg.sv
 stt/jg_stt_mshr.sv
