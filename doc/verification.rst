@@ -644,13 +644,13 @@ The table lists the port cover properties first, then the unit cover properties 
      - ``jg_tag_lookup``
    * - ``cp_victim_pool_hit``
      - eviction under read and write hits
-     - ``jg_gen``
+     - ``jg_gen_state``
    * - ``cp_dirty_max_reached``
      - 32 dirty candidates, write-back pressure beside waiting merges
      - ``jg_gbuf_state``
    * - ``cp_sweep_on_empty_scan``
      - empty victim pool
-     - ``jg_gen``
+     - ``jg_gen_sweep``
    * - ``cp_write_during_write_back``
      - write during write-back, write-back start beside a write
      - ``jg_gbuf``
