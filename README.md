@@ -71,7 +71,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass, on the netlists of both `make synth` runs | `make gatesim` |
 | line coverage of the RTL | 90% | 99.2% (3,304 of 3,331) | `make coverage` |
 | branch coverage of the RTL | 90% | 99.0% (2,198 of 2,220) | `make coverage` |
-| cover properties hit | every one, or listed with a reason | every one but those of the 11 waivers in dv/coverage_exclude.txt | `make coverage` |
+| cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 43.5 minutes (2,610 s wall, 5,028 s processor), every step passed, with other work on the remaining six cores | `.ci/run` |
 | CI, `.ci/run` on 8 cores | 30 minutes | not measured on the present step order | `.ci/run` |
@@ -86,7 +86,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | The decoder's routed netlist is not proved equal to its RTL | The routed netlist of `jg_dcmp_layout` is proved equal to its synthesized netlist, cut at the registers into ten parts that each pass in 1 to 21 s. The check of the synthesized netlist against the RTL gave no answer: once within a budget of 600 s, and once stopped after 4 minutes at 14 GB of memory. The layout meets timing at both corners with 2,358 hold buffers. Third attempt, listed with how far the check got. |
 | Hold buffers | With the minimum port delays counted from the unit's own clock, every layout now holds between 7 (control unit) and 6,786 (encoder) hold buffers, against 38,000 in the buffer and 47,036 in the decoder before (doc/implementation.rst, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
 | INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. Before this, the tag was dropped and a later read could return the older table entry with OKAY (`stt_err_random` seed 1 in the coverage build). A wrong read seen once in the simulator on an intermediate tree (small configuration, seed 2) fits the same cause but was not traced again. |
-| Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction up to the first list error, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound and the claim watermark rule after a list error are checked to 20 cycles only, its memory model answers every write in the next cycle, and its environment keeps a refused claim request up until it is granted, while the buffer now withdraws it during a host hold (doc/formal.rst). |
+| Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (doc/formal.rst). At the shipped size a 64-word spill batch can still hold an offer that is taken while it runs for longer than 24 cycles, which the proof does not reach. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
