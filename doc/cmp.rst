@@ -102,7 +102,10 @@ cycle. The pipeline has the following stages.
     last literals in the same cycle. The choice is registered, then the literals
     are fetched and the two halves of the piece are built, then the halves are
     joined. The piece is appended to a staging register, which writes the output
-    buffer one 64-byte word at a time.
+    buffer one 64-byte word at a time. The packer's state and the raw copy are
+    in ``jg_cmp_pack``. The choice, fetch and join of a piece are a module of
+    their own (``jg_cmp_pack_piece``), and so are the staging register, the
+    output buffers and their ownership (``jg_cmp_pack_store``).
 12. Hold. A finished granule waits in a two-entry queue until 48 cycles
     (``HoldCycles``) have passed since its last chunk was issued. The packer
     then already works on the next granule. The hold evens out the packer's
@@ -252,7 +255,7 @@ All are hit by the tests above.
      - ``jg_cmp_pack``
      - stalls of the packer
    * - ``cp_record_merge``, ``cp_record_full``, ``cp_four_sequences``, ``cp_hash_credit_stall``
-     - ``jg_cmp_sel``, ``jg_cmp_pack``, ``jg_cmp_eng``
+     - ``jg_cmp_sel``, ``jg_cmp_pack_piece``, ``jg_cmp_eng``
      - packer under load
    * - ``cp_insert_stall``, ``cp_insert_held``, ``cp_insert_order_wait``, ``cp_engine_busy``
      - ``jg_cmp``, ``jg_cmp_eng``

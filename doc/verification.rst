@@ -740,7 +740,7 @@ The table lists the port cover properties first, then the unit cover properties 
      - ``jg_cmp_sel``
    * - ``cp_four_sequences``
      - packer under load
-     - ``jg_cmp_pack``
+     - ``jg_cmp_pack_piece``
    * - ``cp_hash_credit_stall``
      - packer under load
      - ``jg_cmp_eng``

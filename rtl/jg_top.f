@@ -98,6 +98,8 @@ dcmp/jg_dcmp.sv
 cmp/jg_cmp_hash.sv
 cmp/jg_cmp_walk.sv
 cmp/jg_cmp_sel.sv
+cmp/jg_cmp_pack_piece.sv
+cmp/jg_cmp_pack_store.sv
 cmp/jg_cmp_pack.sv
 cmp/jg_cmp_eng.sv
 cmp/jg_cmp.sv

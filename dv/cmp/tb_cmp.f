@@ -10,6 +10,8 @@
 ../../rtl/cmp/jg_cmp_hash.sv
 ../../rtl/cmp/jg_cmp_walk.sv
 ../../rtl/cmp/jg_cmp_sel.sv
+../../rtl/cmp/jg_cmp_pack_piece.sv
+../../rtl/cmp/jg_cmp_pack_store.sv
 ../../rtl/cmp/jg_cmp_pack.sv
 ../../rtl/cmp/jg_cmp_eng.sv
 ../../rtl/cmp/jg_cmp.sv
