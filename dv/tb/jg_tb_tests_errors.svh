@@ -270,8 +270,10 @@
       woke = irq;
       if (woke) reg_wr(RegIrqStatus, 32'h4);
       read_at = u_dram.cycle;
-      read_cycle = cycle;
       reg_rd(RegErrStatus, status);
+      // The read can wait for the bus behind a command's poll, so its cycle is taken once
+      // ERR_STATUS has been sampled.
+      read_cycle = cycle;
       if (status[3:0] == 0) begin
         if (woke) begin
           err_empty++;
