@@ -58,7 +58,7 @@ pnr_netlist = $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v
 # The units in EQ_TWO_PART are proved in two parts, the RTL against the synthesized netlist
 # beside the stages and that netlist against the routed one with registers paired, because the
 # single check of the decoder gave no answer within its budget. Where syn/layout holds a parts
-# file of the unit, the second part is cut into those parts.
+# file of the unit, both are cut at the registers into those parts.
 EQ_TWO_PART ?= jg_dcmp_layout
 eq_parts = $(wildcard syn/layout/$(1).parts)
 eq_run = SYN_LIBS="$(SYN_LIBS)" $(if $(filter $(1),$(EQ_TWO_PART)),EQ_SYN_NETLIST=$(dir $(4))$(1).v \
