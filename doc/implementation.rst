@@ -452,76 +452,125 @@ Equivalence
 
 The routed netlist of each unit is proved equal to the RTL of the same unit, with registers matched freely and fill, tap and decap cells left out. Where the reference holds unknown values (an index past the end of an array or an explicit x), the netlist may take any value there.
 
-The decoder (``jg_dcmp_layout``) is checked in two parts, because one check of the whole routed netlist against the RTL gave no answer within its budget. The routed netlist is checked against the synthesized one with every register paired with the register of the same name, and the synthesized netlist against the RTL as in the single check, guided by the stages of synthesis. Layout keeps the registers and their names and changes only the gates between them, so the check against the routed netlist is cut at the registers into the parts listed in ``syn/layout/jg_dcmp_layout.parts`` by ``syn/layout/cut_netlist.py``. Each part holds the registers whose names begin with one of its prefixes and the logic in front of every pin of theirs, the clock gates included. A register of another part that this logic reads becomes an input port of the same name in both netlists, and every register of the part drives an output port, so none is swept. Registers that match no prefix form the part ``rest``, and the logic in front of the output ports forms the part ``ports``. The checks of all parts together cover every register and every output of the unit.
+The decoder (``jg_dcmp_layout``) is checked in two parts, because one check of the whole routed netlist against the RTL gave no answer within its budget. The routed netlist is checked against the synthesized one with every register paired with the register of the same name, and the synthesized netlist is checked against the RTL. Both checks are cut at the registers into the parts listed in ``syn/layout/jg_dcmp_layout.parts``, because the uncut check of the synthesized netlist against the RTL gave no answer either (it was stopped at 14 GB after 4 minutes). Each part holds the registers whose names begin with one of its prefixes and the logic in front of every pin of theirs. A register of another part that this logic reads becomes an input port of the same name on both sides, and every register of the part drives an output port, so none is swept. Registers that match no prefix form the part ``rest``, and the logic in front of the output ports forms the part ``ports``. The checks of all parts together cover every register and every output of the unit.
+
+Routed against synthesized netlist
+""""""""""""""""""""""""""""""""""
+
+Layout keeps the registers and their names and changes only the gates between them, so ``syn/layout/cut_netlist.py`` cuts both netlists at the same register cells, and each part is checked with registers paired. The clock gates are included in every part whose registers they clock.
 
 Layout removes registers that nothing observable reads (in the one-engine decoder, the 20 registers of the dispatch tracker's data and write pointer, whose engine number has no bits). The cut leaves a register of one netlist out only if no output port and no register of both netlists reads it, and stops otherwise.
 
-Each part of the synthesized-against-routed check has the budget ``EQ_PART_BUDGET_S`` (600 s unless set), and the RTL-against-synthesized check ``EQ_BUDGET_S`` (3,600 s unless set). The layout counts as proved only if every check passes. The results are written to ``summary.txt`` in the unit's ``eq`` folder.
+RTL against synthesized netlist
+"""""""""""""""""""""""""""""""
 
-The decoder's layout of the present RTL was checked in this way by ``make pnr-jg_dcmp_layout``. Every part of the synthesized-against-routed check passed, in 1 to 21 s each and about 3.5 minutes with the reference and the cut. Register names below are under ``u_dcmp.g_eng[0]``.
+The reference written from the RTL holds word-level cells and one register cell per variable, so ``syn/layout/cut_reference.py`` names every register bit by its source bit and cuts the reference at whole cells. The register list that synthesis writes beside its stages (``ladder.txt``) gives for each source bit the netlist register that holds it and the pin that carries it, or the constant or the other register that replaced it. The netlist side of each part is cut as in the routed check, with the same source-bit names on its ports.
 
-.. list-table:: Decoder, synthesized against routed netlist, by part
+Synthesis does not keep the polarity of every register. In the present netlist 5,826 of the 40,952 register cells hold the complement of their source bit, so the cut inverts the input port that stands for such a register where the netlist's logic reads it, and inverts its output port as well. A register that synthesis removed as a constant is read as that constant in the other parts of the reference, and one that it merged with another register is read there as the kept register or its complement. Each of these is still compared at its own part's output port, where the netlist gives the constant or the kept register.
+
+The latch of the engine's clock gate is not cut. It is included with its input logic in every part that its gated clock reaches, so that each part keeps a single clock. Each part is checked as the uncut check was, with registers matched freely and the netlist free to take any value where the reference is unknown, but without the stages of synthesis, which describe the whole design.
+
+Budgets and results
+"""""""""""""""""""
+
+Each part of both checks has the budget ``EQ_PART_BUDGET_S`` (600 s unless set), and an uncut check of the RTL the budget ``EQ_BUDGET_S`` (3,600 s unless set). The layout counts as proved only if every check passes. The result, time and peak memory of each check are written to ``summary.txt`` in the unit's ``eq`` folder.
+
+The decoder's layout of the present RTL was synthesized, laid out, signed off and checked by ``make pnr-jg_dcmp_layout`` with ``JOBS=6``, in 29 minutes on a machine shared with other jobs. Every part of both checks passed. The equivalence step took 12 minutes, with the reference and both cuts, and no part needed more than 7.3 GB. The times below are from that run. In an earlier run of the same netlists on a less loaded machine, the part ``fifos`` of the RTL check took 137 s. The routed check counts register cells, and the RTL check counts the register bits of the reference, including those that synthesis removed or merged. Register names below are under ``u_dcmp.g_eng[0]``.
+
+.. list-table:: Decoder equivalence by part
    :header-rows: 1
 
    * - part
      - registers of
-     - registers
-     - cut inputs
+     - registers (routed check)
      - time (s)
+     - memory (MB)
+     - register bits (RTL check)
+     - time (s)
+     - memory (MB)
    * - ``inbuf``
      - ``u_engine.inbuf_q``
      - 16,384
-     - 25
-     - 11
+     - 3
+     - 528
+     - 16,384
+     - 7
+     - 529
    * - ``engine``
      - the rest of ``u_engine``
      - 382
-     - 1,369
-     - 3
+     - 1
+     - 168
+     - 382
+     - 5
+     - 408
    * - ``scan``
      - ``u_parse.u_scan``
      - 234
-     - 6,265
-     - 3
+     - 1
+     - 196
+     - 234
+     - 5
+     - 594
    * - ``table``
      - ``u_parse.u_tab``
      - 9,258
-     - 16,598
-     - 21
+     - 7
+     - 826
+     - 13,726
+     - 51
+     - 1,646
    * - ``check``
      - ``u_parse.u_check``
      - 1,267
-     - 9,107
-     - 9
+     - 3
+     - 331
+     - 1,329
+     - 15
+     - 943
    * - ``history``
      - ``u_copy.hist_q``
      - 8,192
-     - 16,720
-     - 16
+     - 9
+     - 880
+     - 8,192
+     - 73
+     - 6,245
    * - ``copy``
      - the rest of ``u_copy``
      - 730
-     - 26,413
      - 7
+     - 836
+     - 755
+     - 96
+     - 6,314
    * - ``fifos``
      - ``u_seq_fifo`` and ``u_line_fifo``
      - 3,362
-     - 26,622
-     - 13
+     - 11
+     - 1,038
+     - 3,371
+     - 330
+     - 7,297
    * - ``rest``
      - dispatch, skid buffers and clock gate
      - 1,123
-     - 786
      - 1
+     - 154
+     - 1,157
+     - 4
+     - 170
    * - ``ports``
      - logic in front of the output ports
      - 0
-     - 557
      - 1
+     - 147
+     - 0
+     - 2
+     - 151
 
-The check of the synthesized netlist against the RTL was stopped after 4 minutes, well short of its budget of 3,600 s, because it had grown to 14 GB of memory, more than the shared machine allowed it. It had given no answer, so the decoder's routed netlist is still not proved equal to its RTL.
+To confirm that the cut checks can fail, one AND gate in front of a register of the part ``scan`` was changed into an OR gate in a copy of an earlier routed netlist, and the check of that part against the synthesized netlist reported the two not equal. In the same way, the AND gate ``_438418_`` (``AND2x2_ASAP7_75t_R``), which drives the data pin of ``u_engine.raw_count_q[4]`` in the part ``engine``, was changed into ``OR2x2_ASAP7_75t_R`` in a copy of the synthesized netlist. The check of that part against the RTL reported the two not equal (exit 1) after 10 s, with the first difference at the output port of ``raw_count_q[4]``.
 
-To confirm that the cut checks can fail, one AND gate in front of a register of the part ``scan`` was changed into an OR gate in a copy of the previous routed netlist. The check of that part reported the netlists not equal.
 Not run
 -------
 

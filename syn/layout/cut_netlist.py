@@ -45,6 +45,7 @@ def read_liberty(path, cells):
                 pin_depth = depth + 1
             else:
                 cells[cell]["seq"] = True
+                cells[cell]["latch"] = cells[cell].get("latch", False) or kind == "latch"
         elif match.group(5) and cell is not None and pin is not None:
             cells[cell]["pins"][pin] = match.group(5)
 
