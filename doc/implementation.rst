@@ -356,7 +356,7 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 484.4 / 211.8
      - 0
      - 0
-     - not proved: synthesized against routed proved part by part (1.5 min), RTL against synthesized stopped after 4 min without an answer
+     - proved in ten parts, routed against synthesized and synthesized against RTL (12 min in all)
      - 37.6
    * - ``jg_cmp_layout``
      - one engine
@@ -575,7 +575,6 @@ Not run
 -------
 
 * The layout of the encoder with two engines (about 481,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
-* The check of the decoder's synthesized netlist against its RTL to the end of its budget of 3,600 s. It was stopped after 4 minutes at 14 GB of memory, with no answer.
 * The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
 * A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.
