@@ -207,7 +207,7 @@ After FLUSH with no host traffic, the DRAM image accounts for every data-region 
 Registers
 ---------
 
-Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero and ignore writes. An access to an unmapped offset, or a write to ``CMD`` while a command runs, completes with PSLVERR, and a read then returns zero. Every access completes in one cycle after the setup phase (``pready_o`` is high in the access phase).
+Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero and ignore writes. An access to an unmapped offset, or a write to ``CMD`` while a command runs, completes with PSLVERR, and a read then returns zero. Every access completes in one cycle after the setup phase (``pready_o`` is high in the access phase). A write to a W1C register clears the bits written as 1, except that an ``IRQ_STATUS`` bit whose event is raised in the cycle of the write stays set.
 
 .. list-table::
    :header-rows: 1

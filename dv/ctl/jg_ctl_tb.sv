@@ -680,6 +680,30 @@ module jg_ctl_tb;
     if (!irq) fail("irq low with CRIT pending and enabled");
     reg_write(AddrIrqStatus, IrqLow | IrqCrit);
     expect_reg(AddrIrqStatus, 32'h0);
+
+    // CRIT raised in the access cycle of the write that clears LOW and CRIT
+    #1;
+    sec_low = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    sec_low = 1'b1;
+    expect_reg(AddrIrqStatus, IrqLow);
+    fork
+      reg_write(AddrIrqStatus, IrqLow | IrqCrit);
+      begin
+        repeat (2) @(posedge clk);
+        #2;
+        if (!(psel && penable && pwrite)) fail("access phase not where the pulse expects it");
+        sec_crit = 1'b1;
+        @(posedge clk);
+        #1;
+        sec_crit = 1'b0;
+      end
+    join
+    expect_reg(AddrIrqStatus, IrqCrit);
+    if (!irq) fail("irq low with CRIT raised in the cycle of its W1C write");
+    reg_write(AddrIrqStatus, IrqCrit);
+    expect_reg(AddrIrqStatus, 32'h0);
     data = 0;
   endtask
 
