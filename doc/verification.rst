@@ -873,6 +873,8 @@ No test of the list fails in ``make test``. The table holds a run that is left o
 
 In the coverage build (Verilator) the full configuration passes with seeds 1 to 3. With seed 1 the FLUSH of an INVALIDATE gives up on granule ``0x310C`` after its table line fails a second read in a row. The granule's tag holds a poisoned ZERO, written back by the buffer after a fill of the granule failed, and it is kept through the command and written by the next FLUSH, so later reads of the granule get SLVERR. While INVALIDATE still dropped the compressed cache after such a give-up, that update was lost, and a read of line 5 was answered OKAY from the older ZERO entry in DRAM. An earlier tree once gave a similar wrong read in the simulator (small configuration, seed 2, granule ``0x1E0`` line 6). The test cannot check that every read of a poisoned granule records code 3, because ``ERR_STATUS`` keeps one address, nor that a tag given up by FLUSH keeps its data, because its line's code 5 allows SLVERR for the granule.
 
+``stt_err_random`` and ``invalidate_traffic`` were also run once outside CI on seeds 1 to 16, in both configurations and in both simulators (128 runs), on the RTL as it stood before the sector manager's offer change and the module splits. 127 runs passed. Seed 11 of ``stt_err_random`` in the full configuration failed in the simulator on a code 4 that named a table line whose refused write the monitor had seen only after the report was read. The trace showed the block right: DRAM refused the one-beat write of that line, the DRAM master reported it in the next cycle with the line's address, and ``ERR_STATUS`` held code 4 one cycle later, when the monitor's read of it took place. The monitor had stamped its read in the cycle it asked for the bus, while the read waited behind a command's status poll. It now stamps the read once ``ERR_STATUS`` is sampled, and seed 11 of the full configuration runs in CI. No run returned wrong data, so the wrong read once seen in the small configuration with seed 2 on an earlier tree did not recur.
+
 Specification questions:
 
 .. list-table::
