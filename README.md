@@ -66,9 +66,9 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 400 (small configuration), 320 (full) | held_write_progress |
 | worst setup slack, full-size design, slow corner, before repair | 0 ps | −197 ps (−11.8 ns total) on the final RTL, −234 ps (−29.2 ns) in the run before it; +11 and +3 ps by the synthesis estimate of the layout | `make synth` |
-| worst setup slack of each unit in its own full-size synthesis, before repair | 0 ps | tracker +251 ps, encoder +227 ps, table cache +221 ps, decoder −137 ps (one engine +20 ps) | `make synth SYN_TOP=jg_host_trk`, `jg_cmp`, `jg_stt`, `jg_dcmp`, `jg_dcmp_layout` |
-| unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit on this RTL, the encoder and the decoder with one engine each; the decoder's routed netlist is proved equal to its synthesized netlist but not to its RTL | `make pnr` |
-| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass, on the netlists of both `make synth` runs | `make gatesim` |
+| worst setup slack of each unit in its own full-size synthesis, before repair | 0 ps | tracker +251 ps, encoder +227 ps, table cache +221 ps, decoder −137 ps (one engine +20 ps); sector manager +342 ps on the present RTL | `make synth SYN_TOP=jg_host_trk`, `jg_cmp`, `jg_stt`, `jg_dcmp`, `jg_dcmp_layout`, `jg_sec` |
+| unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit on the RTL before the last changes (below), the encoder and the decoder with one engine each; the decoder's routed netlist is now proved equal to its RTL in ten register-cut parts, each in 2 to 330 s and under 7.3 GB, with a changed gate reported not equal | `make pnr`, `make pnr-jg_dcmp_layout` |
+| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass, on the netlists of both `make synth` runs of the RTL before the last changes | `make gatesim` |
 | line coverage of the RTL | 90% | 99.2% (3,304 of 3,331) | `make coverage` |
 | branch coverage of the RTL | 90% | 99.0% (2,198 of 2,220) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
@@ -78,15 +78,16 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 
 ## Known issues
 
-These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared: the full-size design still misses 400 MHz before repair in `make synth`, and the decoder's routed netlist is not proved equal to its RTL (below).
+These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared. The sector manager's offer logic changed after the last full-size synthesis and layouts, and the replacement unit, the encoder's packer and the table cache's miss table were rewritten since with the same registers, so `make synth`, `make pnr` with every routed netlist proved equal, and `make gatesim` have not been run on the present RTL. The figure of record for timing, the synthesis estimate of the layout at the slow corner for the full-size design, was +3 and +11 ps on the RTL before these changes and has not been measured since (below).
 
 | item | reason |
 | --- | --- |
-| Timing at 400 MHz | The full-size design misses 2.5 ns at the slow corner before repair in both runs of `make synth` made in this release's last pass: by 234 ps (−29.2 ns total) on the RTL before the last one-term change of the control unit, failing in the decoder (scan position loop), the sub-block array (free-pool count) and the tracker (R pick), and by 197 ps (−11.8 ns total) on the final RTL, failing in the tag store (lookup stage 3 into the write queue), the decoder (copy word into the sequence FIFO), the encoder (pack plan) and the tracker (−11 ps). The synthesis estimate of the layout meets the clock by 3 and 11 ps. The tag store and the sub-block array did not change between the runs and moved by about 300 ps, so the slack before repair of unchanged logic swings that far from run to run. Alone, the tracker meets by 251 ps, the encoder by 227 ps and the table cache by 221 ps, the one-engine decoder by 20 ps, while the four-engine decoder misses by 137 ps. Fifth timing pass, listed with its figures; the best full-size figure is −195 ps (previous RTL) and −197 ps on this RTL. doc/implementation.rst lists the paths. |
-| The decoder's routed netlist is not proved equal to its RTL | The routed netlist of `jg_dcmp_layout` is proved equal to its synthesized netlist, cut at the registers into ten parts that each pass in 1 to 21 s. The check of the synthesized netlist against the RTL gave no answer: once within a budget of 600 s, and once stopped after 4 minutes at 14 GB of memory. The layout meets timing at both corners with 2,358 hold buffers. Third attempt, listed with how far the check got. |
+| Timing at 400 MHz | The figure of record is the synthesis estimate of the layout at the slow corner for the full-size design. It met the clock by 3 and 11 ps in the two runs of `make synth` on the RTL before this release's last changes, and has not been measured on the present RTL, nor has the four-engine decoder's own estimate (`make synth SYN_TOP=jg_dcmp`). For information, the slack before repair was −197 ps (−11.8 ns total) and −234 ps (−29.2 ns total) in those runs, failing in the tag store, the decoder, the encoder and the tracker, and it swings by about 300 ps from run to run for unchanged logic, because synthesis gives time back for area until its own estimate just meets the clock. Alone, the tracker meets by 251 ps, the encoder by 227 ps, the table cache by 221 ps, the sector manager by 342 ps on the present RTL and the one-engine decoder by 20 ps, while the four-engine decoder misses by 137 ps before repair. doc/implementation.rst lists the paths. |
 | Hold buffers | With the minimum port delays counted from the unit's own clock, every layout now holds between 7 (control unit) and 6,786 (encoder) hold buffers, against 38,000 in the buffer and 47,036 in the decoder before (doc/implementation.rst, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
-| INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. Before this, the tag was dropped and a later read could return the older table entry with OKAY (`stt_err_random` seed 1 in the coverage build). A wrong read seen once in the simulator on an intermediate tree (small configuration, seed 2) fits the same cause but was not traced again. |
+| INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. Before this, the tag was dropped and a later read could return the older table entry with OKAY (`stt_err_random` seed 1 in the coverage build). A wrong read seen once in the simulator on an earlier tree (small configuration, seed 2) fits the same cause. Seeds 1 to 16 of `stt_err_random` and `invalidate_traffic` in both configurations and both simulators returned no wrong data (doc/verification.rst). |
 | Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (doc/formal.rst). At the shipped size a 64-word spill batch can still hold an offer that is taken while it runs for longer than 24 cycles, which the proof does not reach. |
+| The encoder's packer split is checked by simulation only | The packer was split into three modules with the same registers. A register-matched induction against the single module proved 2,150 of 3,305 points and did not finish within 45 minutes. Every encoder unit test and the top-level corpus pass on it. |
+| Offer bound at the shipped size | The sector manager now offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
