@@ -1052,7 +1052,46 @@ Step times
 
 The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Each run below started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder, on the machine of eight cores.
 
-Held to two cores (``taskset -c 0,1`` with ``JOBS=2``), on the commit that introduced the present step order, ``.ci/run`` passed every step in 2,610 s (43.5 minutes) of wall time and 5,028 s of processor time, while other simulations, proofs and a layout ran on the other six cores.
+On eight cores with ``JOBS=8``, on the tree of this release with 173 test runs, ``.ci/run`` passed every step in 835 s (13.9 minutes) of wall time and 5,812 s of processor time, with nothing else running.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 58
+
+   * - step
+     - wall
+     - processor
+     - notes
+   * - lint
+     - 32 s
+     - 22 s
+     - beside elab and the planted test bugs
+   * - elab
+     - 5 s
+     - 4 s
+     -
+   * - formal
+     - 125 s
+     - 395 s
+     - beside the planted test bugs, every task passed
+   * - mutants
+     - 285 s
+     - 295 s
+     - from the start, 30 passed (26 killed, 3 proved equivalent, 1 waived)
+   * - test
+     - 449 s
+     - 2,106 s
+     - beside coverage, 173 runs, 173 passed
+   * - coverage
+     - 705 s
+     - 2,990 s
+     - builds 1,359 s and runs 1,624 s of processor time, lines 99.2% (3,310 of 3,337), branches 99.1% (2,209 of 2,230)
+   * - whole run
+     - 835 s
+     - 5,812 s
+     -
+
+Held to two cores (``taskset -c 0,1`` with ``JOBS=2``), on the commit that introduced the present step order (157 test runs), ``.ci/run`` passed every step in 2,610 s (43.5 minutes) of wall time and 5,028 s of processor time, while other simulations, proofs and a layout ran on the other six cores.
 
 .. list-table::
    :header-rows: 1

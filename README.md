@@ -69,12 +69,12 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | worst setup slack of each unit in its own full-size synthesis, before repair | 0 ps | tracker +251 ps, encoder +227 ps, table cache +221 ps, decoder −137 ps (one engine +20 ps); sector manager +342 ps on the present RTL | `make synth SYN_TOP=jg_host_trk`, `jg_cmp`, `jg_stt`, `jg_dcmp`, `jg_dcmp_layout`, `jg_sec` |
 | unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit on the RTL before the last changes (below), the encoder and the decoder with one engine each; the decoder's routed netlist is now proved equal to its RTL in ten register-cut parts, each in 2 to 330 s and under 7.3 GB, with a changed gate reported not equal | `make pnr`, `make pnr-jg_dcmp_layout` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass, on the netlists of both `make synth` runs of the RTL before the last changes | `make gatesim` |
-| line coverage of the RTL | 90% | 99.2% (3,304 of 3,331) | `make coverage` |
-| branch coverage of the RTL | 90% | 99.0% (2,198 of 2,220) | `make coverage` |
+| line coverage of the RTL | 90% | 99.2% (3,310 of 3,337) | `make coverage` |
+| branch coverage of the RTL | 90% | 99.1% (2,209 of 2,230) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 43.5 minutes (2,610 s wall, 5,028 s processor), every step passed, with other work on the remaining six cores | `.ci/run` |
-| CI, `.ci/run` on 8 cores | 30 minutes | not measured on the present step order | `.ci/run` |
+| CI, `.ci/run` on 8 cores | 30 minutes | 13.9 minutes (835 s wall, 5,812 s processor), every step passed, 173 test runs | `.ci/run` |
 
 ## Known issues
 
