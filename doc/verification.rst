@@ -448,7 +448,7 @@ Other ``default`` arms are not excluded. The default of ``mnt_i.op`` in ``jg_stt
 Figures
 ~~~~~~~
 
-Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
+Measured by the CI run on eight cores given under Step times, on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
 
 .. list-table::
    :header-rows: 1
@@ -458,26 +458,26 @@ Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the
      - lines
      - branches
    * - cmp
-     - 385 of 385 (100.0%)
-     - 302 of 302 (100.0%)
+     - 416 of 416 (100.0%)
+     - 312 of 312 (100.0%)
    * - common
      - 40 of 40 (100.0%)
      - 52 of 52 (100.0%)
    * - ctl
      - 188 of 188 (100.0%)
-     - 70 of 70 (100.0%)
+     - 72 of 72 (100.0%)
    * - dcmp
-     - 460 of 460 (100.0%)
-     - 212 of 214 (99.1%)
+     - 478 of 478 (100.0%)
+     - 208 of 210 (99.0%)
    * - gbuf
-     - 352 of 355 (99.2%)
+     - 354 of 355 (99.7%)
      - 298 of 298 (100.0%)
    * - gen
-     - 137 of 137 (100.0%)
-     - 103 of 104 (99.0%)
+     - 139 of 139 (100.0%)
+     - 107 of 108 (99.1%)
    * - host_trk
-     - 155 of 155 (100.0%)
-     - 140 of 140 (100.0%)
+     - 163 of 163 (100.0%)
+     - 150 of 150 (100.0%)
    * - mem
      - 76 of 76 (100.0%)
      - 102 of 102 (100.0%)
@@ -485,17 +485,17 @@ Measured on suites ``top_full`` and ``top_small`` and every unit suite, with the
      - 71 of 71 (100.0%)
      - 44 of 44 (100.0%)
    * - sec
-     - 241 of 241 (100.0%)
-     - 107 of 114 (93.9%)
+     - 244 of 244 (100.0%)
+     - 111 of 118 (94.1%)
    * - stt
-     - 468 of 468 (100.0%)
-     - 278 of 286 (97.2%)
+     - 499 of 502 (99.4%)
+     - 303 of 308 (98.4%)
    * - tag
      - 642 of 665 (96.5%)
-     - 449 of 456 (98.5%)
+     - 450 of 456 (98.7%)
    * - total
-     - 3,215 of 3,241 (99.2%)
-     - 2,157 of 2,182 (98.9%)
+     - 3,310 of 3,337 (99.2%)
+     - 2,209 of 2,230 (99.1%)
 
 ``jg_top`` contains only instances and continuous assignments, which carry no line or branch points.
 
