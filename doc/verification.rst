@@ -1091,7 +1091,7 @@ On eight cores with ``JOBS=8``, on the tree of this release with 173 test runs, 
      - 5,812 s
      -
 
-Held to two cores (``taskset -c 0,1`` with ``JOBS=2``), on the commit that introduced the present step order (157 test runs), ``.ci/run`` passed every step in 2,610 s (43.5 minutes) of wall time and 5,028 s of processor time, while other simulations, proofs and a layout ran on the other six cores.
+Held to two cores (``taskset -c 0,1`` with ``JOBS=2``), from another fresh clone of the same tree at another folder depth, ``.ci/run`` passed every step in 2,572 s (42.9 minutes) of wall time and 5,054 s of processor time, with nothing else running. A first run of this kind, on the commit that introduced the present step order with 157 test runs and with other simulations, proofs and a layout on the other six cores, took 2,610 s.
 
 .. list-table::
    :header-rows: 1
@@ -1102,30 +1102,30 @@ Held to two cores (``taskset -c 0,1`` with ``JOBS=2``), on the commit that intro
      - processor
      - notes
    * - lint
-     - 45 s
-     - 17 s
+     - 40 s
+     - 15 s
      - beside elab and the planted test bugs
    * - elab
-     - 9 s
-     - 4 s
+     - 7 s
+     - 3 s
      -
    * - formal
-     - 220 s
-     - 249 s
+     - 337 s
+     - 390 s
      - beside the planted test bugs, every task passed
    * - mutants
-     - 426 s
-     - 280 s
+     - 294 s
+     - 253 s
      - from the start, 30 passed (26 killed, 3 proved equivalent, 1 waived)
    * - test
-     - 2,048 s
-     - 1,874 s
-     - beside coverage, 157 runs, 157 passed
+     - 2,166 s
+     - 1,883 s
+     - beside coverage, 173 runs, 173 passed
    * - coverage
-     - 2,381 s
-     - 2,605 s
-     - builds 1,214 s and runs 1,386 s of processor time, lines 99.2%, branches 99.1%
+     - 2,228 s
+     - 2,509 s
+     - builds 1,087 s and runs 1,418 s of processor time, lines 99.2%, branches 99.1%
    * - whole run
-     - 2,610 s
-     - 5,028 s
+     - 2,572 s
+     - 5,054 s
      -

@@ -73,7 +73,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | branch coverage of the RTL | 90% | 99.1% (2,209 of 2,230) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 43.5 minutes (2,610 s wall, 5,028 s processor), every step passed, with other work on the remaining six cores | `.ci/run` |
+| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 42.9 minutes (2,572 s wall, 5,054 s processor), every step passed, 173 test runs | `.ci/run` |
 | CI, `.ci/run` on 8 cores | 30 minutes | 13.9 minutes (835 s wall, 5,812 s processor), every step passed, 173 test runs | `.ci/run` |
 
 ## Known issues
