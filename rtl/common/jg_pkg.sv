@@ -29,6 +29,7 @@ package jg_pkg;
   localparam int unsigned DcmpEngIdW = 2;
   localparam int unsigned ObufWordW = 4;
   localparam int unsigned StatCountW = 32;
+  localparam int unsigned MaxDramChannels = 2;
 
   // configuration
   typedef struct packed {
@@ -52,6 +53,7 @@ package jg_pkg;
     int unsigned ScanWidth;
     int unsigned SecPoolDepth;
     int unsigned SecRetDepth;
+    int unsigned DramChannels;
   } jg_cfg_t;
 
   localparam jg_cfg_t JgCfgFull = '{
@@ -74,7 +76,8 @@ package jg_pkg;
       VictimPool: 16,
       ScanWidth: 16,
       SecPoolDepth: 64,
-      SecRetDepth: 64
+      SecRetDepth: 64,
+      DramChannels: 1
   };
 
   // layout build: same microarchitecture, smaller sub-block array and tag store
@@ -98,7 +101,8 @@ package jg_pkg;
       VictimPool: 16,
       ScanWidth: 16,
       SecPoolDepth: 64,
-      SecRetDepth: 64
+      SecRetDepth: 64,
+      DramChannels: 1
   };
 
   // pressure build for tests: few tags and sub-blocks, so evictions are frequent
@@ -122,8 +126,39 @@ package jg_pkg;
       VictimPool: 16,
       ScanWidth: 16,
       SecPoolDepth: 64,
-      SecRetDepth: 64
+      SecRetDepth: 64,
+      DramChannels: 1
   };
+
+  // one DRAM channel at full size, kept for the bandwidth comparison with two
+  localparam jg_cfg_t JgCfgFullOneChannel = '{
+      GbufEntries: 32,
+      GbufBanks: 4,
+      DirtyMax: 24,
+      RdOutstanding: 64,
+      WrOutstanding: 32,
+      TagSets: 512,
+      TagWays: 4,
+      ChainMax: 4,
+      SttSets: 512,
+      SttWays: 4,
+      SttMissMax: 8,
+      SubBlocks: 8192,
+      NumDcmp: 4,
+      NumCmp: 2,
+      DramRdMax: 32,
+      DramWrMax: 16,
+      VictimPool: 16,
+      ScanWidth: 16,
+      SecPoolDepth: 64,
+      SecRetDepth: 64,
+      DramChannels: 1
+  };
+
+  // address width at a DRAM channel port: the channel bit is dropped
+  function automatic int unsigned dram_chan_addr_w(jg_cfg_t cfg);
+    return DramAddrW - $clog2(cfg.DramChannels);
+  endfunction
 
   // stored formats
   typedef enum logic [1:0] {
@@ -432,8 +467,8 @@ package jg_pkg;
     logic tag_hit;
     logic tag_miss;
     logic stt_miss;
-    logic dram_rd_beat;
-    logic dram_wr_beat;
+    logic [MaxDramChannels-1:0] dram_rd_beat;
+    logic [MaxDramChannels-1:0] dram_wr_beat;
     logic writeback;
     logic eviction;
   } jg_stat_evt_t;

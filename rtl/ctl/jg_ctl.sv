@@ -420,8 +420,8 @@ module jg_ctl
   assign stat_pulse = {
     stat_i.eviction,
     stat_i.writeback,
-    stat_i.dram_wr_beat,
-    stat_i.dram_rd_beat,
+    |stat_i.dram_wr_beat,
+    |stat_i.dram_rd_beat,
     stat_i.stt_miss,
     stat_i.tag_miss,
     stat_i.tag_hit,
