@@ -23,9 +23,10 @@ sim_cmd = cd $(1) && $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_B
   -sv_lib $(abspath $(1))/dpi --top $(3) --seed $(5) \
   --two-state=random:$(5) --two-state-module $(4) $(addprefix -G,$(7)) +seed=$(5) $(6)
 
-VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module jg_top lint/verilator.vlt
-SLANG_LINT = $(SLANG) --top jg_top -Wextra -Werror $(SLANG_WAIVERS)
-ELAB_LINT = $(SYN) lint --top jg_top --rules chip --no-latches --blackbox jg_clk_gate \
+# lint and the design read of one top: $(call VERILATOR_LINT,TOP) FILES
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall --top-module $(1) lint/verilator.vlt
+SLANG_LINT = $(SLANG) --top $(1) -Wextra -Werror $(SLANG_WAIVERS)
+ELAB_LINT = $(SYN) lint --top $(1) --rules chip --no-latches --blackbox jg_clk_gate \
   --clock clk_i --reset rst_ni
 SYN_OURS = --ours
 
