@@ -82,12 +82,18 @@ gen_DUT := jg_gen
 
 all: lint elab test
 
+# the shipped build, and the one-channel build through a harness that sets its configuration
+ONE_CHANNEL_TOP := lint/jg_top_one_channel.sv
+
 lint:
-	$(VERILATOR_LINT) -F $(RTL_F) $(MACRO_MODELS)
-	$(SLANG_LINT) -F $(RTL_F) $(MACRO_MODELS)
+	$(call VERILATOR_LINT,jg_top) -F $(RTL_F) $(MACRO_MODELS)
+	$(call SLANG_LINT,jg_top) -F $(RTL_F) $(MACRO_MODELS)
+	$(call VERILATOR_LINT,jg_top_one_channel) -F $(RTL_F) $(MACRO_MODELS) $(ONE_CHANNEL_TOP)
+	$(call SLANG_LINT,jg_top_one_channel) -F $(RTL_F) $(MACRO_MODELS) $(ONE_CHANNEL_TOP)
 
 elab:
-	$(ELAB_LINT) $(foreach m,$(MACRO_MODELS),$(SYN_OURS) $(m)) -F $(RTL_F)
+	$(call ELAB_LINT,jg_top) $(foreach m,$(MACRO_MODELS),$(SYN_OURS) $(m)) -F $(RTL_F)
+	$(call ELAB_LINT,jg_top_one_channel) $(foreach m,$(MACRO_MODELS),$(SYN_OURS) $(m)) -F $(RTL_F) $(ONE_CHANNEL_TOP)
 
 $(foreach s,$(SUITES),$(eval $(call dpi_rule,$(s),dv/common/jg_lz4_dpi.c $($(s)_DPI))))
 
