@@ -353,6 +353,8 @@ The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns
      - 38,928 um2
      - 154,647 um2
 
+The four-engine synthesis was run again on the RTL of release 1.0 and gave the same netlist size and slacks, in 8 minutes of processor time and 7.2 GB. Its estimate of the layout ends in the copy stage (``u_copy.c2_bank_q`` into ``u_line_fifo.head_q``).
+
 Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. In the previous RTL the window tables were loaded through the line select and its compare with the response count, and the first slot read the match extension at the offset it had just looked up, so both the table loads (-59 ps, -196 ps in an earlier run) and the scan position (-55 ps) missed the clock. The window now reads the input buffer only, through one line copy per 4 B, and the first slot reads a single table entry per loop. The check stage takes the first slot's end-of-block and split decisions from the scan stage. With one engine the worst paths now lie between +10 and +60 ps in the scan position loop, the table of the token three ahead and the copy stage's front step into its pointer doubling. This is short of the aim of +100 ps. With four engines, 144 endpoints miss the clock, at worst by 137 ps in the table of the token three ahead, loaded through the bank select copies, and by up to 60 ps in the scan stage's output-length sums into the check stage, the check stage's error flag, the first slot's next-token table and the scan position. The last four-engine run before this RTL, from the RTL before the output-length sums moved into the scan stage, missed by 294 ps (-55.1 ns total). The worst path before repair moves between units from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock: intermediate runs during these changes gave +70 ps and -29 ps, the latter in the copy stage's back step, whose logic had not changed. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Layout

@@ -48,24 +48,26 @@ Synthesis
 
 RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile macros of the PDK. Smaller arrays are built from flip-flops.
 
-.. list-table:: Full-size build (``make synth``)
+The timing figure of record is the setup slack by the synthesis estimate of the layout, which counts wires, the clock tree, buffers at the ports and repair, at the slow corner for the full-size design. The slack before repair is given for information only. Synthesis gives spare time back for area until its own estimate of the layout just meets the clock, so the slack before repair of unchanged logic moves by about 300 ps from one run to the next.
+
+.. list-table:: Full-size build (``make synth``), release 1.0
    :header-rows: 1
    :widths: 50 50
 
    * - figure
      - value
    * - cells, macros included
-     - 2,329,739
+     - 2,344,230
    * - registers
-     - 361,210
+     - 361,230
    * - area
-     - 797,256 um²
+     - 797,952 um²
+   * - setup slack by the synthesis estimate of the layout
+     - +35 ps
    * - worst setup slack, before repair
-     - −234 ps
+     - −140 ps
    * - total negative slack, before repair
-     - −29,221 ps
-   * - setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers, repair)
-     - +3 ps
+     - −19,161 ps
 
 .. list-table:: Macros of the full-size build (``make synth``)
    :header-rows: 1
@@ -93,14 +95,12 @@ RAM wrapper arrays above 4,096 bits are mapped to the fakeram and fakeregfile ma
      - 8
      - 1,835
 
-The run took 31 minutes of processor time (14 minutes of wall time with ``JOBS=6``) and 15.3 GB of memory, on the RTL of this release before the last change of the control unit (the INVALIDATE sequence skipping the tag drop after a give-up, one next-state term). The previous full-size run, on the RTL before this release's last timing changes, gave −195 ps and −17,371 ps in total, and the one before it −481 ps.
-
-A second run on the final RTL gave −197 ps and −11,829 ps in total (2,326,480 cells, +11 ps by the synthesis estimate of the layout, 32 minutes of processor time, 15.4 GB). Its worst paths end in the tag store (−197 ps, ``u_lookup.s3_q[174]`` into ``u_lookup.wq_q[19]``), the decoder (−101 ps, ``g_eng[2].u_engine.u_copy.word_q[2]`` into ``u_seq_fifo.head_valid_q[3]``), the encoder (−53 ps, ``u_pack.seq_idx_q[0]`` into ``u_pack.plan_q[8]``) and the tracker (−11 ps, the R pick), while the sub-block array meets by 248 ps and the decoder's scan loop is no longer its worst path. The tag store's path met by 90 ps in the first run, and neither it nor the sub-block array changed between the two runs, so the worst slack before repair moves by about 300 ps between runs on the same logic. The table below is of the first run.
+The run took 17 minutes of processor time, 6.7 minutes of wall time with ``JOBS=8`` and 16.8 GB of memory. The latest path of the estimate runs in the encoder's packer (``u_pack.u_piece.piece_len_q`` into ``u_pack.u_store.stage_q``). The two runs before it, on the RTL before the last changes of this release (the sector manager's offer, the split replacement unit and packer, the table cache's miss table), gave +3 and +11 ps by the estimate and −234 and −197 ps before repair.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
-Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit. Three units miss the clock: the decoder in the position loop of its parser's scan stage, the sub-block array in the count of its free pool, and the tracker in the R pick. The sub-block array did not change in this release and met the clock by 264 ps in the previous run, so its miss shows how far the slack of unchanged logic moves between runs.
+Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit.
 
 .. list-table::
    :header-rows: 1
@@ -111,100 +111,116 @@ Each row is the worst setup path that ends in the unit, from ``make synth``, bef
      - startpoint
      - endpoint
    * - ``u_dcmp``
-     - −234
-     - ``g_eng[2].u_engine.u_parse.u_scan.pos_copy_q[24]``
-     - ``g_eng[2].u_engine.u_parse.u_scan.pos_copy_q[0]``
-   * - ``u_sba``
-     - −120
-     - ``u_pool.ram_write_q``
-     - ``u_pool.ram_count_q[13]``
-   * - ``u_host_trk``
-     - −31
-     - ``ar_q[44]``
-     - ``u_rd.u_send_pick.cand_q[1][15]``
+     - −140
+     - ``g_eng[1].u_engine.parse_length_q[7]``
+     - ``g_eng[1].u_engine.u_parse.u_tab.step_tab_o[24]``
    * - ``u_cmp``
-     - +59
-     - ``g_eng[0].u_eng.u_sel.u_counted.out_data_q[164]``
-     - ``g_eng[0].u_eng.u_sel.out_q[178]``
-   * - ``u_stt``
-     - +87
-     - ``u_lookup.u_stages.s3_op_q[136]``
-     - ``mq_mask_q[3]``
+     - −124
+     - ``g_eng[0].u_eng.u_pack.u_piece.piece_len_q[5]``
+     - ``g_eng[0].u_eng.u_pack.u_store.stage_q[9]``
    * - ``u_tag``
-     - +90
-     - ``u_evicts.u_evict_ctl.flush_ptr_q[2]``
-     - ``u_evicts.u_evict_ctl.flush_ptr_q[9]``
+     - −71
+     - ``u_lookup.s3_q[249]``
+     - ``u_lookup.wq_q[32]``
+   * - ``u_host_trk``
+     - −56
+     - ``ar_q[44]``
+     - ``u_rd.u_send_pick.cand_q[3][7]``
    * - ``u_gbuf``
-     - +110
-     - ``u_fill.fs_entry_q[1]``
-     - ``u_read.u_rdq.u_pick.mask_q[33]``
+     - +179
+     - ``u_mnt.mnt_state_q[1]``
+     - ``u_state.line_valid_o[336]``
+   * - ``u_sba``
+     - +253
+     - ``u_pool.ram_write_q``
+     - ``u_pool.ram_wdata_q[0]``
    * - ``u_sec``
-     - +335
+     - +344
      - ``u_list.stack_count_q[0]``
      - ``u_list.loss_count_q[27]``
+   * - ``u_stt``
+     - +351
+     - ``u_mshr.len_q[5][0]``
+     - ``u_mshr.head_q[0][0]``
    * - ``u_mem``
-     - +436
-     - ``u_gather.burst_sector_q[26]``
-     - ``u_lst.u_req.head_q[37]``
+     - +375
+     - ``u_stt.u_req.head_q[27]``
+     - ``u_hazard.u_gather_track.info_q[9][2]``
    * - ``u_gen``
-     - +483
-     - ``win_valid_q``
-     - ``cand_idx_q[0]``
+     - +445
+     - ``u_scan.scan_level_q[0]``
+     - ``u_scan.cand_idx_q[0]``
    * - ``u_ctl``
-     - +494
-     - ``paddr_i[8]``
+     - +492
+     - ``paddr_i[10]``
      - ``rdata_q[1]``
 
 Startpoints and endpoints are relative to the unit. The full paths are in ``build/synth/jg_top/jg_top.units.rpt``. Failing paths are to be fixed in the RTL, never by relaxing the clock.
 
-Each unit's own synthesis, with 750 ps of input and output delay on its ports, gives the slacks below. The slack before repair moves by a few hundred picoseconds between such runs on the same logic, because synthesis gives spare time back for area until its own estimate of the layout just meets the clock. The tracker, for example, meets the clock by 251 ps alone and misses it by 31 ps in the full-size run, on the same path class (the R pick).
+Each unit's own synthesis, with 750 ps of input and output delay on its ports, gives the slacks below, from the synthesis step of ``make pnr`` on the RTL of release 1.0 and from ``make synth SYN_TOP=jg_dcmp`` for the decoder with four engines.
 
-.. list-table:: Unit syntheses
+.. list-table:: Unit syntheses, release 1.0
    :header-rows: 1
 
    * - unit
-     - worst slack (ps)
+     - cells
+     - worst slack before repair (ps)
      - measured by
    * - ``jg_ctl``
-     - +255
+     - 3,761
+     - +143
      - synthesis step of ``make pnr-jg_ctl``
+   * - ``jg_sec``
+     - 20,467
+     - +342
+     - synthesis step of ``make pnr-jg_sec``
+   * - ``jg_host_trk``
+     - 68,261
+     - +251
+     - synthesis step of ``make pnr-jg_host_trk``
    * - ``jg_mem``
+     - 92,780
      - +376
      - synthesis step of ``make pnr-jg_mem``
-   * - ``jg_sec``
-     - +353
-     - synthesis step of ``make pnr-jg_sec``
-   * - ``jg_gen``
-     - +352
-     - ``make synth SYN_TOP=jg_gen``
-   * - ``jg_stt``
-     - +221
-     - ``make synth SYN_TOP=jg_stt``
-   * - ``jg_host_trk``
-     - +251
-     - ``make synth SYN_TOP=jg_host_trk``
-   * - ``jg_tag_layout``
-     - +188
-     - ``make synth SYN_TOP=jg_tag_layout``
    * - ``jg_gbuf``
+     - 96,751
      - +97
-     - ``make synth SYN_TOP=jg_gbuf``
-   * - ``jg_cmp`` (two engines)
-     - +227
-     - ``make synth SYN_TOP=jg_cmp``
+     - synthesis step of ``make pnr-jg_gbuf``
+   * - ``jg_gen``
+     - 98,269
+     - +352
+     - synthesis step of ``make pnr-jg_gen``
+   * - ``jg_tag_layout``
+     - 126,302
+     - +188
+     - synthesis step of ``make pnr-jg_tag_layout``
+   * - ``jg_stt_layout``
+     - 60,248
+     - +383
+     - synthesis step of ``make pnr-jg_stt_layout``
+   * - ``jg_sba_layout``
+     - 30,702
+     - +401
+     - synthesis step of ``make pnr-jg_sba_layout``
    * - ``jg_dcmp_layout`` (one engine)
+     - 281,235
      - +20
-     - ``make synth SYN_TOP=jg_dcmp_layout``
+     - synthesis step of ``make pnr-jg_dcmp_layout``
+   * - ``jg_cmp_layout`` (one engine)
+     - 233,486
+     - +96
+     - synthesis step of ``make pnr-jg_cmp_layout``
    * - ``jg_dcmp`` (four engines)
-     - −137
+     - 1,135,372
+     - −137 (−3,065 total), +2 by the estimate of the layout
      - ``make synth SYN_TOP=jg_dcmp``
 
-The rows of ``jg_ctl``, ``jg_mem``, ``jg_sec``, ``jg_gen``, ``jg_tag_layout`` and ``jg_gbuf`` are of RTL that did not change since. The four-engine decoder misses in the table of the token three ahead (−137 ps), the sums of the scan stage's output lengths (−60 ps), the check stage's error flag (−40 ps), the next-token table (−40 ps) and the scan position loop (−20 ps), and the worst path moves between these, the window tables and the copy stage from run to run.
+The decoder with four engines meets the clock by 2 ps by the estimate of the layout, in 8 minutes of processor time and 7.2 GB. Before repair it misses by up to 137 ps, in the window tables of its parser and in the copy stage, as in earlier runs (doc/dcmp.rst). The encoder with two engines (``jg_cmp``) and the table cache at full size (``jg_stt``) were not synthesized alone on this RTL. They are part of ``make synth``, and their layout builds are above.
 
 Gate-level run
 ~~~~~~~~~~~~~~
 
-``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlists of both full-size runs above passed the test ``smoke``, with every valid, ready and interrupt output known after reset (11 s of wall time, 3.4 GB).
+``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist of the run above passed the test ``smoke``, with every valid, ready and interrupt output known after reset (7 s of wall time, 3.4 GB).
 
 Layout
 ------
@@ -221,9 +237,9 @@ For each unit, ``make pnr`` synthesizes it, runs the flow to the final layout, r
 Results
 ~~~~~~~
 
-Slacks are taken on the extracted parasitics of the final layout. The run time is the wall time of ``make pnr-UNIT`` from synthesis to the end of ``signoff.tcl`` on a machine shared with other jobs, with ``JOBS=4``, or with ``JOBS=3`` for the tracker, the table cache, the encoder, the decoder and the control unit, which were laid out two at a time on six cores. The time of the equivalence check is given beside its result.
+Slacks are taken on the extracted parasitics of the final layout. Every row comes from one ``make pnr-UNIT`` of each unit in ``PNR_UNITS`` on the RTL of release 1.0, with ``JOBS=4`` and two units at a time on eight cores, beside simulations. The run time is the wall time of ``make pnr-UNIT`` from synthesis to the end of the equivalence check, and the time of the equivalence check is given beside its result.
 
-.. list-table:: Unit layouts (``make pnr``)
+.. list-table:: Unit layouts (``make pnr``), release 1.0
    :header-rows: 1
 
    * - unit
@@ -236,7 +252,7 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - recovery / removal (ps)
      - nets without wires
      - router DRC violations
-     - routed netlist equal to RTL
+     - routed netlist equal to RTL (min)
      - run time (min)
    * - ``jg_ctl``
      - shipped
@@ -248,20 +264,20 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 1,470.0 / 45.0
      - 0
      - 0
-     - yes (under 0.1 min)
-     - 1.5
+     - yes (0.1)
+     - 0.7
    * - ``jg_sec``
      - shipped
-     - 20,409
-     - 3,293
-     - 43 %
-     - 665.2 / 1,248.4
-     - 29.1 / 19.2
-     - 1,175.0 / 85.4
+     - 20,467
+     - 3,305
+     - 44 %
+     - 622.0 / 1,242.0
+     - 32.2 / 19.1
+     - 1,272.0 / 70.9
      - 0
      - 0
-     - yes
-     - not recorded
+     - yes (0.1)
+     - 1.4
    * - ``jg_host_trk``
      - shipped
      - 68,261
@@ -272,8 +288,8 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 900.7 / 161.4
      - 0
      - 0
-     - yes (0.5 min)
-     - 4.4
+     - yes (0.3)
+     - 2.6
    * - ``jg_mem``
      - shipped
      - 92,780
@@ -284,8 +300,8 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 1,216.0 / 133.2
      - 0
      - 0
-     - yes
-     - not recorded
+     - yes (0.3)
+     - 2.9
    * - ``jg_gbuf``
      - shipped
      - 96,751
@@ -296,20 +312,20 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 772.3 / 159.0
      - 0
      - 0
-     - yes (1 min)
-     - 7
+     - yes (0.4)
+     - 5.4
    * - ``jg_gen``
      - shipped
      - 98,269
-     - 15,150
+     - 15,155
      - 43 %
-     - 577.2 / 525.8
-     - 42.1 / 19.5
-     - 663.9 / 122.9
+     - 544.1 / 521.7
+     - 64.2 / 19.5
+     - 601.4 / 120.0
      - 0
      - 0
-     - yes
-     - not recorded
+     - yes (0.5)
+     - 4.7
    * - ``jg_tag_layout``
      - layout
      - 126,302
@@ -320,20 +336,20 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 876.4 / 128.4
      - 0
      - 0
-     - yes (1.5 min)
-     - 6
+     - yes (1.3)
+     - 5.2
    * - ``jg_stt_layout``
      - layout
-     - 59,569
-     - 16,194
+     - 60,248
+     - 16,089
      - 42 %
-     - 981.5 / 1,390.4
-     - 29.2 / 15.2
-     - 1,025.0 / 111.9
+     - 1,050.2 / 1,399.7
+     - 27.8 / 12.5
+     - 1,072.0 / 115.4
      - 0
      - 0
-     - yes (0.5 min)
-     - 4.4
+     - yes (0.4)
+     - 3.2
    * - ``jg_sba_layout``
      - layout
      - 30,702
@@ -344,8 +360,8 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 1,061.0 / 130.5
      - 0
      - 0
-     - yes (0.4 min)
-     - 9
+     - yes (0.1)
+     - 2.9
    * - ``jg_dcmp_layout``
      - one engine
      - 281,235
@@ -356,31 +372,29 @@ Slacks are taken on the extracted parasitics of the final layout. The run time i
      - 484.4 / 211.8
      - 0
      - 0
-     - proved in ten parts, routed against synthesized and synthesized against RTL (12 min in all)
-     - 37.6
+     - yes (8.8, in ten parts)
+     - 24.8
    * - ``jg_cmp_layout``
      - one engine
-     - 234,230
-     - 44,579
+     - 233,486
+     - 44,520
      - 44 %
-     - 330.8 / 645.8
-     - 32.9 / 15.0
-     - 447.3 / 247.1
+     - 246.8 / 640.2
+     - 37.7 / 18.6
+     - 569.7 / 253.6
      - 0
      - 0
-     - yes (12 min)
-     - 25.5
+     - yes (2.5)
+     - 16.4
 
-Every row is of the present RTL, with the minimum input and output delays counted from the unit's clock. The rows of ``jg_sec``, ``jg_mem`` and ``jg_gen`` were laid out earlier in this release, and the others after the last change to their RTL (for the control unit, INVALIDATE keeping the compressed cache after a FLUSH gave up on a tag).
+Every unit meets setup and hold at both corners, routes every net with no violation in the router's DRC report, and its routed netlist is proved equal to its RTL. The decoder's check is cut into the ten parts of Equivalence, below, and every part of both checks passed.
 
-The decoder's synthesis in this run gave +20 ps before repair (the scan stage's offset flag, from ``pos_copy_q``), and its layout meets the clock at both corners with 388 ps to spare at ``WC``.
-
-The worst setup path of the encoder at ``WC`` runs between registers of its packing stage (``u_pack.piece_len_q`` into ``u_pack.stage_q``).
+The worst setup path of the encoder at ``WC`` runs between registers of its packing stage (``u_pack.u_piece.piece_len_q`` into ``u_pack.u_store.stage_q``), the path that also ends the synthesis estimate of the full-size design.
 
 Hold buffers
 ~~~~~~~~~~~~
 
-Hold buffers were a large share of each layout while the minimum input and output delays were counted from the ideal clock edge. The table gives the hold buffers of each layout with the delays counted from the unit's own clock (Constraints, above) and, in the first column, of the same flow with the ideal-edge delays. That run of the DRAM master was stopped after the clock tree and that of the replacement unit after global routing, the last hold repair of the flow, with 4,253 hold buffers. The whole layouts before the change held 289 hold buffers in the control unit and 6,018 in the sector manager, and the previous decoder layout 47,036. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit.
+Hold buffers were a large share of each layout while the minimum input and output delays were counted from the ideal clock edge. The table gives the hold buffers of each layout with the delays counted from the unit's own clock (Constraints, above) and, in the first column, of the same flow with the ideal-edge delays. That run of the DRAM master was stopped after the clock tree and that of the replacement unit after global routing, the last hold repair of the flow, with 4,253 hold buffers. The whole layouts before the change held 289 hold buffers in the control unit and 6,018 in the sector manager, and the previous decoder layout 47,036. The flow's own hold repair stops at its buffer limit, so ``post_cts.tcl`` repairs hold again with a higher limit. The last two columns are of the layouts of release 1.0.
 
 .. list-table:: Hold buffers (``make pnr``)
    :header-rows: 1
@@ -399,16 +413,16 @@ Hold buffers were a large share of each layout while the minimum input and outpu
      - 7
    * - ``jg_sec``
      - 4,463
-     - 28
-     - 33
+     - 18
+     - 27
    * - ``jg_gen``
      - 2,846
-     - 189
-     - 213
+     - 168
+     - 193
    * - ``jg_stt_layout``
      - not run
-     - 2,420
-     - 2,665
+     - 1,275
+     - 1,471
    * - ``jg_sba_layout``
      - not run
      - 668
@@ -431,10 +445,12 @@ Hold buffers were a large share of each layout while the minimum input and outpu
      - 2,828
    * - ``jg_cmp_layout``
      - not run
-     - 3,067
-     - 6,786
+     - 3,435
+     - 6,377
 
 Before the change, 24,686 of the DRAM master's 50,920 hold buffers after the clock tree sat directly behind an input port or its input buffer, 7,685 directly behind a register and the rest behind other logic. The worst endpoint was the gather skid register, whose input arrived at 102 ps against a clock at 280 ps (``WC``). Of the 2,569 left in the finished layout, 1,958 sit just ahead of a register's data pin behind the write multiplexer of a buffer, one or two to a path.
+
+The chain figures below were taken on the layouts before the last changes of this release to the sector manager, the replacement unit, the encoder's packer and the table cache, and were not taken again.
 
 ``syn/layout/hold_report.tcl`` lists, for a finished layout, the chains of hold buffers in front of each pin, what drives each chain (a port, a register or other logic) and the minimum-delay paths through the longest chains between registers with the clock arrival at both ends. It is not part of ``make pnr``. It runs on the final database through the flow's ``run`` target with ``RUN_SCRIPT`` set to it, as ``signoff.tcl`` does, and the figures below come from it. It was not run on the tag store, the table cache or the control unit.
 
@@ -475,7 +491,7 @@ Budgets and results
 
 Each part of both checks has the budget ``EQ_PART_BUDGET_S`` (600 s unless set), and an uncut check of the RTL the budget ``EQ_BUDGET_S`` (3,600 s unless set). The layout counts as proved only if every check passes. The result, time and peak memory of each check are written to ``summary.txt`` in the unit's ``eq`` folder.
 
-The decoder's layout of the present RTL was synthesized, laid out, signed off and checked by ``make pnr-jg_dcmp_layout`` with ``JOBS=6``, in 29 minutes on a machine shared with other jobs. Every part of both checks passed. The equivalence step took 12 minutes, with the reference and both cuts, and no part needed more than 7.3 GB. The times below are from that run. In an earlier run of the same netlists on a less loaded machine, the part ``fifos`` of the RTL check took 137 s. The routed check counts register cells, and the RTL check counts the register bits of the reference, including those that synthesis removed or merged. Register names below are under ``u_dcmp.g_eng[0]``.
+The decoder's layout of release 1.0 was synthesized, laid out, signed off and checked by ``make pnr-jg_dcmp_layout`` with ``JOBS=4``, in 25 minutes beside other layouts and simulations. Every part of both checks passed. The equivalence step took 9 minutes, with the reference and both cuts, and no part needed more than 7.3 GB. The times below are from that run. The routed check counts register cells, and the RTL check counts the register bits of the reference, including those that synthesis removed or merged. Register names below are under ``u_dcmp.g_eng[0]``.
 
 .. list-table:: Decoder equivalence by part
    :header-rows: 1
@@ -492,82 +508,82 @@ The decoder's layout of the present RTL was synthesized, laid out, signed off an
      - ``u_engine.inbuf_q``
      - 16,384
      - 3
-     - 528
+     - 537
      - 16,384
-     - 7
-     - 529
+     - 8
+     - 542
    * - ``engine``
      - the rest of ``u_engine``
      - 382
-     - 1
-     - 168
+     - 0
+     - 164
      - 382
      - 5
-     - 408
+     - 413
    * - ``scan``
      - ``u_parse.u_scan``
      - 234
      - 1
-     - 196
+     - 199
      - 234
-     - 5
-     - 594
+     - 6
+     - 663
    * - ``table``
      - ``u_parse.u_tab``
      - 9,258
-     - 7
-     - 826
+     - 5
+     - 885
      - 13,726
-     - 51
-     - 1,646
+     - 59
+     - 1,830
    * - ``check``
      - ``u_parse.u_check``
      - 1,267
-     - 3
-     - 331
+     - 2
+     - 358
      - 1,329
-     - 15
-     - 943
+     - 17
+     - 984
    * - ``history``
      - ``u_copy.hist_q``
      - 8,192
-     - 9
-     - 880
+     - 5
+     - 987
      - 8,192
-     - 73
-     - 6,245
+     - 92
+     - 6,010
    * - ``copy``
      - the rest of ``u_copy``
      - 730
-     - 7
-     - 836
+     - 5
+     - 885
      - 755
-     - 96
-     - 6,314
+     - 120
+     - 6,185
    * - ``fifos``
      - ``u_seq_fifo`` and ``u_line_fifo``
      - 3,362
-     - 11
-     - 1,038
+     - 7
+     - 1,129
      - 3,371
-     - 330
-     - 7,297
+     - 91
+     - 7,270
    * - ``rest``
      - dispatch, skid buffers and clock gate
      - 1,123
-     - 1
-     - 154
+     - 0
+     - 161
      - 1,157
-     - 4
-     - 170
+     - 1
+     - 176
    * - ``ports``
      - logic in front of the output ports
      - 0
      - 1
-     - 147
+     - 145
      - 0
-     - 2
-     - 151
+     - 1
+     - 153
 
 To confirm that the cut checks can fail, one AND gate in front of a register of the part ``scan`` was changed into an OR gate in a copy of an earlier routed netlist, and the check of that part against the synthesized netlist reported the two not equal. In the same way, the AND gate ``_438418_`` (``AND2x2_ASAP7_75t_R``), which drives the data pin of ``u_engine.raw_count_q[4]`` in the part ``engine``, was changed into ``OR2x2_ASAP7_75t_R`` in a copy of the synthesized netlist. The check of that part against the RTL reported the two not equal (exit 1) after 10 s, with the first difference at the output port of ``raw_count_q[4]``.
 

@@ -65,10 +65,11 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 400 (small configuration), 320 (full) | held_write_progress |
-| worst setup slack, full-size design, slow corner, before repair | 0 ps | −197 ps (−11.8 ns total) on the final RTL, −234 ps (−29.2 ns) in the run before it; +11 and +3 ps by the synthesis estimate of the layout | `make synth` |
-| worst setup slack of each unit in its own full-size synthesis, before repair | 0 ps | tracker +251 ps, encoder +227 ps, table cache +221 ps, decoder −137 ps (one engine +20 ps); sector manager +342 ps on the present RTL | `make synth SYN_TOP=jg_host_trk`, `jg_cmp`, `jg_stt`, `jg_dcmp`, `jg_dcmp_layout`, `jg_sec` |
-| unit layouts with timing met at both corners, routed, DRC clean, proved equal | every unit | every unit on the RTL before the last changes (below), the encoder and the decoder with one engine each; the decoder's routed netlist is now proved equal to its RTL in ten register-cut parts, each in 2 to 330 s and under 7.3 GB, with a changed gate reported not equal | `make pnr`, `make pnr-jg_dcmp_layout` |
-| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass, on the netlists of both `make synth` runs of the RTL before the last changes | `make gatesim` |
+| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +35 ps | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −140 ps (−19.2 ns total) | `make synth` |
+| setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +2 ps (−137 ps before repair) | `make synth SYN_TOP=jg_dcmp` |
+| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS`, the encoder and the decoder with one engine each, the decoder's check in ten register-cut parts | `make pnr` |
+| synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | line coverage of the RTL | 90% | 99.2% (3,310 of 3,337) | `make coverage` |
 | branch coverage of the RTL | 90% | 99.1% (2,209 of 2,230) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
@@ -76,14 +77,17 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 42.9 minutes (2,572 s wall, 5,054 s processor), every step passed, 173 test runs | `.ci/run` |
 | CI, `.ci/run` on 8 cores | 30 minutes | 13.9 minutes (835 s wall, 5,812 s processor), every step passed, 173 test runs | `.ci/run` |
 
+## Release 1.0
+
+Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release check of the requirements passed on that RTL: lint, elab, test, coverage, formal and mutants in CI (`.ci/run`, 13.9 minutes on eight cores and 42.9 held to two), and outside CI `make synth` (the figure of record above), `make pnr` with every routed netlist proved equal to its RTL, and `make gatesim`. doc/implementation.rst gives every synthesis and layout figure of the release. The known issues below are open in it. None of them corrupts data or hangs.
+
 ## Known issues
 
-These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI. Release 1.0 is not declared. The sector manager's offer logic changed after the last full-size synthesis and layouts, and the replacement unit, the encoder's packer and the table cache's miss table were rewritten since with the same registers, so `make synth`, `make pnr` with every routed netlist proved equal, and `make gatesim` have not been run on the present RTL. The figure of record for timing, the synthesis estimate of the layout at the slow corner for the full-size design, was +3 and +11 ps on the RTL before these changes and has not been measured since (below).
+These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI.
 
 | item | reason |
 | --- | --- |
-| Timing at 400 MHz | The figure of record is the synthesis estimate of the layout at the slow corner for the full-size design. It met the clock by 3 and 11 ps in the two runs of `make synth` on the RTL before this release's last changes, and has not been measured on the present RTL, nor has the four-engine decoder's own estimate (`make synth SYN_TOP=jg_dcmp`). For information, the slack before repair was −197 ps (−11.8 ns total) and −234 ps (−29.2 ns total) in those runs, failing in the tag store, the decoder, the encoder and the tracker, and it swings by about 300 ps from run to run for unchanged logic, because synthesis gives time back for area until its own estimate just meets the clock. Alone, the tracker meets by 251 ps, the encoder by 227 ps, the table cache by 221 ps, the sector manager by 342 ps on the present RTL and the one-engine decoder by 20 ps, while the four-engine decoder misses by 137 ps before repair. doc/implementation.rst lists the paths. |
-| Hold buffers | With the minimum port delays counted from the unit's own clock, every layout now holds between 7 (control unit) and 6,786 (encoder) hold buffers, against 38,000 in the buffer and 47,036 in the decoder before (doc/implementation.rst, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
+| Hold buffers | With the minimum port delays counted from the unit's own clock, every layout of release 1.0 holds between 7 (control unit) and 6,377 (encoder) hold buffers, against 38,000 in the buffer and 47,036 in the decoder before (doc/implementation.rst, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
 | INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. Before this, the tag was dropped and a later read could return the older table entry with OKAY (`stt_err_random` seed 1 in the coverage build). A wrong read seen once in the simulator on an earlier tree (small configuration, seed 2) fits the same cause. Seeds 1 to 16 of `stt_err_random` and `invalidate_traffic` in both configurations and both simulators returned no wrong data (doc/verification.rst). |
 | Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (doc/formal.rst). At the shipped size a 64-word spill batch can still hold an offer that is taken while it runs for longer than 24 cycles, which the proof does not reach. |
 | The encoder's packer split is checked by simulation only | The packer was split into three modules with the same registers. A register-matched induction against the single module proved 2,150 of 3,305 points and did not finish within 45 minutes. Every encoder unit test and the top-level corpus pass on it. |
