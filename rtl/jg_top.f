@@ -86,6 +86,7 @@ mem/jg_mem_gather.sv
 mem/jg_mem_scatter.sv
 mem/jg_mem_rd.sv
 mem/jg_mem_wr.sv
+mem/jg_mem_chan.sv
 mem/jg_mem.sv
 dcmp/jg_dcmp_parse_tab.sv
 dcmp/jg_dcmp_parse_scan.sv

@@ -6,4 +6,5 @@ jg_mem_gather.sv
 jg_mem_scatter.sv
 jg_mem_rd.sv
 jg_mem_wr.sv
+jg_mem_chan.sv
 jg_mem.sv

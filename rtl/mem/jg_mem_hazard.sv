@@ -1,5 +1,6 @@
 module jg_mem_hazard
   import jg_pkg::*;
+  import jg_mem_pkg::*;
 #(
     parameter int unsigned SttRdTrack = 8,
     parameter int unsigned LstRdTrack = 2,
@@ -12,37 +13,39 @@ module jg_mem_hazard
     localparam int unsigned NumRdCls = 3,
     localparam int unsigned NumWrCls = 3
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // bursts issued and completed
-    input  jg_sector_t                   rd_sector_i          [NumRdCls],
-    input  logic       [   NumRdCls-1:0] rd_push_i,
-    input  logic       [   NumRdCls-1:0] rd_pop_i,
-    input  jg_sector_t                   wr_sector_i          [NumWrCls],
-    input  logic       [   NumWrCls-1:0] wr_push_i,
-    input  logic       [   NumWrCls-1:0] wr_pop_i,
-    input  logic       [ GatherJobW-1:0] gather_job_i,
-    input  logic       [            3:0] gather_first_i,
-    input  logic       [            1:0] stt_offset_i,
-    input  logic       [            1:0] lst_offset_i,
-    input  logic       [ScatterJobW-1:0] scatter_job_i,
+    input  jg_sector_t                    rd_sector_i          [NumRdCls],
+    input  logic        [   NumRdCls-1:0] rd_push_i,
+    input  logic        [   NumRdCls-1:0] rd_pop_i,
+    input  jg_sector_t                    wr_sector_i          [NumWrCls],
+    input  logic        [   NumWrCls-1:0] wr_push_i,
+    input  logic        [   NumWrCls-1:0] wr_pop_i,
+    input  logic        [ GatherJobW-1:0] gather_job_i,
+    input  logic        [            3:0] gather_first_i,
+    input  cl_slot_t                      stt_rd_info_i,
+    input  cl_slot_t                      lst_rd_info_i,
+    input  cl_wr_info_t                   stt_wr_info_i,
+    input  cl_wr_info_t                   lst_wr_info_i,
+    input  logic        [ScatterJobW-1:0] scatter_job_i,
     // room and hazards of every candidate
-    output logic                         rd_full_o            [NumRdCls],
-    output logic                         wr_full_o            [NumWrCls],
-    output logic       [   NumRdCls-1:0] rd_hazard_o,
-    output logic       [   NumWrCls-1:0] wr_hazard_o,
+    output logic                          rd_full_o            [NumRdCls],
+    output logic                          wr_full_o            [NumWrCls],
+    output logic        [   NumRdCls-1:0] rd_hazard_o,
+    output logic        [   NumWrCls-1:0] wr_hazard_o,
     // oldest burst of some classes
-    output logic       [ GatherJobW-1:0] gather_head_job_o,
-    output logic       [            3:0] gather_head_first_o,
-    output jg_sector_t                   stt_wr_head_sector_o,
-    output logic       [            1:0] stt_wr_head_offset_o,
-    output jg_sector_t                   lst_wr_head_sector_o,
-    output logic       [            1:0] lst_wr_head_offset_o,
-    output jg_sector_t                   scatter_head_sector_o,
-    output logic       [ScatterJobW-1:0] scatter_head_job_o
+    output logic        [ GatherJobW-1:0] gather_head_job_o,
+    output logic        [            3:0] gather_head_first_o,
+    output cl_slot_t                      stt_rd_head_info_o,
+    output cl_slot_t                      lst_rd_head_info_o,
+    output jg_sector_t                    stt_wr_head_sector_o,
+    output cl_wr_info_t                   stt_wr_head_info_o,
+    output jg_sector_t                    lst_wr_head_sector_o,
+    output cl_wr_info_t                   lst_wr_head_info_o,
+    output jg_sector_t                    scatter_head_sector_o,
+    output logic        [ScatterJobW-1:0] scatter_head_job_o
 );
-
-  typedef logic [1:0] line_offset_t;
 
   typedef struct packed {
     logic [GatherJobW-1:0] job;
@@ -54,22 +57,21 @@ module jg_mem_hazard
   logic         [NumRdCls-1:0] wr_match_rd          [NumRdCls];
   gather_info_t                gather_head_info;
   jg_sector_t                  unused_rd_head_sector[NumRdCls];
-  logic                        unused_rd_head_info  [       2];
 
   jg_mem_track #(
       .Depth(SttRdTrack),
       .NumMatch(NumWrCls),
-      .info_t(logic)
+      .info_t(cl_slot_t)
   ) u_stt_rd_track (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(rd_push_i[0]),
       .push_sector_i(rd_sector_i[0]),
-      .push_info_i(1'b0),
+      .push_info_i(stt_rd_info_i),
       .pop_i(rd_pop_i[0]),
       .full_o(rd_full_o[0]),
       .head_sector_o(unused_rd_head_sector[0]),
-      .head_info_o(unused_rd_head_info[0]),
+      .head_info_o(stt_rd_head_info_o),
       .match_sector_i(wr_sector_i),
       .match_o(wr_match_rd[0])
   );
@@ -77,17 +79,17 @@ module jg_mem_hazard
   jg_mem_track #(
       .Depth(LstRdTrack),
       .NumMatch(NumWrCls),
-      .info_t(logic)
+      .info_t(cl_slot_t)
   ) u_lst_rd_track (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(rd_push_i[1]),
       .push_sector_i(rd_sector_i[1]),
-      .push_info_i(1'b0),
+      .push_info_i(lst_rd_info_i),
       .pop_i(rd_pop_i[1]),
       .full_o(rd_full_o[1]),
       .head_sector_o(unused_rd_head_sector[1]),
-      .head_info_o(unused_rd_head_info[1]),
+      .head_info_o(lst_rd_head_info_o),
       .match_sector_i(wr_sector_i),
       .match_o(wr_match_rd[1])
   );
@@ -113,17 +115,17 @@ module jg_mem_hazard
   jg_mem_track #(
       .Depth(SttWrTrack),
       .NumMatch(NumRdCls),
-      .info_t(line_offset_t)
+      .info_t(cl_wr_info_t)
   ) u_stt_wr_track (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(wr_push_i[0]),
       .push_sector_i(wr_sector_i[0]),
-      .push_info_i(stt_offset_i),
+      .push_info_i(stt_wr_info_i),
       .pop_i(wr_pop_i[0]),
       .full_o(wr_full_o[0]),
       .head_sector_o(stt_wr_head_sector_o),
-      .head_info_o(stt_wr_head_offset_o),
+      .head_info_o(stt_wr_head_info_o),
       .match_sector_i(rd_sector_i),
       .match_o(rd_match_wr[0])
   );
@@ -131,17 +133,17 @@ module jg_mem_hazard
   jg_mem_track #(
       .Depth(LstWrTrack),
       .NumMatch(NumRdCls),
-      .info_t(line_offset_t)
+      .info_t(cl_wr_info_t)
   ) u_lst_wr_track (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .push_i(wr_push_i[1]),
       .push_sector_i(wr_sector_i[1]),
-      .push_info_i(lst_offset_i),
+      .push_info_i(lst_wr_info_i),
       .pop_i(wr_pop_i[1]),
       .full_o(wr_full_o[1]),
       .head_sector_o(lst_wr_head_sector_o),
-      .head_info_o(lst_wr_head_offset_o),
+      .head_info_o(lst_wr_head_info_o),
       .match_sector_i(rd_sector_i),
       .match_o(rd_match_wr[1])
   );
@@ -184,7 +186,6 @@ module jg_mem_hazard
   assign gather_head_first_o = gather_head_info.first;
 
   logic unused_bits;
-  assign unused_bits = ^{unused_rd_head_sector[0], unused_rd_head_sector[1], unused_rd_head_sector[2],
-                         unused_rd_head_info[0], unused_rd_head_info[1]};
+  assign unused_bits = ^{unused_rd_head_sector[0], unused_rd_head_sector[1], unused_rd_head_sector[2]};
 
 endmodule

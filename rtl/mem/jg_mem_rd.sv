@@ -3,7 +3,9 @@ module jg_mem_rd
   import jg_mem_pkg::*;
 #(
     parameter jg_cfg_t Cfg = JgCfgFull,
-    parameter int unsigned NumCls = 3
+    parameter int unsigned NumCls = 3,
+    parameter int unsigned Chan = 0,
+    localparam int unsigned ChanAddrW = dram_chan_addr_w(Cfg)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -18,7 +20,7 @@ module jg_mem_rd
     output logic                       m_arvalid_o,
     input  logic                       m_arready_i,
     output logic       [  DramIdW-1:0] m_arid_o,
-    output logic       [DramAddrW-1:0] m_araddr_o,
+    output logic       [ChanAddrW-1:0] m_araddr_o,
     output logic       [          7:0] m_arlen_o,
     output logic       [          2:0] m_arsize_o,
     output logic       [          1:0] m_arburst_o,
@@ -34,7 +36,7 @@ module jg_mem_rd
     output logic                       stt_push_o,
     output logic                       lst_push_o,
     output logic                       gather_push_o,
-    output logic       [          1:0] gather_beat_o,
+    output logic       [          1:0] r_beat_o,
     output logic       [   NumCls-1:0] pop_o,
     output logic                       busy_o
 );
@@ -75,7 +77,8 @@ module jg_mem_rd
     end
   end
 
-  // AR, registered
+  // AR, registered; an idle channel holds its last burst, so its flops do not follow the
+  // candidates of the other channel
   jg_skid #(
       .T(addr_beat_t)
   ) u_ar (
@@ -83,22 +86,24 @@ module jg_mem_rd
       .rst_ni(rst_ni),
       .in_valid_i(issue_o),
       .in_ready_o(ar_in_ready),
-      .in_data_i(pick_burst),
+      .in_data_i(issue_o ? pick_burst : ar_out),
       .out_valid_o(m_arvalid_o),
       .out_ready_i(m_arready_i),
       .out_data_o(ar_out)
   );
 
   assign m_arid_o    = ar_out.id;
-  assign m_araddr_o  = ar_out.addr;
+  assign m_araddr_o  = ChanAddrW'(chan_local_addr(Cfg.DramChannels, ar_out.addr));
   assign m_arlen_o   = 8'(ar_out.beats_m1);
   assign m_arsize_o  = AxiSize64;
   assign m_arburst_o = AxiIncr;
 
   // R: the table and list classes have room reserved at issue, gathers drain to the
-  // sub-block array and hold R only while their buffer is full
-  class_e       r_cls;
-  logic   [1:0] rbeat_q;
+  // sub-block array and hold R only while their buffer is full. Each class counts the beats of
+  // its current burst, which is the oldest of its class on this channel
+  class_e                   r_cls;
+  logic   [NumCls-1:0]      r_cls_hit;
+  logic   [NumCls-1:0][1:0] rbeat_q;
 
   assign m_rready_o    = active_i && gather_ready_i;
   assign r_fire_o      = m_rvalid_i && m_rready_o;
@@ -107,18 +112,34 @@ module jg_mem_rd
   assign stt_push_o    = r_fire_o && (r_cls == ClsStt);
   assign lst_push_o    = r_fire_o && (r_cls == ClsLst);
   assign gather_push_o = r_fire_o && (r_cls == ClsGather);
-  assign gather_beat_o = rbeat_q;
+  always_comb begin
+    case (r_cls)
+      ClsStt:  r_beat_o = rbeat_q[0];
+      ClsLst:  r_beat_o = rbeat_q[1];
+      default: r_beat_o = rbeat_q[NumCls-1];
+    endcase
+  end
 
-  assign pop_o[0]      = stt_push_o && m_rlast_i;
-  assign pop_o[1]      = lst_push_o && m_rlast_i;
-  assign pop_o[2]      = gather_push_o && m_rlast_i;
-  assign rd_done       = r_fire_o && m_rlast_i;
+  assign pop_o[0] = stt_push_o && m_rlast_i;
+  assign pop_o[1] = lst_push_o && m_rlast_i;
+  assign pop_o[2] = gather_push_o && m_rlast_i;
+  assign rd_done  = r_fire_o && m_rlast_i;
+
+  always_comb begin
+    for (int c = 0; c < NumCls; c++) begin
+      r_cls_hit[c] = r_fire_o && (r_cls == class_e'(c));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rbeat_q <= '0;
-    end else if (gather_push_o) begin
-      rbeat_q <= m_rlast_i ? '0 : rbeat_q + 1'b1;
+    end else begin
+      for (int c = 0; c < NumCls; c++) begin
+        if (r_cls_hit[c]) begin
+          rbeat_q[c] <= m_rlast_i ? '0 : rbeat_q[c] + 1'b1;
+        end
+      end
     end
   end
 
@@ -150,6 +171,10 @@ module jg_mem_rd
   a_burst_in_sector :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_arvalid_o |-> 32'(ar_out.addr[7:6]) + 32'(ar_out.beats_m1) < 4);
+  a_ar_chan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_arvalid_o |-> sector_chan(
+      Cfg.DramChannels, ar_out.addr[DramAddrW-1:8]
+  ) == 1'(Chan));
 `endif
 
 endmodule

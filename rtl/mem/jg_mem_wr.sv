@@ -4,7 +4,9 @@ module jg_mem_wr
 #(
     parameter jg_cfg_t Cfg = JgCfgFull,
     parameter int unsigned NumCls = 3,
-    parameter int unsigned NumRdCls = 3
+    parameter int unsigned NumRdCls = 3,
+    parameter int unsigned Chan = 0,
+    localparam int unsigned ChanAddrW = dram_chan_addr_w(Cfg)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -20,7 +22,7 @@ module jg_mem_wr
     output logic                       m_awvalid_o,
     input  logic                       m_awready_i,
     output logic       [  DramIdW-1:0] m_awid_o,
-    output logic       [DramAddrW-1:0] m_awaddr_o,
+    output logic       [ChanAddrW-1:0] m_awaddr_o,
     output logic       [          7:0] m_awlen_o,
     output logic       [          2:0] m_awsize_o,
     output logic       [          1:0] m_awburst_o,
@@ -110,7 +112,8 @@ module jg_mem_wr
 
   assign push_o = issue ? gnt : '0;
 
-  // AW, registered
+  // AW, registered; an idle channel holds its last burst, so its flops do not follow the
+  // candidates of the other channel
   jg_skid #(
       .T(addr_beat_t)
   ) u_aw (
@@ -118,14 +121,14 @@ module jg_mem_wr
       .rst_ni(rst_ni),
       .in_valid_i(issue),
       .in_ready_o(aw_in_ready),
-      .in_data_i(pick_burst),
+      .in_data_i(issue ? pick_burst : aw_out),
       .out_valid_o(m_awvalid_o),
       .out_ready_i(m_awready_i),
       .out_data_o(aw_out)
   );
 
   assign m_awid_o    = aw_out.id;
-  assign m_awaddr_o  = aw_out.addr;
+  assign m_awaddr_o  = ChanAddrW'(chan_local_addr(Cfg.DramChannels, aw_out.addr));
   assign m_awlen_o   = 8'(aw_out.beats_m1);
   assign m_awsize_o  = AxiSize64;
   assign m_awburst_o = AxiIncr;
@@ -239,6 +242,10 @@ module jg_mem_wr
   a_wburst_in_sector :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_awvalid_o |-> 32'(aw_out.addr[7:6]) + 32'(aw_out.beats_m1) < 4);
+  a_aw_chan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_awvalid_o |-> sector_chan(
+      Cfg.DramChannels, aw_out.addr[DramAddrW-1:8]
+  ) == 1'(Chan));
 
   // cover points
   cp_write_loses_same_sector :
