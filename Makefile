@@ -12,7 +12,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 
 # test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
 CASES := $(abspath dv/tests/cases)
-SUITES := top_full top_small host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem tag gen gbuf sba_props sec_props trk_props
+SUITES := top_full top_small top_one host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem mem_one tag gen gbuf sba_props sec_props trk_props
 
 top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/models/models.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
@@ -24,6 +24,12 @@ top_small_TOP := jg_tb
 top_small_DUT := jg_top
 top_small_PLUS := $(top_full_PLUS)
 top_small_DPI := $(top_full_DPI)
+# full size with one DRAM channel, for the bandwidth comparison with two
+top_one_FILES := $(top_full_FILES) +define+JG_CFG_ONE_CHANNEL
+top_one_TOP := jg_tb
+top_one_DUT := jg_top
+top_one_PLUS := $(top_full_PLUS)
+top_one_DPI := $(top_full_DPI)
 
 host_trk_FILES := -F $(abspath dv/host_trk/host_trk.f)
 host_trk_TOP := jg_host_trk_tb
@@ -57,6 +63,10 @@ cmp_e1_PLUS := $(cmp_e2_PLUS)
 $(foreach u,stt sba sec mem,$(eval $(u)_FILES := -F $(abspath dv/$(u)/tb_$(u).f)))
 $(foreach u,stt sba sec mem,$(eval $(u)_TOP := tb))
 $(foreach u,stt sba sec mem,$(eval $(u)_DUT := jg_$(u)))
+# the DRAM master with one channel at full size
+mem_one_FILES := $(mem_FILES) +define+JG_CFG_ONE_CHANNEL
+mem_one_TOP := tb
+mem_one_DUT := jg_mem
 # the proved properties, also run as concurrent assertions in simulation
 sba_props_FILES := -F $(abspath dv/sba/tb_sba.f) $(abspath formal/sba_props.sv) $(abspath formal/sba_bind.sv)
 sba_props_TOP := tb
@@ -99,7 +109,7 @@ $(foreach s,$(SUITES),$(eval $(call dpi_rule,$(s),dv/common/jg_lz4_dpi.c $($(s)_
 
 # one test: make sim SUITE=top_full TEST=smoke SEED=1
 sim: $(BUILD)/$(SUITE)/dpi.so
-	$(call sim_cmd,$(BUILD)/$(SUITE),$($(SUITE)_FILES),$($(SUITE)_TOP),$($(SUITE)_DUT),$(SEED),+test=$(TEST) $($(SUITE)_PLUS),$($(SUITE)_PARAMS))
+	$(call sim_cmd,$(BUILD)/$(SUITE),$($(SUITE)_FILES),$($(SUITE)_TOP),$($(SUITE)_DUT),$(SEED),+test=$(TEST) $($(SUITE)_PLUS) $(PLUSARGS),$($(SUITE)_PARAMS))
 
 test:
 	python3 dv/run_tests.py --list dv/tests.list --jobs $(JOBS) --build $(BUILD)/tests
@@ -147,7 +157,7 @@ gatesim: $(BUILD)/gatesim/dpi.so
 COV_FIRST := top_full top_small dcmp_e4 gbuf dcmp_e1 cmp_e2 stt
 COV_SUITES ?= $(COV_FIRST) $(filter-out trk_props $(COV_FIRST),$(SUITES))
 # suites whose runs outweigh their compile, built with the design code optimised
-COV_OPTIMISE ?= top_full top_small dcmp_e4 dcmp_e1 tag gen
+COV_OPTIMISE ?= top_full top_small top_one dcmp_e4 dcmp_e1 tag gen
 # the two top-level builds compile side by side, so each takes half the jobs
 COV_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 

@@ -54,13 +54,39 @@ cycle of a clearing write is kept as the new first error. ``ERR_ADDR`` keeps its
 value until the next first error.
 
 ``STATUS.IDLE`` is high when both tracker idle inputs are high, no command runs
-and ``busy_i`` is zero. ``STATUS.MNT_ERR`` is cleared when a command starts and
+and ``busy_i`` is zero. The bit of ``busy_i`` from jg_mem covers both DRAM
+channels. ``STATUS.MNT_ERR`` is cleared when a command starts and
 set by any ``tag_mnt_err_i`` pulse while it runs. ``CLK_STATUS`` places the
 ``Cfg.NumDcmp`` decoder enables at bit 0, the ``Cfg.NumCmp`` encoder enables at
 bit 4 and the replacement engine enable at bit 6.
 
-``FREE_HEAD`` and ``BUMP`` read as zero, because jg_sec does not yet export
-them.
+``FREE_HEAD`` and ``BUMP`` show ``free_head_i`` and ``bump_i`` of jg_sec.
+
+Statistics
+----------
+
+Twelve 32-bit counters follow the ``stat_i`` fields and wrap. Every field adds
+one in a cycle in which it is set, except the DRAM beat fields, which carry one
+bit per channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - counter
+     - increment per cycle
+   * - ``STAT_DRAM_RD_BEATS``
+     - number of set bits of ``dram_rd_beat``, 0 to 2
+   * - ``STAT_DRAM_WR_BEATS``
+     - number of set bits of ``dram_wr_beat``, 0 to 2
+   * - ``STAT_DRAM1_RD_BEATS``
+     - ``dram_rd_beat[1]``
+   * - ``STAT_DRAM1_WR_BEATS``
+     - ``dram_wr_beat[1]``
+
+Only the bits of the ``Cfg.DramChannels`` channels of the build are counted. In
+a one-channel build the channel 1 bits are ignored and the two channel 1
+counters stay zero. ``STAT_CLEAR`` and reset clear all twelve.
 
 Maintenance sequencer
 ---------------------
@@ -121,20 +147,23 @@ a register that holds it minus one.
 Timing
 ------
 
-Statistics pulses and the ``STAT_CLEAR`` write are registered before the
-counters, so every counter increments from flops. A read in the cycle after a
-clear returns zero.
+Each counter's increment (two bits) and the ``STAT_CLEAR`` write are registered
+before the counters, so every counter adds from flops. A read in the cycle
+after a clear returns zero.
 
-Synthesis of the unit alone at the slow corner (the synthesis step of
-``make pnr-jg_ctl``, the same as ``make synth SYN_TOP=jg_ctl``) meets 2.5 ns
-with 255 ps of worst slack before layout. The longest path runs from the APB
-address into the valid register of the maintenance step. The unit has 3,778
-cells, 776 of them registers. Before the remaining count was split, synthesis
-folded the step decision into the carry of the whole 28-bit decrement, and that
-path had 21 ps of slack. After layout (``make pnr-jg_ctl``) the worst setup
-slack is 679 ps at the slow corner and 823 ps at the fast corner, the worst hold
-slack is 24 ps and 21 ps with 8 hold buffers, no net is left unrouted, the
-router reports no violation, and the routed netlist is equivalent to the RTL.
+Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=jg_ctl``,
+the same as the synthesis step of ``make pnr-jg_ctl``) meets 2.5 ns with 398 ps
+of worst slack before layout. The longest path runs from the APB address into
+the error address register. The unit has 4,131 cells, 844 of them registers.
+Before the remaining count was split, synthesis folded the step decision into
+the carry of the whole 28-bit decrement, and that path had 21 ps of slack.
+
+The layout figures were measured before the channel 1 counters were added, on
+3,778 cells with 776 registers, and have not been measured again. After layout
+(``make pnr-jg_ctl``) the worst setup slack was 679 ps at the slow corner and
+823 ps at the fast corner, the worst hold slack 24 ps and 21 ps with 8 hold
+buffers, no net was left unrouted, the router reported no violation, and the
+routed netlist was equivalent to the RTL.
 
 Verification
 ------------
@@ -142,6 +171,11 @@ Verification
 The unit testbench reaches the registers through an APB master and models the
 four units with random ready and random done delays, including a done in the
 handshake cycle. Expected step lists are built from the command table above.
+A second instance with the one-channel configuration receives the same inputs.
+Every output of it must equal that of the two-channel instance in every cycle,
+except the read data of the DRAM beat counters, which the tests check against
+the expected values of each build. Counter wrapping is reached by forcing
+the counters near 2^32 for one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -153,19 +187,22 @@ handshake cycle. Expected step lists are built from the command table above.
      - reset values, read-write masks, ``regs_o``, read-only registers,
        unmapped offsets, status inputs and ``STATUS.IDLE``
    * - ``events``
-     - statistics counters and ``STAT_CLEAR``, error capture with ``MORE``,
-       ``ERR``, ``LOW`` and ``CRIT`` interrupts, W1C and ``irq_o``
+     - statistics counters from random and back-to-back events, two beats in
+       one cycle on each DRAM direction, the channel 1 counters, wrapping at
+       2^32 and ``STAT_CLEAR``, error capture with ``MORE``, ``ERR``, ``LOW``
+       and ``CRIT`` interrupts, W1C and ``irq_o``
    * - ``sequence``
      - every command with fixed and random ranges, the drain condition, the
        hold, a refused ``CMD`` write, ``MNT_ERR`` and ``MNT_DONE``
    * - ``reset``
-     - reset during a ZERO and an access in the first cycle after reset
+     - reset during a ZERO with counters at non-zero values, and an access in
+       the first cycle after reset
 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of the test plan that concern maintenance and the interrupt
-are ``cover property`` statements at the end of ``jg_ctl_mnt`` and ``jg_ctl``.
+The cover points of the test plan that concern maintenance, the interrupt and
+the statistics are ``cover property`` statements at the end of ``jg_ctl_mnt`` and ``jg_ctl``.
 
 .. list-table::
    :header-rows: 1
@@ -191,3 +228,5 @@ are ``cover property`` statements at the end of ``jg_ctl_mnt`` and ``jg_ctl``.
      - LOW, CRIT, errors with ``MORE`` and ``MNT_DONE``
    * - ``cp_irq_set_and_clear``, ``cp_irq_raised``
      - an event in the cycle of a W1C write, and the interrupt raised
+   * - ``cp_stat_two_rd_beats``, ``cp_stat_two_wr_beats``
+     - two DRAM read or write beats counted in one cycle

@@ -1,7 +1,7 @@
 Interface specification
 =======================
 
-Junagadh-IMC presents 128 GB of host address space as 2^27 granules of 1 KB and stores each granule LZ4-compressed in up to four 256-byte sectors of a 64 GB DRAM. The block has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``). The host side is an AXI4 slave, the DRAM side an AXI4 master, and software reaches the registers through APB3. This page gives everything that is visible at those ports.
+Junagadh-IMC presents 128 GB of host address space as 2^27 granules of 1 KB and stores each granule LZ4-compressed in up to four 256-byte sectors of a 64 GB DRAM. The block has one clock (``clk_i``) and one active-low asynchronous reset (``rst_ni``). The host side is an AXI4 slave, the DRAM side has one AXI4 master per DDR5 channel, and software reaches the registers through APB3. This page gives everything that is visible at those ports.
 
 Ports
 -----
@@ -44,8 +44,8 @@ Ports
      - host read data
    * - ``m_aw*``, ``m_w*``, ``m_b*``, ``m_ar*``, ``m_r*``
      - out/in
-     - as the host side, id 6, addr 36
-     - DRAM AXI4 master
+     - as the host side, id 6, addr 35 (36 with one channel), one element per channel
+     - DRAM AXI4 masters, element c is channel c
    * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``
      - in
      - 1, 1, 1, 12, 32
@@ -125,7 +125,28 @@ While ``rst_ni`` is low, no port accepts a transfer: every ready and valid outpu
 DRAM port
 ---------
 
-The master issues INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector. Up to 32 reads and 16 writes are outstanding. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none. A read response of SLVERR or DECERR fails the fill that asked for it. An error on a write response is recorded in ``ERR_STATUS``, and the data stays dirty on chip. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line. FLUSH reads such a line again and writes the poisoned update beside the entries that DRAM holds, once the line can be read. FORMAT replaces the table lines of its range with zero entries, in the table cache and in the slots. When the four lines of a table-cache set all hold updates that DRAM refuses, another line of that set is held in one spare table line on chip. Once the spare line holds refused updates too, requests to the other lines of such sets are served from the line read without caching it, and an update to such a line is written to DRAM with its line at once. Until a write of that line succeeds, its updated entries are also held in one of two refused-line slots on chip, which answer every later read of those entries.
+The DRAM side has one AXI4 master for each DDR5 channel, and the shipped build has two. Every ``m_*`` signal is an array with one element per channel, ``[DramChannels-1:0]`` for 1-bit signals and ``[DramChannels-1:0][W-1:0]`` for the others, and element c belongs to channel c.
+
+Each channel carries INCR bursts of 1 to 4 beats of 64 bytes, all inside one 256-byte sector, with up to 32 reads and 16 writes outstanding. IDs, burst rules and limits are the same on both channels. Any ID may return out of order against another. Only compressed data moves: a granule of LZ4 length L moves ``ceil(L/64)`` beats, a RAW granule 16, and a ZERO or TRIVIAL granule none, summed over both channels.
+
+Address map
+~~~~~~~~~~~
+
+DRAM addresses are global 36-bit addresses of the 64 GB space everywhere except at the ports. The table base, the data region, sector pointers, free-list words, ``FREE_HEAD``, ``BUMP`` and ``ERR_ADDR`` all hold global addresses. A global address ``a[35:0]`` is placed in channel
+
+``c = a[8] ^ a[13] ^ a[18] ^ a[23] ^ a[28] ^ a[33]``
+
+at the 35-bit channel-local address ``l = {a[35:9], a[7:0]}``, which the port carries. The map is one to one, and the global address is recovered as ``a[35:9] = l[34:8]``, ``a[7:0] = l[7:0]`` and ``a[8] = c ^ a[13] ^ a[18] ^ a[23] ^ a[28] ^ a[33]``. Every 256-byte sector lies wholly in one channel, so every burst goes to exactly one channel, and the two sectors of each aligned pair lie in different channels.
+
+Ordering
+~~~~~~~~
+
+No address lies in both channels, so all bursts to one sector use the channel of that sector. On that channel, a read of a sector is not issued while a write to it is outstanding, and a write is not issued while a read of it is outstanding. A burst is outstanding from its AR or AW handshake until its last R beat or its B. Reads and writes of one sector therefore take effect in issue order. Nothing is ordered between the channels: each channel may accept, stall and answer independently of the other, R beats of both channels may arrive in the same cycle, and host-visible results do not depend on the relative timing of the two channels.
+
+Errors
+~~~~~~
+
+Every error response belongs to one burst and therefore to one channel, and it has the same effect on either channel. A read response of SLVERR or DECERR fails the fill that asked for it, and when a gather is split over both channels, an error on any of its bursts fails that fill only. An error on a write response is recorded in ``ERR_STATUS`` with the global address, and the data that the write carried stays dirty on chip, also when a younger write on the other channel is answered first. A table line whose write fails stays in the table cache and is written again by the next eviction or FLUSH. After three failed writes of a table line in a row, the table entries that those writes carried are poisoned: code 4 is recorded again with the DRAM address of the line, a later read of such a granule that is held neither in the granule buffer nor in the compressed cache returns SLVERR with zero data, and the next successful write of the line stores the entry with the poison bit set. A table update that waits for a table line whose read fails twice is kept on chip in the same way and poisoned, with code 5 and the DRAM address of the line. FLUSH reads such a line again and writes the poisoned update beside the entries that DRAM holds, once the line can be read. FORMAT replaces the table lines of its range with zero entries, in the table cache and in the slots. When the four lines of a table-cache set all hold updates that DRAM refuses, another line of that set is held in one spare table line on chip. Once the spare line holds refused updates too, requests to the other lines of such sets are served from the line read without caching it, and an update to such a line is written to DRAM with its line at once. Until a write of that line succeeds, its updated entries are also held in one of two refused-line slots on chip, which answer every later read of those entries.
 
 No table-region error makes a request wait without bound, and no read returns an older table entry with OKAY. The table below gives, for each error, what is recorded and what later reads return. A read here is a read of a granule held neither in the granule buffer nor in the compressed cache, which needs the granule's table entry. A poisoned entry reads as SLVERR with zero data, and the read records code 3 with the host address of the granule, as a read of any poisoned granule does, because the poison bit does not tell where it was set. No table-region code is recorded again for it. It stays poisoned until the granule is written again, and the next successful write of its line stores it with the poison bit set.
 
@@ -159,6 +180,11 @@ An update of a line served without caching waits while no slot is free and a slo
 
 A dirty tag is written to DRAM only after its table entry has been read, because that entry names the sectors to reuse and to free. When the table line cannot be read (its second read in a row fails, which records code 5), the write of the tag is abandoned with nothing allocated. FLUSH may try the tag again, and once the line still cannot be read it gives up on the tag as it does after repeated write errors. Code 8 is recorded with the host address of the granule, and the command ends with ``STATUS.MNT_ERR`` set. The tag stays dirty on chip and keeps its data, so reads of the granule return that data. INVALIDATE keeps such a tag, and a later FLUSH writes it once the line can be read. Table-region errors lead to code 8 in no other way. A code 8 for a table error therefore names a granule whose table line failed a second read in a row during that command, unless code 9 was recorded before.
 
+One-channel build
+~~~~~~~~~~~~~~~~~
+
+A build with ``DramChannels`` of 1 has a single master, which carries the 36-bit global address unchanged. Every other rule of this section holds for that master, ``STAT_DRAM_RD_BEATS`` and ``STAT_DRAM_WR_BEATS`` count its beats, and ``STAT_DRAM1_RD_BEATS`` and ``STAT_DRAM1_WR_BEATS`` read as zero.
+
 Storage formats
 ---------------
 
@@ -172,7 +198,7 @@ Host address and DRAM address:
    * - host address
      - 37 bits, granule ``g = addr[36:10]``, line ``addr[9:6]``
    * - DRAM address
-     - 36 bits, sector ``s = addr[35:8]``
+     - 36 bits, global (see the address map of the DRAM port), sector ``s = addr[35:8]``
    * - table region
      - 2^27 entries of 16 bytes (2 GB) at ``STT_BASE`` * 2^31, entry ``g`` at ``STT_BASE * 2^31 + 16 * g``
    * - data region
@@ -232,7 +258,7 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``STATUS``
      - RO
      - 0x2
-     - [0] MNT_BUSY: a command runs. [1] IDLE: no host request outstanding and no background work. [2] MNT_ERR: the last command ended with an error.
+     - [0] MNT_BUSY: a command runs. [1] IDLE: no host request outstanding and no background work, with nothing queued or outstanding on either DRAM channel. [2] MNT_ERR: the last command ended with an error.
    * - 0x00C
      - ``CMD``
      - RW
@@ -377,12 +403,12 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``STAT_DRAM_RD_BEATS``
      - RO
      - 0
-     - DRAM read beats
+     - DRAM read beats of both channels, up to two per cycle
    * - 0x09C
      - ``STAT_DRAM_WR_BEATS``
      - RO
      - 0
-     - DRAM write beats
+     - DRAM write beats of both channels, up to two per cycle
    * - 0x0A0
      - ``STAT_WRITEBACKS``
      - RO
@@ -393,13 +419,23 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - RO
      - 0
      - compressed-cache evictions to DRAM
+   * - 0x0A8
+     - ``STAT_DRAM1_RD_BEATS``
+     - RO
+     - 0
+     - DRAM read beats of channel 1
+   * - 0x0AC
+     - ``STAT_DRAM1_WR_BEATS``
+     - RO
+     - 0
+     - DRAM write beats of channel 1
    * - 0x0FC
      - ``STAT_CLEAR``
      - WO
      - 0
      - writing 1 to bit 0 clears every ``STAT_*`` counter
 
-Statistics counters are 32 bits and wrap.
+Statistics counters are 32 bits and wrap. The beats of channel 0 are the total less the channel 1 count.
 
 Error codes in ``ERR_STATUS.CODE``, with the address that ``ERR_ADDR`` then holds:
 
@@ -442,4 +478,4 @@ Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times t
 Power
 -----
 
-Engine clocks (four decoders, two encoders, the replacement engine) and SRAM chip enables are active only while work is pending. Within 64 cycles of the last host response, with no maintenance command running, every engine clock enable in ``CLK_STATUS`` is 0 and no SRAM is enabled. For this reason a write for which the granule buffer must first write another granule back (to stay within 24 dirty entries, to obtain sectors or to find a free entry) is answered only once that write-back has been compressed and stored in the compressed cache. Its B, and the B of every later write, are delayed by that time. A read of a ZERO or TRIVIAL granule moves no DRAM data and starts no decoder. Its only possible DRAM access is the table line on a table-cache miss.
+Engine clocks (four decoders, two encoders, the replacement engine) and SRAM chip enables are active only while work is pending. Within 64 cycles of the last host response, with no maintenance command running, every engine clock enable in ``CLK_STATUS`` is 0 and no SRAM is enabled. The rule is the same with one or two DRAM channels. For this reason a write for which the granule buffer must first write another granule back (to stay within 24 dirty entries, to obtain sectors or to find a free entry) is answered only once that write-back has been compressed and stored in the compressed cache. Its B, and the B of every later write, are delayed by that time. A read of a ZERO or TRIVIAL granule moves no DRAM data and starts no decoder. Its only possible DRAM access is the table line on a table-cache miss.

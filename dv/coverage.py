@@ -233,6 +233,8 @@ def read_points(path):
             continue
         kind, _, module = keys["page"].partition("/")
         if kind == "v_user" and keys.get("t") == "user":
+            # hits are summed over every parameter set of a module, which Verilator names apart
+            module = module.split("__")[0]
             cover = covers.setdefault((module, keys.get("o", "")), {
                 "count": 0, "where": f"{source}:{keys['l']}", "instances": set()})
             cover["count"] += int(match.group(2))

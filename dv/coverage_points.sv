@@ -1,6 +1,8 @@
 module jg_cov_points
   import jg_pkg::*;
-(
+#(
+    parameter jg_cfg_t Cfg = JgCfgFull
+) (
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic                 s_awvalid_i,
@@ -21,12 +23,12 @@ module jg_cov_points
     input logic                 s_rready_i,
     input logic [          1:0] s_rresp_o,
     input logic                 s_rlast_o,
-    input logic                 m_bvalid_i,
-    input logic                 m_bready_o,
-    input logic [          1:0] m_bresp_i,
-    input logic                 m_rvalid_i,
-    input logic                 m_rready_o,
-    input logic [          1:0] m_rresp_i,
+    input logic [Cfg.DramChannels-1:0]      m_bvalid_i,
+    input logic [Cfg.DramChannels-1:0]      m_bready_o,
+    input logic [Cfg.DramChannels-1:0][1:0] m_bresp_i,
+    input logic [Cfg.DramChannels-1:0]      m_rvalid_i,
+    input logic [Cfg.DramChannels-1:0]      m_rready_o,
+    input logic [Cfg.DramChannels-1:0][1:0] m_rresp_i,
     input logic                 psel_i,
     input logic                 penable_i,
     input logic                 pwrite_i,
@@ -97,10 +99,15 @@ module jg_cov_points
   cp_read_slverr : cover property (@(posedge clk_i) r_fire && s_rresp_o == 2'b10);
   cp_write_slverr : cover property (@(posedge clk_i) b_fire && s_bresp_o == 2'b10);
 
-  // dram errors
-  cp_dram_read_slverr : cover property (@(posedge clk_i) m_rvalid_i && m_rready_o && m_rresp_i == 2'b10);
-  cp_dram_read_decerr : cover property (@(posedge clk_i) m_rvalid_i && m_rready_o && m_rresp_i == 2'b11);
-  cp_dram_write_error : cover property (@(posedge clk_i) m_bvalid_i && m_bready_o && m_bresp_i[1]);
+  // dram errors, on any channel
+  for (genvar c = 0; c < Cfg.DramChannels; c++) begin : g_chan
+    cp_dram_read_slverr :
+    cover property (@(posedge clk_i) m_rvalid_i[c] && m_rready_o[c] && m_rresp_i[c] == 2'b10);
+    cp_dram_read_decerr :
+    cover property (@(posedge clk_i) m_rvalid_i[c] && m_rready_o[c] && m_rresp_i[c] == 2'b11);
+    cp_dram_write_error :
+    cover property (@(posedge clk_i) m_bvalid_i[c] && m_bready_o[c] && m_bresp_i[c][1]);
+  end
 
   // reset
   cp_reset_in_traffic :
@@ -125,4 +132,4 @@ module jg_cov_points
 
 endmodule
 
-bind jg_top jg_cov_points u_cov_points (.*);
+bind jg_top jg_cov_points #(.Cfg(Cfg)) u_cov_points (.*);

@@ -45,7 +45,8 @@ module jg_host_trk_harness
       VictimPool: 16,
       ScanWidth: 16,
       SecPoolDepth: 64,
-      SecRetDepth: 64
+      SecRetDepth: 64,
+      DramChannels: 2
   };
   localparam int unsigned RdSlots = Cfg.RdOutstanding;
   localparam int unsigned WrSlots = Cfg.WrOutstanding;

@@ -29,7 +29,8 @@ module jg_sba_pool_harness
       VictimPool: 16,
       ScanWidth: 16,
       SecPoolDepth: 64,
-      SecRetDepth: 64
+      SecRetDepth: 64,
+      DramChannels: 2
   };
 
   logic                  free_valid;

@@ -47,7 +47,8 @@ module jg_sec_harness
       VictimPool: 16,
       ScanWidth: 16,
       SecPoolDepth: 2,
-      SecRetDepth: 2
+      SecRetDepth: 2,
+      DramChannels: 2
   };
 
   typedef logic [IndexW-1:0] index_t;

@@ -39,6 +39,8 @@
 #define JG_STAT_DRAM_WR_BEATS 0x09Cu
 #define JG_STAT_WRITEBACKS    0x0A0u
 #define JG_STAT_EVICTIONS     0x0A4u
+#define JG_STAT_DRAM1_RD_BEATS 0x0A8u
+#define JG_STAT_DRAM1_WR_BEATS 0x0ACu
 #define JG_STAT_CLEAR         0x0FCu
 
 /* reset values */

@@ -51,6 +51,18 @@ module jg_ctl_tb;
   logic         [ NumClkEn-1:0] clk_en;
   logic         [          5:0] busy;
 
+  // outputs of the one-channel build
+  logic         [         31:0] prdata_one;
+  logic                         pready_one;
+  logic                         pslverr_one;
+  logic                         irq_one;
+  jg_regs_t                     regs_one;
+  logic                         trk_hold_one;
+  logic                         claim_hold_one;
+  logic         [ NumUnits-1:0] mnt_valid_one;
+  jg_mnt_req_t                  mnt_one          [ NumUnits];
+  logic                         pool_reset_one;
+
   jg_ctl u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -102,6 +114,61 @@ module jg_ctl_tb;
       .busy_i(busy)
   );
 
+  // The one-channel build sees the same inputs and must behave alike, except for the DRAM beat
+  // counters.
+  jg_ctl #(
+      .Cfg(JgCfgFullOneChannel)
+  ) u_dut_one (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .prdata_o(prdata_one),
+      .pready_o(pready_one),
+      .pslverr_o(pslverr_one),
+      .irq_o(irq_one),
+      .regs_o(regs_one),
+      .trk_hold_o(trk_hold_one),
+      .claim_hold_o(claim_hold_one),
+      .trk_rd_idle_i(trk_rd_idle),
+      .trk_wr_idle_i(trk_wr_idle),
+      .gbuf_wr_held_i(gbuf_wr_held),
+      .gbuf_dirty_count_i(gbuf_dirty_count),
+      .gbuf_mnt_valid_o(mnt_valid_one[UnitGbuf]),
+      .gbuf_mnt_ready_i(mnt_ready[UnitGbuf]),
+      .gbuf_mnt_o(mnt_one[UnitGbuf]),
+      .gbuf_mnt_done_i(mnt_done[UnitGbuf]),
+      .tag_mnt_valid_o(mnt_valid_one[UnitTag]),
+      .tag_mnt_ready_i(mnt_ready[UnitTag]),
+      .tag_mnt_o(mnt_one[UnitTag]),
+      .tag_mnt_done_i(mnt_done[UnitTag]),
+      .tag_mnt_err_i(tag_mnt_err),
+      .stt_mnt_valid_o(mnt_valid_one[UnitStt]),
+      .stt_mnt_ready_i(mnt_ready[UnitStt]),
+      .stt_mnt_o(mnt_one[UnitStt]),
+      .stt_mnt_done_i(mnt_done[UnitStt]),
+      .sec_mnt_valid_o(mnt_valid_one[UnitSec]),
+      .sec_mnt_ready_i(mnt_ready[UnitSec]),
+      .sec_mnt_o(mnt_one[UnitSec]),
+      .sec_mnt_done_i(mnt_done[UnitSec]),
+      .sba_pool_reset_o(pool_reset_one),
+      .free_count_i(free_count),
+      .claimed_i(claimed),
+      .available_i(available),
+      .free_head_i(free_head),
+      .bump_i(bump),
+      .sec_low_i(sec_low),
+      .sec_crit_i(sec_crit),
+      .err_valid_i(err_valid),
+      .err_i(err),
+      .stat_i(stat),
+      .clk_en_i(clk_en),
+      .busy_i(busy)
+  );
+
   // register map of the interface specification
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrCtrl = 12'h004;
@@ -129,12 +196,23 @@ module jg_ctl_tb;
   localparam logic [11:0] AddrFreeHead = 12'h074;
   localparam logic [11:0] AddrBump = 12'h078;
   localparam logic [11:0] AddrStat = 12'h080;
+  localparam logic [11:0] AddrStatDramRdBeats = 12'h098;
+  localparam logic [11:0] AddrStatDramWrBeats = 12'h09C;
+  localparam logic [11:0] AddrStatDram1RdBeats = 12'h0A8;
+  localparam logic [11:0] AddrStatDram1WrBeats = 12'h0AC;
   localparam logic [11:0] AddrStatClear = 12'h0FC;
 
   localparam logic [31:0] IrqLow = 32'h1;
   localparam logic [31:0] IrqCrit = 32'h2;
   localparam logic [31:0] IrqErr = 32'h4;
   localparam logic [31:0] IrqMntDone = 32'h8;
+
+  // statistics counters in register order
+  localparam int NumStats = 12;
+  localparam int StatDramRdBeats = 6;
+  localparam int StatDramWrBeats = 7;
+  localparam int StatDram1RdBeats = 10;
+  localparam int StatDram1WrBeats = 11;
 
   typedef struct {
     logic [11:0] addr;
@@ -161,6 +239,14 @@ module jg_ctl_tb;
     return ($urandom_range(99) < pct);
   endfunction
 
+  // read data of the one-channel build in the last access
+  logic [31:0] rdata_one;
+
+  function automatic bit is_beat_counter(logic [11:0] addr);
+    return addr inside {AddrStatDramRdBeats, AddrStatDramWrBeats, AddrStatDram1RdBeats,
+                        AddrStatDram1WrBeats};
+  endfunction
+
   // APB master, response sampled in the middle of the access cycle
   task automatic apb(bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                      output logic err);
@@ -180,8 +266,16 @@ module jg_ctl_tb;
       @(posedge clk);
       #1;
     end
-    rdata = prdata;
-    err   = pslverr;
+    rdata     = prdata;
+    err       = pslverr;
+    rdata_one = prdata_one;
+    if (pslverr_one != pslverr) begin
+      fail($sformatf(
+           "%h: PSLVERR %0d in the one-channel build, %0d with two", addr, pslverr_one, pslverr));
+    end
+    if (!write && !is_beat_counter(addr) && (rdata_one != rdata)) begin
+      fail($sformatf("%h reads %h in the one-channel build, %h with two", addr, rdata_one, rdata));
+    end
     @(posedge clk);
     #1;
     psel    = 1'b0;
@@ -211,6 +305,16 @@ module jg_ctl_tb;
     reg_read(addr, data);
     if ((data & mask) != (want & mask)) begin
       fail($sformatf("register %h reads %h, expected %h", addr, data, want));
+    end
+  endtask
+
+  // a beat counter in both builds
+  task automatic expect_beats(logic [11:0] addr, logic [31:0] want, logic [31:0] want_one);
+    expect_reg(addr, want);
+    if (rdata_one != want_one) begin
+      fail($sformatf(
+           "register %h reads %h in the one-channel build, expected %h", addr, rdata_one, want_one
+           ));
     end
   endtask
 
@@ -482,6 +586,20 @@ module jg_ctl_tb;
     end
   end
 
+  // both builds drive the same outputs
+  always @(negedge clk) begin
+    if ((pready_one != pready) || (irq_one != irq) || (regs_one != regs)
+        || (trk_hold_one != trk_hold) || (claim_hold_one != claim_hold)
+        || (mnt_valid_one != mnt_valid) || (pool_reset_one != pool_reset)) begin
+      fail("the one-channel build drives other outputs");
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      if (mnt_valid[u] && (mnt_one[u] != mnt[u])) begin
+        fail($sformatf("the one-channel build sends unit %0d another step", u));
+      end
+    end
+  end
+
   // tests
   task automatic test_regs();
     rw_reg_t        rw      [$];
@@ -528,7 +646,10 @@ module jg_ctl_tb;
     expect_reg(AddrFreeHead, 32'h0);
     expect_reg(AddrBump, 32'h0);
     expect_reg(AddrStatClear, 32'h0);
-    for (int i = 0; i < 10; i++) expect_reg(AddrStat + 12'(4 * i), 32'h0);
+    for (int i = 0; i < NumStats; i++) begin
+      reg_write(AddrStat + 12'(4 * i), '1);
+      expect_reg(AddrStat + 12'(4 * i), 32'h0);
+    end
     expect_reg(AddrErrStatus, 32'h0);
     expect_reg(AddrErrAddrLo, 32'h0);
     expect_reg(AddrErrAddrHi, 32'h0);
@@ -543,7 +664,7 @@ module jg_ctl_tb;
         12'h058,
         12'h05C,
         12'h07C,
-        12'h0A8,
+        12'h0B0,
         12'h0F8,
         12'h100,
         12'h400,
@@ -606,26 +727,140 @@ module jg_ctl_tb;
     err_valid = '0;
   endtask
 
-  task automatic test_events();
-    int          counts[10];
-    logic [31:0] data;
-
-    // statistics from random pulses
-    for (int i = 0; i < 10; i++) counts[i] = 0;
-    for (int n = 0; n < 500; n++) begin
-      @(posedge clk);
-      #1;
-      stat = jg_stat_evt_t'($urandom_range(1023));
-      for (int i = 0; i < 10; i++) counts[i] += int'(stat[9-i]);
-      @(posedge clk);
-      #1;
-      stat = '0;
+  // expected counter increments of one cycle, in register order
+  function automatic void count_stats(jg_stat_evt_t evt, ref int unsigned counts[NumStats],
+                                      ref int unsigned counts_one[NumStats]);
+    int unsigned add[NumStats];
+    add[0]                = evt.host_rd;
+    add[1]                = evt.host_wr;
+    add[2]                = evt.gbuf_hit;
+    add[3]                = evt.tag_hit;
+    add[4]                = evt.tag_miss;
+    add[5]                = evt.stt_miss;
+    add[StatDramRdBeats]  = evt.dram_rd_beat[0] + evt.dram_rd_beat[1];
+    add[StatDramWrBeats]  = evt.dram_wr_beat[0] + evt.dram_wr_beat[1];
+    add[8]                = evt.writeback;
+    add[9]                = evt.eviction;
+    add[StatDram1RdBeats] = evt.dram_rd_beat[1];
+    add[StatDram1WrBeats] = evt.dram_wr_beat[1];
+    for (int i = 0; i < NumStats; i++) begin
+      counts[i] += add[i];
+      counts_one[i] += add[i];
     end
-    for (int i = 0; i < 10; i++) expect_reg(AddrStat + 12'(4 * i), 32'(counts[i]));
-    reg_write(AddrStatClear, 32'h0);
-    expect_reg(AddrStat, 32'(counts[0]));
+
+    // a one-channel build ignores channel 1
+    counts_one[StatDramRdBeats] -= evt.dram_rd_beat[1];
+    counts_one[StatDramWrBeats] -= evt.dram_wr_beat[1];
+    counts_one[StatDram1RdBeats] = 0;
+    counts_one[StatDram1WrBeats] = 0;
+  endfunction
+
+  task automatic drive_stat(jg_stat_evt_t evt, ref int unsigned counts[NumStats],
+                            ref int unsigned counts_one[NumStats]);
+    @(posedge clk);
+    #1;
+    stat = evt;
+    count_stats(evt, counts, counts_one);
+  endtask
+
+  task automatic expect_stats(int unsigned counts[NumStats], int unsigned counts_one[NumStats]);
+    for (int i = 0; i < NumStats; i++) begin
+      logic [11:0] addr;
+      addr = AddrStat + 12'(4 * i);
+      if (is_beat_counter(addr)) begin
+        expect_beats(addr, counts[i], counts_one[i]);
+      end else begin
+        expect_reg(addr, counts[i]);
+      end
+    end
+  endtask
+
+  // counter start values, forced for one cycle so that wrapping can be reached
+  logic [31:0] stat_preset       [NumStats];
+  logic [31:0] stat_preset_one   [NumStats];
+  bit          stat_force = 1'b0;
+
+  for (genvar i = 0; i < NumStats; i++) begin : g_preset
+    always @(stat_force) begin
+      if (stat_force) begin
+        force u_dut.stat_q[i] = stat_preset[i];
+        force u_dut_one.stat_q[i] = stat_preset_one[i];
+      end else begin
+        release u_dut.stat_q[i];
+        release u_dut_one.stat_q[i];
+      end
+    end
+  end
+
+  task automatic preset_stats(int unsigned counts[NumStats], int unsigned counts_one[NumStats]);
+    @(posedge clk);
+    #1;
+    for (int i = 0; i < NumStats; i++) begin
+      stat_preset[i]     = counts[i];
+      stat_preset_one[i] = counts_one[i];
+    end
+    stat_force = 1'b1;
+    @(posedge clk);
+    #1;
+    stat_force = 1'b0;
+  endtask
+
+  task automatic test_events();
+    int unsigned         counts    [NumStats];
+    int unsigned         counts_one[NumStats];
+    jg_stat_evt_t        evt;
+    logic         [31:0] data;
+
+    // statistics from random pulses, some cycles apart and some back to back
+    for (int i = 0; i < NumStats; i++) begin
+      counts[i]     = 0;
+      counts_one[i] = 0;
+    end
+    for (int n = 0; n < 1000; n++) begin
+      evt = chance(30) ? '0 : jg_stat_evt_t'($urandom());
+      drive_stat(evt, counts, counts_one);
+    end
+
+    // both channels in every cycle
+    evt              = '0;
+    evt.dram_rd_beat = 2'b11;
+    evt.dram_wr_beat = 2'b11;
+    repeat (40) drive_stat(evt, counts, counts_one);
+    evt.dram_wr_beat = 2'b10;
+    repeat (7) drive_stat(evt, counts, counts_one);
+    drive_stat('0, counts, counts_one);
+    expect_stats(counts, counts_one);
+
+    // STAT_CLEAR clears every counter, bit 0 only
+    reg_write(AddrStatClear, 32'hFFFF_FFFE);
+    expect_stats(counts, counts_one);
     reg_write(AddrStatClear, 32'h1);
-    for (int i = 0; i < 10; i++) expect_reg(AddrStat + 12'(4 * i), 32'h0);
+    for (int i = 0; i < NumStats; i++) begin
+      counts[i]     = 0;
+      counts_one[i] = 0;
+    end
+    expect_stats(counts, counts_one);
+
+    // every counter wraps at 32 bits
+    for (int i = 0; i < NumStats; i++) begin
+      counts[i]     = 32'hFFFF_FFFF;
+      counts_one[i] = 32'hFFFF_FFFF;
+    end
+    counts_one[StatDram1RdBeats] = 0;
+    counts_one[StatDram1WrBeats] = 0;
+    preset_stats(counts, counts_one);
+    expect_stats(counts, counts_one);
+    evt              = '0;
+    evt.dram_rd_beat = 2'b11;
+    evt.dram_wr_beat = 2'b10;
+    evt.host_rd      = 1'b1;
+    drive_stat(evt, counts, counts_one);
+    drive_stat('0, counts, counts_one);
+    expect_stats(counts, counts_one);
+    expect_beats(AddrStatDramRdBeats, 32'h1, 32'h0);
+    expect_beats(AddrStatDram1RdBeats, 32'h0, 32'h0);
+    expect_beats(AddrStatDram1WrBeats, 32'h0, 32'h0);
+    reg_write(AddrStatClear, 32'h1);
 
     // first error with its address, MORE for the rest
     reg_write(AddrIrqEnable, IrqErr);
@@ -738,7 +973,18 @@ module jg_ctl_tb;
   endtask
 
   task automatic test_reset();
-    logic [31:0] data;
+    int unsigned         counts    [NumStats];
+    int unsigned         counts_one[NumStats];
+    jg_stat_evt_t        evt;
+    logic         [31:0] data;
+    for (int i = 0; i < NumStats; i++) begin
+      counts[i]     = 0;
+      counts_one[i] = 0;
+    end
+    evt = '1;
+    repeat (3) drive_stat(evt, counts, counts_one);
+    drive_stat('0, counts, counts_one);
+    expect_stats(counts, counts_one);
     reg_write(AddrCtrl, 32'h3);
     reg_write(AddrIrqEnable, IrqMntDone);
     reg_write(AddrRangeCount, 32'd50);
@@ -770,6 +1016,11 @@ module jg_ctl_tb;
     expect_reg(AddrIrqStatus, 32'h0);
     expect_reg(AddrRangeCount, 32'h0);
     expect_reg(AddrGenPeriod, 32'd1024);
+    for (int i = 0; i < NumStats; i++) begin
+      counts[i]     = 0;
+      counts_one[i] = 0;
+    end
+    expect_stats(counts, counts_one);
     if (trk_hold || irq) fail("hold or irq after reset");
     run_command(MntFlush, 0, 0);
     data = 0;

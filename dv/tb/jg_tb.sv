@@ -5,10 +5,15 @@ module jg_tb;
 `ifdef JG_CFG_SMALL
   localparam jg_cfg_t Cfg = JgCfgSmall;
   localparam string CfgName = "small";
+`elsif JG_CFG_ONE_CHANNEL
+  localparam jg_cfg_t Cfg = JgCfgFullOneChannel;
+  localparam string CfgName = "full, one channel";
 `else
   localparam jg_cfg_t Cfg = JgCfgFull;
   localparam string CfgName = "full";
 `endif
+  localparam int Channels = Cfg.DramChannels;
+  localparam int ChannelAddrW = dram_chan_addr_w(Cfg);
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -46,36 +51,36 @@ module jg_tb;
   logic [1:0] s_rresp;
   logic s_rlast;
 
-  // DRAM port
-  logic m_awvalid;
-  logic m_awready;
-  logic [5:0] m_awid;
-  logic [35:0] m_awaddr;
-  logic [7:0] m_awlen;
-  logic [2:0] m_awsize;
-  logic [1:0] m_awburst;
-  logic m_wvalid;
-  logic m_wready;
-  logic [511:0] m_wdata;
-  logic [63:0] m_wstrb;
-  logic m_wlast;
-  logic m_bvalid;
-  logic m_bready;
-  logic [5:0] m_bid;
-  logic [1:0] m_bresp;
-  logic m_arvalid;
-  logic m_arready;
-  logic [5:0] m_arid;
-  logic [35:0] m_araddr;
-  logic [7:0] m_arlen;
-  logic [2:0] m_arsize;
-  logic [1:0] m_arburst;
-  logic m_rvalid;
-  logic m_rready;
-  logic [5:0] m_rid;
-  logic [511:0] m_rdata;
-  logic [1:0] m_rresp;
-  logic m_rlast;
+  // DRAM ports, element c is channel c
+  logic [Channels-1:0] m_awvalid;
+  logic [Channels-1:0] m_awready;
+  logic [Channels-1:0][DramIdW-1:0] m_awid;
+  logic [Channels-1:0][ChannelAddrW-1:0] m_awaddr;
+  logic [Channels-1:0][7:0] m_awlen;
+  logic [Channels-1:0][2:0] m_awsize;
+  logic [Channels-1:0][1:0] m_awburst;
+  logic [Channels-1:0] m_wvalid;
+  logic [Channels-1:0] m_wready;
+  logic [Channels-1:0][511:0] m_wdata;
+  logic [Channels-1:0][63:0] m_wstrb;
+  logic [Channels-1:0] m_wlast;
+  logic [Channels-1:0] m_bvalid;
+  logic [Channels-1:0] m_bready;
+  logic [Channels-1:0][DramIdW-1:0] m_bid;
+  logic [Channels-1:0][1:0] m_bresp;
+  logic [Channels-1:0] m_arvalid;
+  logic [Channels-1:0] m_arready;
+  logic [Channels-1:0][DramIdW-1:0] m_arid;
+  logic [Channels-1:0][ChannelAddrW-1:0] m_araddr;
+  logic [Channels-1:0][7:0] m_arlen;
+  logic [Channels-1:0][2:0] m_arsize;
+  logic [Channels-1:0][1:0] m_arburst;
+  logic [Channels-1:0] m_rvalid;
+  logic [Channels-1:0] m_rready;
+  logic [Channels-1:0][DramIdW-1:0] m_rid;
+  logic [Channels-1:0][511:0] m_rdata;
+  logic [Channels-1:0][1:0] m_rresp;
+  logic [Channels-1:0] m_rlast;
 
   // APB
   logic psel = 1'b0;
@@ -166,7 +171,10 @@ module jg_tb;
     .irq_o      (irq)
   );
 
-  jg_tb_dram u_dram (
+  jg_tb_dram #(
+    .Channels(Channels),
+    .AddrW   (ChannelAddrW)
+  ) u_dram (
     .clk_i  (clk),
     .rst_ni (rst_n),
     .awvalid(m_awvalid),
@@ -244,6 +252,53 @@ module jg_tb;
     $fatal(1, "%s failed", test_name);
   endfunction
 
+  // DRAM handshakes of the cycle on any channel, by global address
+  function automatic bit [35:0] ar_global_addr(int c);
+    return u_dram.global_addr(c, 36'(m_araddr[c]));
+  endfunction
+
+  function automatic bit [35:0] aw_global_addr(int c);
+    return u_dram.global_addr(c, 36'(m_awaddr[c]));
+  endfunction
+
+  function automatic bit dram_ar_sector_taken(bit [27:0] sector);
+    for (int c = 0; c < Channels; c++) begin
+      bit [35:0] addr;
+      addr = ar_global_addr(c);
+      if (m_arvalid[c] && m_arready[c] && addr[35:8] == sector) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit dram_aw_line_taken(bit [29:0] line);
+    for (int c = 0; c < Channels; c++) begin
+      bit [35:0] addr;
+      addr = aw_global_addr(c);
+      if (m_awvalid[c] && m_awready[c] && addr[35:6] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit dram_aw_data_taken();
+    for (int c = 0; c < Channels; c++)
+      if (m_awvalid[c] && m_awready[c] && u_dram.in_data(aw_global_addr(c))) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int dram_b_taken();
+    int count;
+    count = 0;
+    for (int c = 0; c < Channels; c++) if (m_bvalid[c] && m_bready[c]) count++;
+    return count;
+  endfunction
+
+  function automatic int dram_r_errors_taken();
+    int count;
+    count = 0;
+    for (int c = 0; c < Channels; c++) if (m_rvalid[c] && m_rready[c] && m_rresp[c] != 0) count++;
+    return count;
+  endfunction
+
 `include "jg_tb_host.svh"
 `include "jg_tb_apb.svh"
 `include "jg_tb_power.svh"
@@ -252,6 +307,7 @@ module jg_tb;
 `include "jg_tb_tests_errors.svh"
 `include "jg_tb_tests_maint.svh"
 `include "jg_tb_tests_slots.svh"
+`include "jg_tb_tests_chan.svh"
 
   // reset falls at time zero so that the asynchronous reset acts before the first clock edge. The
   // fall waits for #0 because the simulator loads its random start state after the first
@@ -264,12 +320,31 @@ module jg_tb;
       if (s_awready || s_wready || s_bvalid || s_arready || s_rvalid)
         fail($sformatf("host port ready or valid high in reset: awready %b wready %b bvalid %b arready %b rvalid %b",
                        s_awready, s_wready, s_bvalid, s_arready, s_rvalid));
-      if (m_awvalid || m_wvalid || m_bready || m_arvalid || m_rready)
-        fail($sformatf("DRAM port ready or valid high in reset: awvalid %b wvalid %b bready %b arvalid %b rready %b",
+      if (m_awvalid != 0 || m_wvalid != 0 || m_bready != 0 || m_arvalid != 0 || m_rready != 0)
+        fail($sformatf("DRAM port ready or valid high in reset (bit c is channel c): awvalid %b wvalid %b bready %b arvalid %b rready %b",
                        m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready));
       if (pready) fail("pready high in reset");
     end
   end
+
+  // register values that bound the DRAM regions the model accepts
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pready && pwrite && !pslverr) begin
+      if (paddr == RegSttBase) u_dram.stt_base = pwdata[4:0];
+      if (paddr == RegDataFirst) u_dram.data_first = pwdata[27:0];
+      if (paddr == RegDataLast) u_dram.data_last = pwdata[27:0];
+    end
+  end
+
+  // the two-channel tests take their own names first and reset the block themselves
+  task automatic run_any_test(string name);
+    string bare;
+    bit found;
+    bare = name.substr(0, 4) == "test_" ? name.substr(5, name.len() - 1) : name;
+    run_chan_test(bare, found);
+    if (!found) run_test(name);
+    else if (!passed) fail("test returned without a verdict");
+  endtask
 
 `ifdef JG_GATE
   // the netlist starts from unknown values, so every control output must be known after reset
@@ -281,7 +356,7 @@ module jg_tb;
         fail($sformatf("host port ready or valid unknown: awready %b wready %b bvalid %b arready %b rvalid %b",
                        s_awready, s_wready, s_bvalid, s_arready, s_rvalid));
       if ($isunknown({m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready}))
-        fail($sformatf("DRAM port ready or valid unknown: awvalid %b wvalid %b bready %b arvalid %b rready %b",
+        fail($sformatf("DRAM port ready or valid unknown (bit c is channel c): awvalid %b wvalid %b bready %b arvalid %b rready %b",
                        m_awvalid, m_wvalid, m_bready, m_arvalid, m_rready));
       if ($isunknown({pready, irq})) fail($sformatf("pready %b or irq %b unknown", pready, irq));
     end
@@ -293,13 +368,20 @@ module jg_tb;
     if (u_dram.protocol_errors != 0) fail({"DRAM port protocol: ", u_dram.protocol_msg});
   end
 
+  final begin
+    if (Channels > 1)
+      $display("DRAM beats by channel: reads %0d and %0d, writes %0d and %0d",
+               u_dram.channel_rd_beats[0], u_dram.channel_rd_beats[1], u_dram.channel_wr_beats[0],
+               u_dram.channel_wr_beats[1]);
+  end
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if ($value$plusargs("seed=%d", seed)) begin
       rng = new(seed);
       u_dram.seed(seed);
     end
-    run_test(test_name);
+    run_any_test(test_name);
   end
 
 endmodule

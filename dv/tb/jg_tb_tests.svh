@@ -1417,7 +1417,7 @@
       fork
         run_cmd(OpFlush, 400000, 1);
         begin
-          @(posedge clk iff (m_arvalid && m_arready && m_araddr[35:8] == sector));
+          do @(posedge clk); while (!dram_ar_sector_taken(sector));
           wr_line(g, 15, gen_line(3));
           drain(5000, "last line under the gather");
           if (u_dram.rd_errs_sent != errors) fail($sformatf("gather of %h failed before line 15 was stored", g));
@@ -1743,9 +1743,9 @@
 
   always @(posedge clk) begin
     if (table_watch) begin
-      if (m_bvalid && m_bready) table_data_b.push_back(cycle);
-      if (m_awvalid && m_awready && u_dram.in_data(m_awaddr)) table_data_aw.push_back(cycle);
-      if (m_rvalid && m_rready && m_rresp != 0) table_read_errs.push_back(cycle);
+      repeat (dram_b_taken()) table_data_b.push_back(cycle);
+      if (dram_aw_data_taken()) table_data_aw.push_back(cycle);
+      repeat (dram_r_errors_taken()) table_read_errs.push_back(cycle);
     end
   end
 
@@ -1835,7 +1835,7 @@
     fork
       run_cmd(OpFlush, 400000, 1);
       begin
-        @(posedge clk iff (m_awvalid && m_awready && m_awaddr[35:6] == line));
+        do @(posedge clk); while (!dram_aw_line_taken(line));
         aw_at = cycle;
         push_table_line(g, 8'h50);
         drain(20000, "reads of competing table lines");
@@ -1895,8 +1895,7 @@
     fork
       run_cmd(OpFlush, 400000, 1);
       begin
-        @(posedge clk iff (m_awvalid && m_awready && m_awaddr[35:8] >= cfg_data_first &&
-                           m_awaddr[35:8] <= cfg_data_last));
+        do @(posedge clk); while (!dram_aw_data_taken());
         scatter_at = cycle;
         push_table_line(g, 8'h60);
         drain(2000, "reads of competing table lines");
@@ -1906,7 +1905,7 @@
         // the read of the other granule waits on the failing fill, so it must get SLVERR
         poisoned[other] = 1;
         rd_line(other, 0, 8'h61);
-        @(posedge clk iff (m_arvalid && m_arready && m_araddr[35:8] == sector));
+        do @(posedge clk); while (!dram_ar_sector_taken(sector));
         fill_at = cycle;
         poisoned.delete(other);
         drain(20000, "read of the failing table line");

@@ -102,43 +102,51 @@
                             table_wr_run[line]);
   endfunction
 
-  // DRAM bursts by ID, so that each answer names its line
-  bit [35:0] dram_ar_addr[64][$];
-  bit [35:0] dram_aw_addr[64][$];
-  int dram_aw_beats[64][$];
-  int dram_r_beat[64];
+  // DRAM bursts by channel and ID, so that each answer names its line
+  localparam int TrackedIds = 2 * 64;
+  bit [35:0] dram_ar_addr[TrackedIds][$];
+  bit [35:0] dram_aw_addr[TrackedIds][$];
+  int dram_aw_beats[TrackedIds][$];
+  int dram_r_beat[TrackedIds];
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < 64; i++) begin
+      for (int i = 0; i < TrackedIds; i++) begin
         dram_ar_addr[i].delete();
         dram_aw_addr[i].delete();
         dram_aw_beats[i].delete();
         dram_r_beat[i] = 0;
       end
     end else begin
-      if (m_rvalid && m_rready && dram_ar_addr[m_rid].size() > 0) begin
-        bit [35:0] addr;
-        addr = dram_ar_addr[m_rid][0] + 36'(64 * dram_r_beat[m_rid]);
-        if (slverr_watch && u_dram.in_table(addr)) table_read_answer(addr[35:6], m_rresp != RespOkay);
-        dram_r_beat[m_rid]++;
-        if (m_rlast) begin
-          void'(dram_ar_addr[m_rid].pop_front());
-          dram_r_beat[m_rid] = 0;
+      for (int c = 0; c < Channels; c++) begin
+        int r_key;
+        int b_key;
+        r_key = 64 * c + int'(m_rid[c]);
+        b_key = 64 * c + int'(m_bid[c]);
+        if (m_rvalid[c] && m_rready[c] && dram_ar_addr[r_key].size() > 0) begin
+          bit [35:0] addr;
+          addr = dram_ar_addr[r_key][0] + 36'(64 * dram_r_beat[r_key]);
+          if (slverr_watch && u_dram.in_table(addr))
+            table_read_answer(addr[35:6], m_rresp[c] != RespOkay);
+          dram_r_beat[r_key]++;
+          if (m_rlast[c]) begin
+            void'(dram_ar_addr[r_key].pop_front());
+            dram_r_beat[r_key] = 0;
+          end
         end
-      end
-      if (m_bvalid && m_bready && dram_aw_addr[m_bid].size() > 0) begin
-        bit [35:0] addr;
-        int beats;
-        addr = dram_aw_addr[m_bid].pop_front();
-        beats = dram_aw_beats[m_bid].pop_front();
-        if (slverr_watch && u_dram.in_table(addr))
-          for (int b = 0; b < beats; b++) table_write_answer(addr[35:6] + 30'(b), m_bresp != RespOkay);
-      end
-      if (m_arvalid && m_arready) dram_ar_addr[m_arid].push_back(m_araddr);
-      if (m_awvalid && m_awready) begin
-        dram_aw_addr[m_awid].push_back(m_awaddr);
-        dram_aw_beats[m_awid].push_back(int'(m_awlen) + 1);
+        if (m_bvalid[c] && m_bready[c] && dram_aw_addr[b_key].size() > 0) begin
+          bit [35:0] addr;
+          int beats;
+          addr = dram_aw_addr[b_key].pop_front();
+          beats = dram_aw_beats[b_key].pop_front();
+          if (slverr_watch && u_dram.in_table(addr))
+            for (int b = 0; b < beats; b++) table_write_answer(addr[35:6] + 30'(b), m_bresp[c] != RespOkay);
+        end
+        if (m_arvalid[c] && m_arready[c]) dram_ar_addr[64*c+int'(m_arid[c])].push_back(ar_global_addr(c));
+        if (m_awvalid[c] && m_awready[c]) begin
+          dram_aw_addr[64*c+int'(m_awid[c])].push_back(aw_global_addr(c));
+          dram_aw_beats[64*c+int'(m_awid[c])].push_back(int'(m_awlen[c]) + 1);
+        end
       end
     end
   end

@@ -2,9 +2,13 @@
   int unsigned slot_line_reads[bit [29:0]];
 
   always @(posedge clk) begin
-    if (rst_n && m_arvalid && m_arready && u_dram.in_table(m_araddr)) begin
-      if (slot_line_reads.exists(m_araddr[35:6])) slot_line_reads[m_araddr[35:6]]++;
-      else slot_line_reads[m_araddr[35:6]] = 1;
+    for (int c = 0; c < Channels; c++) begin
+      bit [35:0] addr;
+      addr = ar_global_addr(c);
+      if (rst_n && m_arvalid[c] && m_arready[c] && u_dram.in_table(addr)) begin
+        if (slot_line_reads.exists(addr[35:6])) slot_line_reads[addr[35:6]]++;
+        else slot_line_reads[addr[35:6]] = 1;
+      end
     end
   end
 
@@ -43,7 +47,7 @@
         done = 1;
       end
       begin
-        do @(posedge clk); while (!done && !(m_awvalid && m_awready && u_dram.in_data(m_awaddr)));
+        do @(posedge clk); while (!done && !dram_aw_data_taken());
         if (!done) begin
           u_dram.rd_err[table_sector(g)] = RespSlverr;
           armed = 1;

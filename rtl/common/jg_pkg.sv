@@ -77,7 +77,7 @@ package jg_pkg;
       ScanWidth: 16,
       SecPoolDepth: 64,
       SecRetDepth: 64,
-      DramChannels: 1
+      DramChannels: 2
   };
 
   // layout build: same microarchitecture, smaller sub-block array and tag store
@@ -102,7 +102,7 @@ package jg_pkg;
       ScanWidth: 16,
       SecPoolDepth: 64,
       SecRetDepth: 64,
-      DramChannels: 1
+      DramChannels: 2
   };
 
   // pressure build for tests: few tags and sub-blocks, so evictions are frequent
@@ -127,7 +127,7 @@ package jg_pkg;
       ScanWidth: 16,
       SecPoolDepth: 64,
       SecRetDepth: 64,
-      DramChannels: 1
+      DramChannels: 2
   };
 
   // one DRAM channel at full size, kept for the bandwidth comparison with two

@@ -61,7 +61,8 @@ module jg_ctl
 );
 
   localparam int unsigned WordAddrW = 10;
-  localparam int unsigned NumStats = 10;
+  localparam int unsigned NumStats = 12;
+  localparam int unsigned StatIncW = 2;
   localparam int unsigned NumIrq = 4;
   localparam logic [31:0] BlockId = 32'h4A47_0001;
   localparam logic [15:0] GenPeriodReset = 16'd1024;
@@ -102,6 +103,19 @@ module jg_ctl
   localparam int unsigned IrqErr = 2;
   localparam int unsigned IrqMntDone = 3;
 
+  // statistics counters in register order
+  localparam int unsigned StatHostReads = 0;
+  localparam int unsigned StatHostWrites = 1;
+  localparam int unsigned StatGbufHits = 2;
+  localparam int unsigned StatTagHits = 3;
+  localparam int unsigned StatTagMisses = 4;
+  localparam int unsigned StatSttMisses = 5;
+  localparam int unsigned StatDramRdBeats = 6;
+  localparam int unsigned StatDramWrBeats = 7;
+  localparam int unsigned StatWritebacks = 8;
+  localparam int unsigned StatEvictions = 9;
+  localparam int unsigned StatDram1RdBeats = 10;
+  localparam int unsigned StatDram1WrBeats = 11;
 
   // APB access phases
   logic                 run_q;
@@ -143,7 +157,7 @@ module jg_ctl
   logic                          err_more_q;
   logic         [   DramAddrW:0] err_addr_q;
   logic         [StatCountW-1:0] stat_q        [NumStats];
-  logic         [  NumStats-1:0] stat_pulse_q;
+  logic         [  StatIncW-1:0] stat_inc_q    [NumStats];
   logic                          stat_clear_q;
   jg_mnt_cmd_e                   cmd_q;
   logic                          mnt_err_q;
@@ -414,31 +428,39 @@ module jg_ctl
   assign irq_o = |(irq_status_q & irq_enable_q);
 
   // statistics
-  logic [NumStats-1:0] stat_pulse;
-  logic                stat_clear;
+  logic [MaxDramChannels-1:0] rd_beat;
+  logic [MaxDramChannels-1:0] wr_beat;
+  logic [       StatIncW-1:0] stat_inc   [NumStats];
+  logic                       stat_clear;
 
-  assign stat_pulse = {
-    stat_i.eviction,
-    stat_i.writeback,
-    |stat_i.dram_wr_beat,
-    |stat_i.dram_rd_beat,
-    stat_i.stt_miss,
-    stat_i.tag_miss,
-    stat_i.tag_hit,
-    stat_i.gbuf_hit,
-    stat_i.host_wr,
-    stat_i.host_rd
-  };
-  assign stat_clear = write_ok && (word == RegStatClear) && pwdata_i[0];
+  // only the channels of the build count
+  always_comb begin
+    rd_beat                       = '0;
+    wr_beat                       = '0;
+    rd_beat[Cfg.DramChannels-1:0] = stat_i.dram_rd_beat[Cfg.DramChannels-1:0];
+    wr_beat[Cfg.DramChannels-1:0] = stat_i.dram_wr_beat[Cfg.DramChannels-1:0];
+  end
 
-  // Pulses and the clear are registered first, so each counter adds from flops alone. A read in
-  // the cycle after a clear already returns zero.
+  assign stat_inc[StatHostReads]    = StatIncW'(stat_i.host_rd);
+  assign stat_inc[StatHostWrites]   = StatIncW'(stat_i.host_wr);
+  assign stat_inc[StatGbufHits]     = StatIncW'(stat_i.gbuf_hit);
+  assign stat_inc[StatTagHits]      = StatIncW'(stat_i.tag_hit);
+  assign stat_inc[StatTagMisses]    = StatIncW'(stat_i.tag_miss);
+  assign stat_inc[StatSttMisses]    = StatIncW'(stat_i.stt_miss);
+  assign stat_inc[StatDramRdBeats]  = StatIncW'($countones(rd_beat));
+  assign stat_inc[StatDramWrBeats]  = StatIncW'($countones(wr_beat));
+  assign stat_inc[StatWritebacks]   = StatIncW'(stat_i.writeback);
+  assign stat_inc[StatEvictions]    = StatIncW'(stat_i.eviction);
+  assign stat_inc[StatDram1RdBeats] = StatIncW'(rd_beat[1]);
+  assign stat_inc[StatDram1WrBeats] = StatIncW'(wr_beat[1]);
+  assign stat_clear                 = write_ok && (word == RegStatClear) && pwdata_i[0];
+
+  // Increments and the clear are registered first, so each counter adds from flops alone. A read
+  // in the cycle after a clear already returns zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_pulse_q <= '0;
       stat_clear_q <= 1'b0;
     end else begin
-      stat_pulse_q <= stat_pulse;
       stat_clear_q <= stat_clear;
     end
   end
@@ -446,18 +468,26 @@ module jg_ctl
   for (genvar i = 0; i < NumStats; i++) begin : g_stat
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        stat_inc_q[i] <= '0;
+      end else begin
+        stat_inc_q[i] <= stat_inc[i];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         stat_q[i] <= '0;
       end else if (stat_clear_q) begin
         stat_q[i] <= '0;
-      end else if (stat_pulse_q[i]) begin
-        stat_q[i] <= stat_q[i] + 1'b1;
+      end else if (stat_inc_q[i] != '0) begin
+        stat_q[i] <= stat_q[i] + StatCountW'(stat_inc_q[i]);
       end
     end
   end
 
-  // write data above the widest field
+  // write data above the widest field, beats of a channel that the build lacks
   logic unused_inputs;
-  assign unused_inputs = ^pwdata_i[30:SectorW];
+  assign unused_inputs = ^{pwdata_i[30:SectorW], stat_i.dram_rd_beat, stat_i.dram_wr_beat};
 
 `ifndef SYNTHESIS
   // the assertions sample the reset through disable iff, which is not a logic path
@@ -466,6 +496,14 @@ module jg_ctl
   assert property (@(posedge clk_i) NumClkEn == Cfg.NumDcmp + Cfg.NumCmp + 1);
   a_err_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni) err_any |-> err_first.code != ErrNone);
+  a_dram_channels :
+  assert property (@(posedge clk_i) Cfg.DramChannels inside {[1 : MaxDramChannels]});
+
+  // statistics cover points
+  cp_stat_two_rd_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stat_inc_q[StatDramRdBeats] == 2'd2);
+  cp_stat_two_wr_beats :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stat_inc_q[StatDramWrBeats] == 2'd2);
 
   // interrupt cover points
   cp_irq_low :
