@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had only the requirements and the plan, and the protocol models added their own counterexamples. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names are those of ``dv/tests.list`` (``make test``) unless another target is named. The protocol model rows refer to the configurations of ``make model``, which is not part of CI.
+The plan was reviewed twice before design work, and its two-channel DRAM side once more before that part was built, by reviewers who had only the requirements and the plan, and the protocol models added their own counterexamples. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names are those of ``dv/tests.list`` (``make test``) unless another target is named. The protocol model rows refer to the configurations of ``make model``, which is not part of CI.
 
 Review of the architecture
 --------------------------
@@ -133,6 +133,41 @@ Second review of the plan
      - high, corruption
      - A poison bit in the tag payload, set by the insert, checked on every hit and written to the table entry.
      - ``rev2_6``, ``tag_gather_err``, model ``granule_error``
+
+Review of the two-channel DRAM side
+-----------------------------------
+
+The plan for two DDR5 channels was reviewed against the requirements, the rest of the architecture and the design documents of the DRAM master, the interface, the sector manager and the table cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-16
+     - Two scatters in flight on different channels. The younger one's error response came first, the untagged done was matched to the older job, and the older one's later OKAY was credited to the younger. A granule was marked clean while its table entry pointed at a sector whose write had failed.
+     - high, corruption
+     - Gathers and scatters each complete in acceptance order, and each done carries its own job's errors. A job whose last beat or response arrives first waits for the older jobs.
+     - ``dr16_scatter_order``, ``mem_done_order``
+   * - DR-17
+     - FLUSH wrote table line 0 on channel 0 and then line 4 on channel 1 from one write-data queue. With channel 0's WREADY low, channel 1 took the queue head and wrote line 0's data at line 4's address. The list client swapped beats of a spill and a rewrite in the same way.
+     - high, corruption
+     - Write data is queued per channel, and a channel's W takes beats only from its own buffers, in its own AW order.
+     - ``dr17_wready`` with the DRAM image check, ``mem_channels``
+   * - DR-18
+     - With channel 0's ready low, a granule whose table line and sectors lie on channel 1 waited behind an older table read and older gathers on channel 0, because the table client and the gathers complete in order. The plan's target that one channel's stall leaves the other's traffic unaffected could not hold.
+     - medium, target contradiction
+     - The target is liveness: nothing is lost, every transaction completes within the usual bound after the stall, and reads resident in the granule buffer on IDs with no older read outstanding complete during the stall.
+     - ``dr18_stall``, ``dr18_buffer_hits``
+   * - DR-19
+     - The bandwidth comparison named no DRAM latency, and with four gather jobs of 16 beats a latency of 100 cycles left too few beats in flight for two throttled channels, so the job slots, not the channels, bound the rate.
+     - medium, target missed
+     - Gather and scatter job slots scale with the channel count, and the comparison runs at read latencies of 24 and 100 cycles. The target is still missed (1.19 to 1.21 times at latency 24, 1.10 to 1.11 at 100), because the host's 64 reads in flight bind.
+     - ``dr19_bw_compare``, ``dr19_bw_compare_lat100`` in ``top_full`` and ``top_one``, seeds 1 to 4 (the ratio is a known issue, see the README)
 
 Found by the protocol models and by simulation
 ----------------------------------------------

@@ -1,12 +1,12 @@
 Microarchitecture
 =================
 
-The block is built from eleven units around one shared package, ``jg_pkg``. The package holds the configuration struct ``jg_cfg_t``, the stored formats and every struct that passes between units. Every unit takes ``parameter jg_cfg_t Cfg`` and its request and response structs as type parameters. ``jg_top`` instantiates the units and connects them by name. The shipped build is ``JgCfgFull``. ``JgCfgLayout`` has a smaller tag store and sub-block array for layout, and ``JgCfgSmall`` is a pressure build for tests in which evictions are frequent.
+The block is built from eleven units around one shared package, ``jg_pkg``. The package holds the configuration struct ``jg_cfg_t``, the stored formats and every struct that passes between units. Every unit takes ``parameter jg_cfg_t Cfg`` and its request and response structs as type parameters. ``jg_top`` instantiates the units and connects them by name. The shipped build is ``JgCfgFull``. ``JgCfgLayout`` has a smaller tag store and sub-block array for layout, and ``JgCfgSmall`` is a pressure build for tests in which evictions are frequent. All three have two DRAM channels (``DramChannels`` of 2), each with an AXI4 master of its own. ``JgCfgFullOneChannel`` is the full size with one channel, kept for the bandwidth comparison of the two builds and for one seed of random traffic.
 
 .. code-block:: text
 
-                 AXI4 slave                                        AXI4 master
-   host ───────► jg_host_trk ──rd/wr──► jg_gbuf ──fill──► jg_tag ──gather/scatter──► jg_mem ───► DRAM
+                 AXI4 slave                                        AXI4 masters
+   host ───────► jg_host_trk ──rd/wr──► jg_gbuf ──fill──► jg_tag ──gather/scatter──► jg_mem ═══► DRAM ch 0, 1
                  (slots, hazards)       (32 entries)  ◄──  (tags,   ──stt──► jg_stt ──►  ▲
                                           │   ▲  ▲          chains) ──sectors─► jg_sec ──┘
                                    write-back  │ lines        │  ▲
@@ -44,9 +44,9 @@ Units
    * - ``jg_sec``
      - sector allocation, free pools, DRAM free-list stack, claims and watermarks
    * - ``jg_mem``
-     - AXI4 master, per-class queues, sector gather and scatter, sector hazards
+     - one AXI4 master per DRAM channel, channel map, per-class queues, sector gather and scatter, sector hazards and outstanding limits per channel, completions in order for every client
    * - ``jg_ctl``
-     - APB3 registers, interrupt, statistics, maintenance sequencing, clock-enable status
+     - APB3 registers, interrupt, statistics with DRAM beats per channel, maintenance sequencing, clock-enable status
 
 Interfaces between units
 ------------------------
@@ -88,7 +88,12 @@ A read (``SttRead``) gets exactly one response with its ``id``. Responses to dif
 Transfers
 ~~~~~~~~~
 
-A gather (``jg_xfer_req_t``) reads ``beats`` beats from the sectors and writes beat b into sub-block ``ptr[b/2]``, half ``b%2``. Beat b comes from sector ``sector[b/4]``, offset ``64*(b%4)``. Its done (no backpressure) follows the last sub-block write, with ``err`` set when any beat had an error response. A scatter does the reverse, and its done follows the last B response.
+A gather (``jg_xfer_req_t``) reads ``beats`` beats from the sectors and writes beat b into sub-block ``ptr[b/2]``, half ``b%2``. Beat b comes from sector ``sector[b/4]``, offset ``64*(b%4)``. Its done (no backpressure) follows the last sub-block write, with ``err`` set when any beat had an error response. A scatter does the reverse, and its done follows the last B response. The tag unit matches dones to its jobs by order, so gathers complete in the order in which they were accepted, and so do scatters, each done with its own job's ``err``. A job that finishes on one channel ahead of an older job on the other waits for it.
+
+DRAM channels
+~~~~~~~~~~~~~
+
+Every unit other than ``jg_mem`` works on global 36-bit DRAM addresses: the table base, the data region, sector pointers, free-list words and error addresses. ``jg_mem`` alone maps each sector to its channel and local address by the address map of the interface specification (DRAM port), and no sector spans two channels. Table-line requests of ``jg_stt`` and list-sector requests of ``jg_sec`` get their read data and write responses in request order, although the two channels answer independently. ``jg_mem`` reports one read and one write beat bit per channel to ``jg_ctl``, and its ``busy`` covers both channels.
 
 Sectors and claims
 ~~~~~~~~~~~~~~~~~~
@@ -123,7 +128,7 @@ Maintenance
 Read latency
 ------------
 
-A read that misses in the buffer and hits in the compressed cache passes every unit of the fill path once. The table gives the cycles of each step for the last read of ``lat_cache_hit``, of line 15 of a granule two hops down its set's chain, read from the unit ports in the simulator. The steps add up to 95 cycles from the AR handshake to the R handshake. Each chain hop adds 2 cycles in the tag unit, so the same read of a home hit takes 91 cycles, and ``lat_cache_hit`` reports 99 cycles for its worst set member. A read of line 0 skips the copy of the other 15 lines and takes 60 cycles less.
+A read that misses in the buffer and hits in the compressed cache passes every unit of the fill path once. The table gives the cycles of each step for the last read of ``lat_cache_hit``, of line 15 of a granule two hops down its set's chain, read from the unit ports in the simulator. The steps add up to 95 cycles from the AR handshake to the R handshake. Each chain hop adds 2 cycles in the tag unit, so the same read of a home hit takes 91 cycles, and ``lat_cache_hit`` reports 99 cycles for its worst set member. A read of line 0 skips the copy of the other 15 lines and takes 60 cycles less. The cycle counts of this section and the ``bw_stream`` rates below were measured before the DRAM side became two channels, and a compressed-cache hit does not reach the DRAM master.
 
 .. list-table::
    :header-rows: 1

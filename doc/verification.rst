@@ -1,7 +1,7 @@
 Verification
 ============
 
-The top-level testbench drives ``jg_top`` through its three ports and checks it against one transaction-level reference model. It is a module-based SystemVerilog harness (``jg_tb``) with bus-functional models for the host AXI4 port, the DRAM AXI4 port and APB3. The tests and the model were written from the interface specification and the architecture, without reference to the unit RTL. Where the testbench and the RTL disagree, the specification decides which one is fixed.
+The top-level testbench drives ``jg_top`` through its three ports and checks it against one transaction-level reference model. It is a module-based SystemVerilog harness (``jg_tb``) with bus-functional models for the host AXI4 port, the DRAM AXI4 ports (one per channel) and APB3. The tests and the model were written from the interface specification and the architecture, without reference to the unit RTL. Where the testbench and the RTL disagree, the specification decides which one is fixed.
 
 Structure
 ---------
@@ -13,7 +13,7 @@ Structure
    * - file
      - contents
    * - ``dv/tb/jg_tb.sv``
-     - harness: clock, reset, ``jg_top`` (``JgCfgFull``, or ``JgCfgSmall`` under ``JG_CFG_SMALL``, or the synthesized netlist under ``JG_GATE``), DRAM model, watchdog, reset checks, test selection
+     - harness: clock, reset, ``jg_top`` (``JgCfgFull``, or ``JgCfgSmall`` under ``JG_CFG_SMALL``, or ``JgCfgFullOneChannel`` under ``JG_CFG_ONE_CHANNEL``, or the synthesized netlist under ``JG_GATE``), DRAM model, watchdog, reset checks, test selection
    * - ``dv/tb/jg_tb_host.svh``
      - host AXI4 master, reference model and scoreboard
    * - ``dv/tb/jg_tb_apb.svh``
@@ -28,8 +28,10 @@ Structure
      - the tests, and their dispatch by name (``run_test``)
    * - ``dv/tb/jg_tb_tests_errors.svh``
      - the random table-error test with its error monitor, and the held-write test
+   * - ``dv/tb/jg_tb_tests_chan.svh``
+     - the two-channel tests, their port monitor and their dispatch (``run_chan_test``)
    * - ``dv/tb/jg_tb_dram.sv``
-     - DRAM AXI4 slave model
+     - DRAM AXI4 slave model, one port per channel
    * - ``dv/tb/jg_tb_pkg.sv``
      - register offsets, transaction records, DPI imports of the lz4 library, state shared with the macro monitors
    * - ``dv/tb/tb.f``
@@ -52,7 +54,13 @@ The model also records every granule that was written, and the sector accounting
 DRAM model
 ~~~~~~~~~~
 
-The DRAM model stores 64-byte beats in an associative array. Its read and write latencies, a random jitter and the readiness of AR, AW and W are programmable. Responses are returned in order per ID and out of order across IDs. A chosen sector can answer reads or writes with SLVERR or DECERR, every write to the table region can be answered the same way, and a write with an error response is not stored. Write errors are counted when the last W beat is taken and again when the B is taken, which tells a test whether the block has seen the error yet, and the errors taken in the table region are also counted on their own. A random refusal mode answers one burst in N with SLVERR or DECERR, chosen at random, for bursts that start inside an address range and arrive inside a window of model cycles. It records every 64-byte line of a refused burst with its cycle, and for every line the number of its writes refused in a row, and it draws from its random stream only while the mode is on, so that other tests see the same stream. The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR, beat-aligned, inside one sector, ``wlast``) and the limits of 32 reads and 16 writes outstanding. It counts read beats in the data region and in the table region, and write beats in the data region. Tests read and write it by backdoor.
+The DRAM model has one AXI4 slave port per channel in front of one global image, which stores 64-byte beats in an associative array. A burst at local address ``l`` on channel ``c`` is stored at the global address ``{l[34:8], b, l[7:0]}``, with ``b = c ^ a[13] ^ a[18] ^ a[23] ^ a[28] ^ a[33]`` taken from the bits of that global address. The image, the backdoor, the error tables and the region checks all use global addresses, so preloads and the image checker see the same image in every build. With one channel the address passes unchanged.
+
+Read and write latencies, a random jitter and the readiness of AR, AW and W are programmable for every channel, or per channel where a test overrides them, and each channel draws from its own random stream. Responses are returned in order per ID and out of order across IDs. Each channel can also be given an R throttle of one beat every N cycles, a stall window in which its AR, AW and W ready stay low, a hold of R and of B, and error injection on its next N bursts.
+
+A chosen sector can answer reads or writes with SLVERR or DECERR, every write to the table region can be answered the same way, and a write with an error response is not stored. Write errors are counted when the last W beat is taken and again when the B is taken, which tells a test whether the block has seen the error yet, and the errors taken in the table region are also counted on their own. A random refusal mode answers one burst in N with SLVERR or DECERR, chosen at random, for bursts that start inside an address range and arrive inside a window of model cycles. It records every 64-byte line of a refused burst with its cycle, and for every line the number of its writes refused in a row, and it draws from its random stream only while the mode is on, so that other tests see the same stream.
+
+The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR, beat-aligned, inside one sector, ``wlast``). On each channel it checks the limits of 32 reads and 16 writes outstanding, and that no read of a sector is accepted while a write of it is in flight, nor a write while a read is. After the inverse map every burst must lie in the table region, in the data region or in a sector that the test placed by backdoor. The testbench snoops the APB writes of ``STT_BASE``, ``DATA_FIRST`` and ``DATA_LAST``, so the model's regions follow the block's registers. The model counts read beats in the data region and in the table region and write beats in the data region, in total and per channel. In the two-channel builds every run prints the read and write beats of each channel at its end. Tests read and write the image by backdoor.
 
 DRAM image checker
 ~~~~~~~~~~~~~~~~~~
@@ -71,7 +79,49 @@ Running
 
 The harness is the top module ``jg_tb``. Reset is asserted from time zero and held over the first nine clock edges, and no clock edge reaches the design before it. The fall of ``rst_n`` is scheduled with ``#0``, because the simulator loads its random start state after the first assignments of time zero and would otherwise hide the edge, and the asynchronous reset then acts before the first clock edge. The test is chosen by ``+test=NAME`` (with or without the ``test_`` prefix) and the seed by ``+seed=N``. ``+corpus=PATH`` names the corpus file, which is otherwise looked for as ``dv/tests/cases/corpus_granules.hex`` in the working folder and up to five folders above it. The lz4 library is reached through ``dv/common/jg_lz4_dpi.c``, which must be linked with ``-llz4``. Every test prints ``PASS NAME`` or ``FAIL NAME REASON`` and ends with ``$finish`` or ``$fatal``. A watchdog fails any test that runs past its cycle budget. Every test also fails on a DRAM protocol error and on any ready or valid output of the block that is high during reset, the first clock edge included.
 
-A test is a task ``test_NAME`` in a file included by ``jg_tb.sv`` and one dispatch line in ``run_test``, written ``"NAME": fork test_NAME(); join``. The fork gives each test a process of its own, which Verilator compiles as a function of its own, so the coverage build spreads the tests over many C++ files that compile in parallel. A line without the fork runs the same test, inside the dispatching process.
+A test is a task ``test_NAME`` in a file included by ``jg_tb.sv`` and one dispatch line in ``run_test``, written ``"NAME": fork test_NAME(); join``. The fork gives each test a process of its own, which Verilator compiles as a function of its own, so the coverage build spreads the tests over many C++ files that compile in parallel. A line without the fork runs the same test, inside the dispatching process. The two-channel tests are dispatched the same way by ``run_chan_test`` in their own file, which the harness tries first, and each of them resets the block before it starts. Every two-channel test except the DR-19 pair fails at once in a one-channel build.
+
+Configurations and suites
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level suites and the unit suites of the DRAM master build these configurations:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 26 12 20
+
+   * - suite
+     - configuration
+     - define
+     - channels
+     - testbench
+   * - ``top_full``
+     - ``JgCfgFull``
+     - none
+     - 2
+     - ``jg_tb``
+   * - ``top_small``
+     - ``JgCfgSmall``
+     - ``JG_CFG_SMALL``
+     - 2
+     - ``jg_tb``
+   * - ``top_one``
+     - ``JgCfgFullOneChannel``
+     - ``JG_CFG_ONE_CHANNEL``
+     - 1
+     - ``jg_tb``
+   * - ``mem``
+     - ``JgCfgFull``
+     - none
+     - 2
+     - ``dv/mem/tb_mem.sv``
+   * - ``mem_one``
+     - ``JgCfgFullOneChannel``
+     - ``JG_CFG_ONE_CHANNEL``
+     - 1
+     - ``dv/mem/tb_mem.sv``
+
+``top_one`` is the full size with one channel. It is kept for the bandwidth comparison of DR-19 and runs one seed of random traffic, so the one-channel path of the DRAM master stays tested. ``make lint`` and ``make elab`` check ``jg_top`` and also the one-channel build, through the wrapper ``lint/jg_top_one_channel.sv``, which sets its configuration. ``make sim`` passes ``PLUSARGS`` to the run, for example ``PLUSARGS=+dram_rd_latency=100``, which sets the DRAM read latency of the DR-19 tests.
 
 Test list
 ~~~~~~~~~
@@ -81,7 +131,7 @@ Test list
 Gate-level run
 ~~~~~~~~~~~~~~
 
-With the define ``JG_GATE`` the harness instantiates ``jg_top`` without parameters, as the synthesized netlist has none, and leaves out the engine clock enables, which the netlist need not keep. The RAM chip-enable monitors stay, because the netlist instantiates the same macros. From the first release of reset on, every valid, ready and interrupt output (``s_awready``, ``s_wready``, ``s_bvalid``, ``s_arready``, ``s_rvalid``, ``m_awvalid``, ``m_wvalid``, ``m_bready``, ``m_arvalid``, ``m_rready``, ``pready``, ``irq``) must be 0 or 1 in every cycle in which reset is released. The run reads ``rtl/common/jg_pkg.sv`` for the testbench, the netlist, the standard-cell models, ``dv/models/models.f`` and ``dv/tb/tb.f``, starts from unknown values and runs ``smoke``.
+With the define ``JG_GATE`` the harness instantiates ``jg_top`` without parameters, as the synthesized netlist has none, and leaves out the engine clock enables, which the netlist need not keep. The RAM chip-enable monitors stay, because the netlist instantiates the same macros. From the first release of reset on, every valid, ready and interrupt output (``s_awready``, ``s_wready``, ``s_bvalid``, ``s_arready``, ``s_rvalid``, ``m_awvalid``, ``m_wvalid``, ``m_bready``, ``m_arvalid``, ``m_rready``, ``pready``, ``irq``, each ``m_`` signal on every channel) must be 0 or 1 in every cycle in which reset is released. The run reads ``rtl/common/jg_pkg.sv`` for the testbench, the netlist, the standard-cell models, ``dv/models/models.f`` and ``dv/tb/tb.f``, starts from unknown values and runs ``smoke``.
 
 Tests
 -----
@@ -332,13 +382,97 @@ A request whose table line misses must be answered within twice the sum of the c
      - a write to an absent granule is refused its claim (``WM_CRIT`` at its maximum) with a read of its line behind it, then a write to a dirty granule is accepted with its W beat withheld, with a read of its line and a read on the same ID behind it, and a read of another granule that waits on no write is outstanding. INVALIDATE, and in a second round FORMAT, is then written. The command must end while the W beat is still withheld, with the held write unanswered and the read that waits on no write answered. Once the W beat is sent and ``WM_CRIT`` lowered, every queued request must complete in its order with the model's data. After INVALIDATE every line keeps its data. After FORMAT both queued writes take effect after the command, the rest of their granules and every other formatted granule read zero. Final image check
      - drain of INVALIDATE and FORMAT with a write held on sectors
      - maintenance, UC4
+   * - ``dr16_scatter_order``
+     - 16 granules of one sector each are stored. In each of two rounds they are rewritten and flushed while one channel answers writes after 1,500 cycles with OKAY and the other after 2 cycles with SLVERR, so a failed scatter is answered ahead of an older scatter on the other channel. ``ERR_STATUS`` must hold code 4 with a failed sector, the granules read back from the chip and, after FLUSH and INVALIDATE, from DRAM, and every failed sector that still holds its granule must be written again with OKAY. Image check
+     - failed scatter answered ahead of an older scatter on the other channel
+     - DR-16
+   * - ``dr17_wready``
+     - FLUSH of 64 dirty granules with one channel's W ready held low for 3,000 cycles, once for each channel, then reads after INVALIDATE. Then random traffic on 64 IDs and on one ID with FLUSH beside it, while every 700 cycles each channel draws new AR, AW and W readiness, latencies and holds of R and B. Image check
+     - table and list writes on both channels with one channel's W held
+     - DR-17
+   * - ``dr18_stall``
+     - random traffic with at most 8 requests pending, and in each of two rounds a stall of 6,000 cycles of one channel's AR, AW and W ready, once on each channel. The transactions open at the end of the stall must complete within 756 cycles for each of them (the bound of a write that waits for one write-back). Image check
+     - long stall of one channel under traffic
+     - DR-18
+   * - ``dr18_buffer_hits``
+     - three reads of stored granules whose sector lies on one channel wait while that channel is stalled for 5,000 cycles. Reads of six granules resident in the buffer, on other IDs, must each be answered during the stall while the three stay open, which then complete within the bound above. Image check
+     - buffer hits during a stall of one channel
+     - DR-18
+   * - ``balance_corpus``
+     - the corpus is written, flushed, invalidated and read back. Channel 0 must carry 45% to 55% of the read beats and of the write beats, and ``STAT_DRAM_RD_BEATS``, ``STAT_DRAM_WR_BEATS``, ``STAT_DRAM1_RD_BEATS`` and ``STAT_DRAM1_WR_BEATS`` must equal the beats seen at the ports. Image check
+     - both channels under the corpus
+     - channel balance, statistics
+   * - ``balance_random``
+     - 2,500 single-line writes spread over 8,192 granules (2,048 in the small configuration) with reads beside them, FLUSH, INVALIDATE and reads of every second written line. Same bounds and counter checks as ``balance_corpus``, and the number of table sectors touched is printed. Image check
+     - random traffic over many table sectors
+     - channel balance, statistics
+   * - ``chan_table_line``
+     - the table lines of two trivial granules, on different channels, are written by FLUSH and, after INVALIDATE and reads of competing lines, read again. Each line's local address must be written and read on its own channel and never appear on the other. Image check
+     - table line on each channel
+     - address map
+   * - ``chan_gather_split_err``
+     - ten RAW granules are stored. Two whose sectors lie on both channels each get one sector whose reads fail, one on channel 0 and one on channel 1. Reads of those two return SLVERR and every other read returns its data, ``ERR_STATUS`` holds code 1 with a failed granule, and once the error is removed every granule reads back. Image check
+     - read error on one burst of a gather split over both channels
+     - DRAM errors
+   * - ``chan_reset_busy``
+     - in three rounds, reset asserted between clock edges while both channels have bursts open, in the last two with the writes of a FLUSH among them. An AR and an AW shown through reset get SLVERR after it with no DRAM beat, and the registers read their reset values. Then traffic and image check
+     - reset with bursts open on both channels
+     - reset requirement
+   * - ``dr19_bw_compare``, ``dr19_bw_compare_lat100``
+     - 192 RAW granules placed in DRAM by backdoor are read line by line with 64 reads in flight on 64 IDs, while each channel returns at most one R beat every four cycles, at a read latency of 24 or 100 cycles. Every line must return its data, 64 reads must be in flight, and every granule must come from DRAM. The host read beats per cycle are printed, and the ratio between the builds is taken from the printed lines, so no bound on the rate is checked
+     - 64 reads in flight with throttled channels
+     - DR-19
 
 A write whose claim fits may still wait for one write-back of another granule. Its bound is twice the sum of the compressed-cache hit budget (110 cycles), the compression of one granule at 8 bytes per cycle (128 cycles), an eviction of 16 beats from the compressed cache with one write response, and that eviction's table update of two table-line reads and two table-line writes, each at the DRAM model's latency and jitter. With the default latencies the bound is 756 cycles.
+
+DRAM master unit testbench
+--------------------------
+
+The unit testbench of ``jg_mem`` (``dv/mem/tb_mem.sv``, suites ``mem`` and ``mem_one``) drives the four clients against one AXI4 slave model per channel. The models share one reference memory through the inverse address map, and each channel has its own random latency and readiness, answers out of order across IDs and can inject errors on its own. The testbench checks that:
+
+- every burst arrives on the channel of its sector, at the mapped local address, with a legal shape, and within the limits of 32 reads and 16 writes of its channel,
+- no read and write of one sector are in flight together on a channel,
+- W data matches the request and read data matches the reference memory,
+- gathers and scatters complete in acceptance order, each with its own ``err``,
+- table and list responses reach their client in request order, each with its own ``err``,
+- the status beat pulses of each channel match the beats at its port,
+- every failed write response gives exactly one ErrDramWrite, with the global address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - checks
+     - suites
+   * - ``tb_mem``
+     - mixed traffic of all four clients, gathers and scatters on shared sectors, error responses at a random rate per channel with one ErrDramWrite per failed response, and ``mem_reset_traffic``: reset during gathers, AXI outputs low in reset, then one request of each kind
+     - ``mem`` and ``mem_one``, seeds 1 and 2
+   * - ``mem_write_loses``
+     - with AR held, a list read of a sector is queued ahead of a table-line write into it. At the ports, the write's AW must follow the read's last R beat, and DRAM must hold the written data
+     - ``mem`` and ``mem_one``
+   * - ``mem_channels``
+     - mixed traffic on both channels with W readiness held at random, every class on every channel in both directions (DR-17)
+     - ``mem``
+   * - ``mem_done_order``
+     - gathers and scatters on different channels with the younger answered first, with and without errors (DR-16)
+     - ``mem``
+   * - ``mem_client_order``
+     - table and list reads and writes answered out of order across the channels reach their clients in request order
+     - ``mem``
+   * - ``mem_split_error``
+     - an error on one burst of a gather split over both channels fails that gather only
+     - ``mem``
+   * - ``mem_limits``
+     - each channel in turn with R and B held and every class aimed at it reaches at least half of its limits and never passes them
+     - ``mem``
+
+``mem_done_order``, ``mem_client_order`` and ``mem_split_error`` need two channels and stop at once in ``mem_one``.
 
 Results
 -------
 
-The test list runs every top-level test in the full configuration, and the random, INVALIDATE, counterexample and table-cache error tests in the small one too. The latency, bandwidth and compression targets are those of the full configuration.
+The test list runs every top-level test in the full configuration. The random, INVALIDATE, counterexample and table-cache error tests also run in the small configuration, and so do ``dr16_scatter_order``, ``dr17_wready``, ``dr18_buffer_hits``, ``chan_table_line``, ``chan_gather_split_err`` and ``chan_reset_busy``. The one-channel suite ``top_one`` runs ``uc1_random`` and the DR-19 pair. The latency, bandwidth and compression targets are those of the full configuration, and the figures of the table below were measured before the two-channel DRAM side.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +490,55 @@ The test list runs every top-level test in the full configuration, and the rando
      - 0.957 and 0.803 beats per cycle (target 0.75)
    * - corpus stored bytes against the library
      - 136,643 against 133,630, ratio 1.023 (limit 1.10)
+
+The two-channel figures below come from single runs of the simulator with ``make sim``, seed 1, in the full configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - measured
+   * - share of channel 0, ``balance_corpus``
+     - reads 50.4%, writes 50.3% (bounds 45% to 55%)
+   * - share of channel 0, ``balance_random``
+     - reads 49.7%, writes 50.0% over 509 table sectors (bounds 45% to 55%)
+   * - buffer hits during a stall of one channel, ``dr18_buffer_hits``
+     - 36 reads answered, worst 11 cycles
+
+The DR-19 pair ran with seeds 1 to 4 in ``top_full`` and ``top_one`` (``make sim``). The figure is the host read beats per cycle, and the target is a ratio of at least 1.7 between the builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - read latency
+     - build
+     - seeds 1 to 4
+     - ratio
+     - target
+   * - 24 cycles
+     - two channels
+     - 0.2917, 0.2955, 0.2915, 0.2889
+     - 1.19 to 1.21
+     - 1.7
+   * - 24 cycles
+     - one channel
+     - 0.2447, 0.2445, 0.2442, 0.2426
+     -
+     -
+   * - 100 cycles
+     - two channels
+     - 0.1790, 0.1788, 0.1789, 0.1788
+     - 1.10 to 1.11
+     - 1.7
+   * - 100 cycles
+     - one channel
+     - 0.1633, 0.1611, 0.1625, 0.1618
+     -
+     -
+
+The target is missed, which is a known issue (below).
 
 The failing tests are listed as known issues in the README, each with its reason.
 
@@ -382,7 +565,7 @@ Every build prints its wall time, processor time and the memory of its largest p
 Build and run time
 ~~~~~~~~~~~~~~~~~~
 
-The table gives the processor time of ``make coverage JOBS=3`` before and after the changes above. Both runs were made on the machine of eight cores while other work kept it busy (load average 11 to 22), so their wall times (1,680 s and 1,516 s) say little, and the same runs vary by about 5% from one such run to the next. The earlier run built the working tree of its day, which failed on one exclusion left stale by an RTL change in progress. The later run built the committed design, passed, and gave the line and branch figures below.
+The table gives the processor time of ``make coverage JOBS=3`` before and after the changes above, both measured before the two-channel DRAM side. Both runs were made on the machine of eight cores while other work kept it busy (load average 11 to 22), so their wall times (1,680 s and 1,516 s) say little, and the same runs vary by about 5% from one such run to the next. The earlier run built the working tree of its day, which failed on one exclusion left stale by an RTL change in progress. The later run built the committed design, passed, and gave the line and branch figures below.
 
 .. list-table::
    :header-rows: 1
@@ -448,7 +631,7 @@ Other ``default`` arms are not excluded. The default of ``mnt_i.op`` in ``jg_stt
 Figures
 ~~~~~~~
 
-Measured by the CI run on eight cores given under Step times, on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
+Measured by the CI run on eight cores given under Step times, on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. That run was made before the two-channel DRAM side, so the figures below are of the one-channel design, and the suites ``top_one`` and ``mem_one``, which ``make coverage`` now also builds, were not part of it. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
 
 .. list-table::
    :header-rows: 1
@@ -511,7 +694,7 @@ Cover points
 
 Cover points are SVA ``cover property`` statements labelled ``cp_<name>``. Those visible at the ports of ``jg_top`` are in ``dv/coverage_points.sv``, which is bound into ``jg_top`` for the top-level suites of ``make coverage`` only. The others are placed in the unit module that holds their signals, inside its ```ifndef SYNTHESIS`` region.
 
-``make coverage`` counts every cover property of the design and of the testbenches from Verilator's data, and it fails when one is never hit unless it is listed with a reason in ``dv/coverage_exclude.txt``. Hits are summed over instances and runs, wherever the property sits in the hierarchy. The target prints each cover property with its module, label, hit count and source line, and it also fails when a label of ``dv/coverage_points.sv`` has no data at all. The labels ``cp_watermark_low`` and ``cp_watermark_crit`` exist both in ``jg_cov_points`` at the ports and in ``jg_sec``, and the report tells them apart by module. No cover property is waived.
+``make coverage`` counts every cover property of the design and of the testbenches from Verilator's data, and it fails when one is never hit unless it is listed with a reason in ``dv/coverage_exclude.txt``. Hits are summed over instances, runs and the parameter sets of the property's module, wherever it sits in the hierarchy, because the one-channel builds cannot reach the points of completions held for an older job. The target prints each cover property with its module, label, hit count and source line, and it also fails when a label of ``dv/coverage_points.sv`` has no data at all. The labels ``cp_watermark_low`` and ``cp_watermark_crit`` exist both in ``jg_cov_points`` at the ports and in ``jg_sec``, and the report tells them apart by module. The two cover properties waived in ``dv/coverage_exclude.txt`` carry their reasons there.
 
 The table lists the port cover properties first, then the unit cover properties of the test plan in the order of the Tests table. A plan point that no cover property stands for is checked by its test alone, and its row says so. The rows from ``cp_raw_decision`` on hold the cover points of the unit chapters that the top-level test plan does not list.
 
@@ -809,10 +992,31 @@ The table lists the port cover properties first, then the unit cover properties 
      - ``jg_host_trk_wr``
    * - ``cp_read_waits_on_write``, ``cp_write_waits_on_read``
      - sector hazard in each direction
-     - ``jg_mem``
+     - ``jg_mem_chan``
    * - ``cp_write_loses_same_sector``
      - a DRAM write held back by a read candidate of its sector
      - ``jg_mem_wr``
+   * - ``cp_r_both_channels``, ``cp_ar_both_channels``
+     - R beats, and AR handshakes, on both channels in one cycle
+     - ``jg_mem``
+   * - ``cp_werr_both_channels``
+     - failed write responses on both channels in one cycle
+     - ``jg_mem``
+   * - ``cp_gather_split_channels``
+     - a gather whose bursts go to both channels
+     - ``jg_mem_gather``
+   * - ``cp_gather_done_held``
+     - a gather's last beat passes while an older gather is incomplete
+     - ``jg_mem_gather``
+   * - ``cp_scatter_done_held``
+     - a scatter's last B response arrives while an older scatter is incomplete
+     - ``jg_mem_scatter``
+   * - ``cp_client_rsp_reordered``
+     - a younger table or list read beat or write response arrives before an older one
+     - ``jg_mem_client``
+   * - ``cp_stat_two_rd_beats``, ``cp_stat_two_wr_beats``
+     - two DRAM read or write beats counted in one cycle
+     - ``jg_ctl``
    * - ``cp_sub_block_pool_empty``, ``cp_sub_block_from_list``
      - every sub-block allocated, a returned sub-block allocated again
      - ``jg_sba_pool``
@@ -867,6 +1071,8 @@ No test of the list fails in ``make test``. The table holds a run that is left o
    * - ``bw_stream`` (small configuration)
      - Not in the list. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25 beats per cycle, so the target applies to the full configuration only.
 
+The bandwidth target of DR-19 is missed. Two channels give 1.19 to 1.21 times the host read rate of one channel at a read latency of 24 cycles, and 1.10 to 1.11 times at 100, against a target of 1.7. The channels do not bind the rate. The host's read window does: 64 reads in flight are only four granules, and each granule takes about 220 cycles to turn around. The DR-19 tests pass, because they check the data, the 64 reads in flight and that every granule came from DRAM, and print the rate without a bound.
+
 ``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations with seeds 1 and 2 (``make sim``), and ``stt_wr_err_bypass`` and ``stt_rd_err_bypass`` with seed 1. ``stt_wr_err_spare``, ``stt_rd_err_spare`` and ``stt_wr_err_slots_full`` pass in both configurations with seed 1. In ``stt_rd_err_bypass`` the read gets SLVERR after 110 cycles (120 in the small configuration), and in ``stt_rd_err_spare`` after 112 (111). In ``stt_wr_err_full_set`` with seed 1 the worst request takes 87 cycles in the refused set and 111 in the set that DRAM takes, in both configurations.
 
 ``stt_err_random`` passes in both configurations with seeds 1 to 6 in the simulator (``make sim``). Per run of the full configuration, DRAM refused 77 to 102 table reads and 31 to 40 table writes, and 7 to 12 granules were answered SLVERR; in the small configuration 130 to 165 reads and 49 to 69 writes, and 9 to 14 granules. Seeds 4 and 6 of the full configuration each record one code 8 under the rule above. Every other granule read back exactly after the refusals. With the code 8 check applied to code 3 reports the test fails on the first one, and with three refused reads required for a code 5 it fails on the first code 5. Seeds 1 to 3 are in the list.
@@ -907,7 +1113,7 @@ Specification questions:
 Planted test bugs
 -----------------
 
-The planted test bugs are deliberate one-line faults in the RTL, 30 of them drawn once across the units, half in control logic. They exist to show that the tests catch real faults, and they are applied only to copies of the tree in the build folder, never to the design. The table ``dv/mutants/mutants.tsv`` gives each row's file, line, fault kind and operator, the old and the new text of the line, and the test that must catch it (``suite:test:seed``). A row leaves the table only if it does not build or its line is gone, and a later draw only adds rows.
+The planted test bugs are deliberate one-line faults in the RTL, drawn across the units with ``dv/mutants/draw.py``, about half of them in control logic. They exist to show that the tests catch real faults, and they are applied only to copies of the tree in the build folder, never to the design. The table ``dv/mutants/mutants.tsv`` holds 33 rows and gives each row's file, line, fault kind and operator, the old and the new text of the line, and the test that must catch it (``suite:test:seed``). A row leaves the table only if it does not build or its line is gone, and a later draw only adds rows.
 
 ``make mutants`` runs ``dv/mutants/run.py`` over every row. The runner copies the tree, replaces the old text with the new one and runs the row's test in the simulator. A row has one of three results:
 
@@ -958,7 +1164,7 @@ Results
      - killed by ``tag:tag_random``
    * - M10
      - scatter ``busy_o`` inverted
-     - killed by ``mem:tb_mem``
+     - killed by ``mem:tb_mem``, also after the rewrite of the DRAM master for two channels
    * - M11
      - tag port arbiter advances on ready alone
      - killed by ``tag:tag_arb_order``, which checks round-robin order through stalls on a stand-alone arbiter with three requesters
@@ -970,13 +1176,10 @@ Results
      - killed by ``cmp_e2:cmp_raw_bound``, because compressible granules then exceed the bound and are stored raw, which ``cmp_backpressure`` accepts
    * - M14
      - scatter ready inverted
-     - killed by ``mem:tb_mem``
+     - killed by ``mem:tb_mem``, also after the rewrite of the DRAM master for two channels
    * - M15
      - tag busy flop set instead of cleared by its owner
      - killed by ``tag:tag_random``
-   * - M16
-     - DRAM write error reported on every B
-     - killed by ``mem:tb_mem`` (phase ``mem_error_count``), which requires exactly one error event per failed write response
    * - M17
      - table step of ZERO not sent to the table unit
      - killed by ``ctl:sequence``
@@ -1028,8 +1231,20 @@ Results
    * - M38
      - decoder copy roll-over compare made inclusive
      - killed by ``dcmp_e4:dcmp_random``
+   * - M39
+     - burst tracker sector match inverted
+     - killed by ``mem:tb_mem``, whose channel-1 model sees a write accepted with a read of its sector in flight
+   * - M40
+     - write side ``busy_o`` inverted
+     - killed by ``mem:tb_mem`` (watchdog)
+   * - M41
+     - write burst select loop one past the end
+     - proved equivalent (``jg_mem_wr``, a register-matched induction), because the arbiter of the three write classes never gives index 3
+   * - M42
+     - read reservation limit of the one-channel client cast to a narrower width
+     - killed by ``mem_one:tb_mem`` (watchdog)
 
-Row M09 (sector manager claim lock) left the table when its line was rewritten to lock claims until the available count is current, and the first row M30 (table cache third stage) left it when the table cache was split and the line renamed. Rows M06, M07, M23, M27, M31 and M32 left it when a timing rewrite removed their lines, and M33 to M38 were drawn over every unit with seed 3, three in control and three in datapath logic, to keep thirty rows. Each added row was committed before it was run.
+Row M09 (sector manager claim lock) left the table when its line was rewritten to lock claims until the available count is current, and the first row M30 (table cache third stage) left it when the table cache was split and the line renamed. Rows M06, M07, M23, M27, M31 and M32 left it when a timing rewrite removed their lines, and M33 to M38 were drawn over every unit with seed 3, three in control and three in datapath logic, to keep thirty rows, and each of them was committed before it was run. Row M16 (DRAM write error reported on every B) left the table when the DRAM master was rewritten for two channels, because its line is gone. M39 to M42 were then drawn on the new lines of the DRAM master (``draw.py --units mem --count 4 --seed 2``), two in control and two in datapath logic. The four new rows and the rows M10 and M14 were run on their own (``--only``) on the two-channel design, and the other rows were last run in the CI runs given under Step times.
 
 The waived row cannot change any output under the unit contracts, but its proof needs an invariant over several registers, which a partitioned equivalence check cannot use. M20 sets the victim bit of insert operations. The decide stage reads that bit only for victim and evict operations, and an insert keeps its kind through the pipeline and the replay queue.
 
@@ -1050,7 +1265,7 @@ Of the samples that the simulator's profile of ``dr04`` gives to source lines, a
 Step times
 ~~~~~~~~~~
 
-The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Each run below started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder, on the machine of eight cores.
+The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Each run below started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder, on the machine of eight cores. The step times and results below were measured on the release tree, before the two-channel DRAM side and its added tests and planted test bugs.
 
 On eight cores with ``JOBS=8``, on the tree of this release with 173 test runs, ``.ci/run`` passed every step in 835 s (13.9 minutes) of wall time and 5,812 s of processor time, with nothing else running.
 

@@ -1,12 +1,12 @@
 # Junagadh-IMC
 
-Junagadh-IMC is an inline memory-compression controller for a CXL memory-expansion chip. It sits between the CXL.mem transaction layer and the DDR5 controller, presents 128 GB of host address space over 64 GB of DRAM, and stores every 1 KB granule in the LZ4 block format in up to four 256-byte sectors. 1 MB of compressed granules is cached on chip in an indirect-indexed, sub-blocked cache. The block runs on one 400 MHz clock and is written in synthesizable SystemVerilog.
+Junagadh-IMC is an inline memory-compression controller for a CXL memory-expansion chip. It sits between the CXL.mem transaction layer and two DDR5 channels, presents 128 GB of host address space over 64 GB of DRAM, and stores every 1 KB granule in the LZ4 block format in up to four 256-byte sectors. 1 MB of compressed granules is cached on chip in an indirect-indexed, sub-blocked cache. The block runs on one 400 MHz clock and is written in synthesizable SystemVerilog.
 
 ```
-            AXI4 slave                                                AXI4 master
- host ────► jg_host_trk ──► jg_gbuf ──fill──► jg_tag ──gather/scatter──► jg_mem ────► DRAM
-            64 reads,       32 granules  ◄──  2,048 tags ──table──► jg_stt ──┤
-            32 writes       uncompressed      overflow chains ─sectors─► jg_sec ──┘
+            AXI4 slave                                                AXI4 masters
+ host ────► jg_host_trk ──► jg_gbuf ──fill──► jg_tag ──gather/scatter──► jg_mem ──┬─► DDR5 channel 0
+            64 reads,       32 granules  ◄──  2,048 tags ──table──► jg_stt ──┤    └─► DDR5 channel 1
+            32 writes       uncompressed      overflow chains ─sectors─► jg_sec ──┘   sector-hashed
                               │    ▲   ▲          │     ▲
                         write-back │  lines    decode  insert
                               ▼    │   │          ▼     │
@@ -24,6 +24,7 @@ Junagadh-IMC is an inline memory-compression controller for a CXL memory-expansi
 - Sector translation table of 2^27 16-byte entries in DRAM behind an 8,192-entry, 4-way table cache with eight line misses outstanding. Granules of 14 bytes or less compressed live in the entry.
 - Four LZ4 decoders at 16 bytes per cycle and two LZ4 encoders at 8 bytes per cycle with a parallel hash-and-compare match search. Blocks over 768 bytes are stored raw.
 - Sector manager with on-chip pools, a free-list stack in DRAM, low and critical watermarks and claims that let every dirty eviction complete.
+- Two DDR5 channels, one 512-bit AXI4 master each, with every 256-byte sector placed on one channel by an XOR hash of the address, so that the two sectors of an aligned pair lie on different channels. Each channel has its own arbitration, write buffers, sector-hazard trackers and limits of 32 reads and 16 writes. Gathers, scatters and the table and list clients see their completions in request order. A one-channel build of full size (`JgCfgFullOneChannel`) is kept for comparison.
 - Maintenance by register: FLUSH, INVALIDATE, ZERO a range, FORMAT a range. Engine clocks are gated, and SRAM enables are high only on access.
 
 doc/interface.rst specifies the ports, registers, formats and ordering. sw/jg_regs.h is the register header. doc/microarchitecture.rst describes the units and their contracts, and doc/design_review.rst the review findings and the tests that cover them.
@@ -31,8 +32,8 @@ doc/interface.rst specifies the ports, registers, formats and ordering. sw/jg_re
 ## Build and test
 
 ```
-make lint     # Verilator -Wall and slang on the shipped build
-make elab     # design read by synthesis: no latch, loop, undriven or multiply driven net
+make lint     # Verilator -Wall and slang on the shipped build and the one-channel build
+make elab     # design read by synthesis, both builds: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests in the simulator (dv/tests.list)
 make model    # protocol models in Murphi (needs the rumur package), not part of CI
 make synth    # full-size synthesis at the slow corner, not part of CI
@@ -92,6 +93,10 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (doc/formal.rst). At the shipped size a 64-word spill batch can still hold an offer that is taken while it runs for longer than 24 cycles, which the proof does not reach. |
 | The encoder's packer split is checked by simulation only | The packer was split into three modules with the same registers. A register-matched induction against the single module proved 2,150 of 3,305 points and did not finish within 45 minutes. Every encoder unit test and the top-level corpus pass on it. |
 | Offer bound at the shipped size | The sector manager now offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
+| Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.19 to 1.21 times the host read rate of one channel at a read latency of 24 cycles and 1.10 to 1.11 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. The gather and scatter job slots scale with the channel count, and the DRAM master is not the limit: it uses 2.6 of its 8 gather slots on average and never holds AR or RREADY. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series, about 220 cycles. A second attempt, in which a requester keeps the tag unit's sub-block and sector offer until it has all it needs, gave 1.41 to 1.45 and 1.16 to 1.18 times, but lost three sectors in `stt_err_random` (seed 11, table errors), so it is not in the design. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
+| One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
+| `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
+| DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. The table, list, gather and scatter readies of the unit are high during reset, which the unit's specification leaves open and the testbench only counts. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
@@ -103,4 +108,4 @@ These are open. Each failing test stays in the test list, marked as a known issu
 
 ## Layout
 
-The full block is far past the size that one layout takes (about 2.3 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master, the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder and the encoder are laid out with one engine each through `jg_dcmp_layout` and `jg_cmp_layout`. doc/implementation.rst gives what was run and the results.
+The full block is far past the size that one layout takes (about 2.3 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master (with two channels), the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder and the encoder are laid out with one engine each through `jg_dcmp_layout` and `jg_cmp_layout`. doc/implementation.rst gives what was run and the results.
