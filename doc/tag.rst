@@ -175,9 +175,8 @@ Every output to another unit comes from a flop.
    * - ``ins_ready_o``, ``mnt_ready_o``
      - flop that mirrors the idle state of the sequencer
    * - ``sb_free_ready_o``, ``sec_alloc_ready_o``
-     - flop, set a cycle after a requester is picked, and never in the cycle
-       after a take, so the picked requester still asks when the offer is taken.
-       One take every other cycle
+     - flop, set a cycle after a requester is picked (see Sub-block and sector
+       takes). One take per cycle
    * - ``vic_ready_o``, ``vic_need_o``
      - flops. Ready is set only when the operation slot is free in the next
        cycle, and a victim offered then goes ahead of every other source
@@ -238,6 +237,28 @@ and then proceeds as below.
 
 Busy is cleared before the response is sent. ``stat_o.tag_hit`` and
 ``stat_o.tag_miss`` pulse once per fill, when its lookup is answered.
+
+Sub-block and sector takes
+--------------------------
+
+The sub-block pool and the sector manager offer one pointer at a time. The
+fill slots and the insert sequencer share the sub-block offer, and the eviction
+slots share the sector offer. The requester that is served next is picked a
+cycle ahead, so ready is a flop. It is served until it has every pointer it
+needs, one per cycle, and the next requester is then picked round robin. Each
+requester raises a second flag beside its request while it needs more than the
+pointer being taken. The winner is kept after a take only with this flag,
+because a requester may stop asking in the cycle after its last take. Otherwise
+the next winner is picked from the other requesters, whose requests stay up
+until they are served.
+
+A fill that misses on a RAW granule takes its eight sub-blocks in eight
+consecutive cycles when the pool offers one in each, and offers its gather in
+the cycle after the last take. Fills that miss on the same table line get their
+table entries together, and the first of them does not wait for the
+sub-blocks of the others. In a stream of RAW granules read from DRAM its gather
+therefore leaves 15 cycles after the table entry arrives, where sub-blocks
+shared round robin at one take every other cycle held it for about 60.
 
 Inserts
 -------
@@ -327,7 +348,10 @@ Maintenance
    * - ``UnitZero``
      - waits until the granule's tag is not busy, drops it (its sub-blocks go to
        the release queue, and ``claim_rel_o`` pulses if it was dirty), reads the
-       table entry, writes it as ZERO and returns its sectors after the write
+       table entry, writes it as ZERO and returns its sectors after the write.
+       A read answered with ``err`` is repeated, up to four reads in all, because
+       the sectors of an entry that is never read stay lost until FORMAT. After
+       the fourth failure ZERO is written and no sector is returned
    * - ``UnitSpill``
      - nothing to do, ``mnt_done_o`` at once
 

@@ -154,6 +154,7 @@ module jg_tag
 
   // sub-blocks
   logic        [  NumSbReq-1:0] sb_req;
+  logic        [  NumSbReq-1:0] sb_more;
   logic        [  NumSbReq-1:0] sb_gnt;
   logic        [  NumSbRet-1:0] sb_ret_req;
   logic        [  NumSbRet-1:0] sb_ret_gnt;
@@ -161,6 +162,7 @@ module jg_tag
 
   // sectors, claims, state updates and errors
   logic        [EvictSlots-1:0] sec_req;
+  logic        [EvictSlots-1:0] sec_more;
   logic        [EvictSlots-1:0] sec_gnt;
   logic        [NumSecFree-1:0] sec_free_req;
   logic        [NumSecFree-1:0] sec_free_gnt;
@@ -329,6 +331,7 @@ module jg_tag
       .stt_rsp_valid_i(stt_rsp_valid_i),
       .stt_rsp_i(stt_rsp_i),
       .sb_req_o(sb_req[FillSlots-1:0]),
+      .sb_more_o(sb_more[FillSlots-1:0]),
       .sb_gnt_i(sb_gnt[FillSlots-1:0]),
       .sb_ptr_i(sb_free_ptr_i),
       .sb_ret_req_o(sb_ret_req[FillSlots-1:0]),
@@ -395,6 +398,7 @@ module jg_tag
       .pay_rvalid_i(pay_rvalid[PayIns]),
       .pay_rdata_i(pay_rdata),
       .sb_req_o(sb_req[FillSlots]),
+      .sb_more_o(sb_more[FillSlots]),
       .sb_gnt_i(sb_gnt[FillSlots]),
       .sb_ptr_i(sb_free_ptr_i),
       .sb_ret_valid_o(sb_ret_req[FillSlots]),
@@ -465,6 +469,7 @@ module jg_tag
       .stt_rsp_valid_i(stt_rsp_valid_i),
       .stt_rsp_i(stt_rsp_i),
       .sec_req_o(sec_req),
+      .sec_more_o(sec_more),
       .sec_gnt_i(sec_gnt),
       .sec_i(sec_alloc_i),
       .sec_free_req_o(sec_free_req),
@@ -565,6 +570,7 @@ module jg_tag
       .fill_rsp_ready_i(fill_rsp_ready_i),
       .fill_rsp_o(fill_rsp_o),
       .sb_req_i(sb_req),
+      .sb_more_i(sb_more),
       .sb_gnt_o(sb_gnt),
       .sb_free_valid_i(sb_free_valid_i),
       .sb_free_ready_o(sb_free_ready_o),
@@ -575,6 +581,7 @@ module jg_tag
       .sb_ret_ready_i(sb_ret_ready_i),
       .sb_ret_ptr_o(sb_ret_ptr_o),
       .sec_req_i(sec_req),
+      .sec_more_i(sec_more),
       .sec_gnt_o(sec_gnt),
       .sec_alloc_valid_i(sec_alloc_valid_i),
       .sec_alloc_ready_o(sec_alloc_ready_o),

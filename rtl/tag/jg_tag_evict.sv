@@ -28,6 +28,7 @@ module jg_tag_evict
     input  logic          stt_err_i,
     // sectors
     output logic          sec_req_o,
+    output logic          sec_more_o,
     input  logic          sec_gnt_i,
     input  jg_sector_t    sec_i,
     output logic          sec_free_valid_o,
@@ -126,6 +127,7 @@ module jg_tag_evict
   assign stt_entry_o = new_entry;
 
   assign sec_req_o = (state_q == StSecAlloc) && (sec_ptr_q < new_n);
+  assign sec_more_o = (state_q == StSecAlloc) && (sec_ptr_q + 1'b1 < new_n);
 
   // the surplus of the old sectors, or the sectors taken for a failed attempt
   assign sec_free_valid_o = ((state_q == StSecFree) && (sec_ptr_q < old_n_q)) ||

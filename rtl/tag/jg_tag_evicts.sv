@@ -45,6 +45,7 @@ module jg_tag_evicts
     input  stt_rsp_t                     stt_rsp_i,
     // sectors and scatters
     output logic        [EvictSlots-1:0] sec_req_o,
+    output logic        [EvictSlots-1:0] sec_more_o,
     input  logic        [EvictSlots-1:0] sec_gnt_i,
     input  jg_sector_t                   sec_i,
     output logic        [NumSecFree-1:0] sec_free_req_o,
@@ -164,6 +165,7 @@ module jg_tag_evicts
         .stt_entry_i(stt_rsp_i.entry),
         .stt_err_i(stt_rsp_i.err),
         .sec_req_o(sec_req_o[s]),
+        .sec_more_o(sec_more_o[s]),
         .sec_gnt_i(sec_gnt_i[s]),
         .sec_i(sec_i),
         .sec_free_valid_o(sec_free_req_o[s]),

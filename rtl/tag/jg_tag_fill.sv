@@ -37,6 +37,7 @@ module jg_tag_fill
     input  logic                        stt_err_i,
     // sub-blocks
     output logic                        sb_req_o,
+    output logic                        sb_more_o,
     input  logic                        sb_gnt_i,
     input  jg_sb_ptr_t                  sb_ptr_i,
     output logic                        sb_ret_valid_o,
@@ -171,6 +172,7 @@ module jg_tag_fill
   assign stt_granule_o = req_q.granule;
 
   assign sb_req_o = (state_q == StSbAlloc) && (sb_count_q != sb_need_q);
+  assign sb_more_o = (state_q == StSbAlloc) && (sb_count_q + 1'b1 < sb_need_q);
 
   assign sb_ret_valid_o = (state_q == StSbReturn) && (sb_count_q != '0);
   assign sb_ret_ptr_o = ptr_q[3'(sb_count_q-1'b1)];
@@ -322,8 +324,9 @@ module jg_tag_fill
         StSbAlloc: begin
           if (sb_gnt_i) begin
             sb_count_q <= sb_count_q + 1'b1;
-          end else if (sb_count_q == sb_need_q) begin
-            state_q <= StGather;
+            if (!sb_more_o) begin
+              state_q <= StGather;
+            end
           end
         end
         StGather: begin
@@ -468,6 +471,11 @@ module jg_tag_fill
 
   a_sb_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_need_q <= 4'(SbPerGranule));
+
+  // the last take leaves the state
+  a_sb_need :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StSbAlloc |-> sb_count_q < sb_need_q);
 `endif
 
 endmodule

@@ -30,6 +30,7 @@ module jg_tag_ins
     input  jg_tag_pay_t                 pay_rdata_i,
     // sub-blocks
     output logic                        sb_req_o,
+    output logic                        sb_more_o,
     input  logic                        sb_gnt_i,
     input  jg_sb_ptr_t                  sb_ptr_i,
     output logic                        sb_ret_valid_o,
@@ -137,6 +138,7 @@ module jg_tag_ins
   assign pay_o = '{we: 1'b1, idx: tag_q, data: pay_new};
 
   assign sb_req_o = (state_q == StSbAlloc) && (sb_count_q < new_sb);
+  assign sb_more_o = (state_q == StSbAlloc) && (sb_count_q + 1'b1 < new_sb);
   assign sb_ret_valid_o = (state_q == StSbReturn) && (sb_count_q > new_sb);
   assign sb_ret_ptr_o = ptr_q[sb_count_q[2:0]-1'b1];
 

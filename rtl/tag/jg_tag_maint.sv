@@ -44,6 +44,9 @@ module jg_tag_maint
 );
 
   localparam int unsigned IdxW = $clog2(NumTags);
+  localparam int unsigned ZeroReads = 4;
+  localparam int unsigned ReadCountW = $clog2(ZeroReads);
+  localparam logic [ReadCountW-1:0] LastRead = ReadCountW'(ZeroReads - 1);
 
   typedef enum logic [3:0] {
     StIdle,
@@ -70,6 +73,7 @@ module jg_tag_maint
   logic err_q;
   logic [2:0] sec_n_q;
   logic [2:0] sec_ptr_q;
+  logic [ReadCountW-1:0] read_count_q;
   logic [SectorsPerGranule-1:0][SectorW-1:0] sector_q;
 
   logic unused_bits;
@@ -111,14 +115,16 @@ module jg_tag_maint
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      err_q     <= 1'b0;
-      sec_n_q   <= '0;
-      sec_ptr_q <= '0;
+      state_q      <= StIdle;
+      err_q        <= 1'b0;
+      sec_n_q      <= '0;
+      sec_ptr_q    <= '0;
+      read_count_q <= '0;
     end else begin
       case (state_q)
         StIdle: begin
-          err_q <= 1'b0;
+          err_q        <= 1'b0;
+          read_count_q <= '0;
           if (mnt_valid_i) begin
             case (mnt_i.op)
               UnitFlush: state_q <= StFlush;
@@ -178,15 +184,22 @@ module jg_tag_maint
             state_q <= StSttRsp;
           end
         end
+        // A failed read is retried, because ZERO written over an unknown entry loses its sectors
+        // until FORMAT. The retries are bounded so that a table in the fatal state cannot hold
+        // the command.
         StSttRsp: begin
-          // a failed table read leaves the old sectors unknown, so none are returned
           if (stt_rsp_valid_i) begin
             sec_n_q   <= stt_err_i ? 3'd0 : sectors_for(stt_entry_i.fmt, stt_entry_i.length);
             sec_ptr_q <= '0;
             for (int i = 0; i < SectorsPerGranule; i++) begin
               sector_q[i] <= stt_entry_i.body[SectorW*i+:SectorW];
             end
-            state_q <= StSttWrite;
+            if (stt_err_i && (read_count_q != LastRead)) begin
+              read_count_q <= read_count_q + 1'b1;
+              state_q      <= StSttRead;
+            end else begin
+              state_q <= StSttWrite;
+            end
           end
         end
         StSttWrite: begin
@@ -219,6 +232,12 @@ module jg_tag_maint
 
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mnt_done_o |=> !mnt_done_o);
+
+  // ZERO is written over an entry that could not be read only after the last read
+  a_zero_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StSttRsp && stt_rsp_valid_i && stt_err_i && read_count_q != LastRead |=>
+      state_q == StSttRead);
 
   a_stt_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

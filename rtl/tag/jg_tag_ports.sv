@@ -44,6 +44,7 @@ module jg_tag_ports
     output fill_rsp_t                   fill_rsp_o,
     // sub-blocks and sectors
     input  logic       [  NumSbReq-1:0] sb_req_i,
+    input  logic       [  NumSbReq-1:0] sb_more_i,
     output logic       [  NumSbReq-1:0] sb_gnt_o,
     input  logic                        sb_free_valid_i,
     output logic                        sb_free_ready_o,
@@ -54,6 +55,7 @@ module jg_tag_ports
     input  logic                        sb_ret_ready_i,
     output jg_sb_ptr_t                  sb_ret_ptr_o,
     input  logic       [EvictSlots-1:0] sec_req_i,
+    input  logic       [EvictSlots-1:0] sec_more_i,
     output logic       [EvictSlots-1:0] sec_gnt_o,
     input  logic                        sec_alloc_valid_i,
     output logic                        sec_alloc_ready_o,
@@ -257,6 +259,7 @@ module jg_tag_ports
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(sb_req_i),
+      .more_i(sb_more_i),
       .offer_valid_i(sb_free_valid_i),
       .ready_o(sb_free_ready_o),
       .gnt_o(sb_gnt_o)
@@ -268,6 +271,7 @@ module jg_tag_ports
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(sec_req_i),
+      .more_i(sec_more_i),
       .offer_valid_i(sec_alloc_valid_i),
       .ready_o(sec_alloc_ready_o),
       .gnt_o(sec_gnt_o)

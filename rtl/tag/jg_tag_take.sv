@@ -5,6 +5,7 @@ module jg_tag_take #(
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic [N-1:0] req_i,
+    input  logic [N-1:0] more_i,
     input  logic         offer_valid_i,
     output logic         ready_o,
     output logic [N-1:0] gnt_o
@@ -15,25 +16,37 @@ module jg_tag_take #(
   logic ready_q;
   logic [IdxW-1:0] winner_q;
   logic take;
+  logic hold;
+  logic keep;
+  logic [N-1:0] others;
   logic ready_next;
+
+  // the winner is picked a cycle ahead. After a take it is kept only if it needs more, because
+  // it may stop asking, and the others keep asking until they are served.
+  assign take = ready_q && offer_valid_i;
+  assign hold = ready_q && !offer_valid_i;
+  assign keep = take && more_i[winner_q];
+
+  always_comb begin
+    others = req_i;
+    if (take) begin
+      others[winner_q] = 1'b0;
+    end
+  end
 
   jg_rr_arb #(
       .N(N)
   ) u_rr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(req_i),
-      .advance_i(ready_next),
+      .req_i(others),
+      .advance_i(!hold && !keep),
       .gnt_o(pick),
       .gnt_idx_o(pick_idx)
   );
 
-  // the winner is picked a cycle ahead, and a requester only stops asking once it is served, so
-  // ready is not raised again in the cycle after a take
-  assign take = ready_q && offer_valid_i;
   assign ready_o = ready_q;
-
-  assign ready_next = (req_i != '0) && !take;
+  assign ready_next = hold || keep || (others != '0);
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -46,8 +59,10 @@ module jg_tag_take #(
       ready_q  <= 1'b0;
       winner_q <= '0;
     end else begin
-      ready_q  <= ready_next;
-      winner_q <= pick_idx;
+      ready_q <= ready_next;
+      if (!hold && !keep) begin
+        winner_q <= pick_idx;
+      end
     end
   end
 
@@ -57,6 +72,9 @@ module jg_tag_take #(
 `ifndef SYNTHESIS
   a_winner_asks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> req_i[winner_q]);
+
+  a_more_asks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (more_i & ~req_i) == '0);
 `endif
 
 endmodule
