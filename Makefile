@@ -155,9 +155,12 @@ gatesim: $(BUILD)/gatesim/dpi.so
 # the host tracker's property suite uses a local variable across a variable delay, which Verilator
 # does not compile; its unit is measured by the suite host_trk
 COV_FIRST := top_full top_small dcmp_e4 gbuf dcmp_e1 cmp_e2 stt
-COV_SUITES ?= $(COV_FIRST) $(filter-out trk_props $(COV_FIRST),$(SUITES))
+# The one-channel build of full size differs from the shipped build only in the DRAM master's
+# one-channel branches and the control unit's channel count, which the suites mem_one and ctl
+# measure, and its own top-level build would cost about ten minutes of processor time in CI.
+COV_SUITES ?= $(COV_FIRST) $(filter-out trk_props top_one $(COV_FIRST),$(SUITES))
 # suites whose runs outweigh their compile, built with the design code optimised
-COV_OPTIMISE ?= top_full top_small top_one dcmp_e4 dcmp_e1 tag gen
+COV_OPTIMISE ?= top_full top_small dcmp_e4 dcmp_e1 tag gen
 # the two top-level builds compile side by side, so each takes half the jobs
 COV_BUILD_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
