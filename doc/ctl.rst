@@ -158,12 +158,11 @@ the error address register. The unit has 4,131 cells, 844 of them registers.
 Before the remaining count was split, synthesis folded the step decision into
 the carry of the whole 28-bit decrement, and that path had 21 ps of slack.
 
-The layout figures were measured before the channel 1 counters were added, on
-3,778 cells with 776 registers, and have not been measured again. After layout
-(``make pnr-jg_ctl``) the worst setup slack was 679 ps at the slow corner and
-823 ps at the fast corner, the worst hold slack 24 ps and 21 ps with 8 hold
-buffers, no net was left unrouted, the router reported no violation, and the
-routed netlist was equivalent to the RTL.
+After layout (``make pnr-jg_ctl``, 694 um² at 46% utilization) the worst setup
+slack is 720 ps at the slow corner and 837 ps at the fast corner, the worst hold
+slack 20 ps at both with 13 hold buffers, reset recovery and removal 1,372 ps and
+53 ps, no net is left unrouted, the router reports no violation, and the routed
+netlist is proved equal to the RTL.
 
 Verification
 ------------

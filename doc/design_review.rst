@@ -166,7 +166,7 @@ The plan for two DDR5 channels was reviewed against the requirements, the rest o
    * - DR-19
      - The bandwidth comparison named no DRAM latency, and with four gather jobs of 16 beats a latency of 100 cycles left too few beats in flight for two throttled channels, so the job slots, not the channels, bound the rate.
      - medium, target missed
-     - Gather and scatter job slots scale with the channel count, and the comparison runs at read latencies of 24 and 100 cycles. The target is still missed (1.19 to 1.21 times at latency 24, 1.10 to 1.11 at 100), because the host's 64 reads in flight bind.
+     - Gather and scatter job slots scale with the channel count, and the comparison runs at read latencies of 24 and 100 cycles. A requester of sub-blocks or sectors keeps the tag unit's offer until it has all it needs, which shortens the fill of a RAW granule. The target is still missed (1.41 to 1.45 times at latency 24, 1.16 to 1.18 at 100), because the host's 64 reads in flight bind.
      - ``dr19_bw_compare``, ``dr19_bw_compare_lat100`` in ``top_full`` and ``top_one``, seeds 1 to 4 (the ratio is a known issue, see the README)
 
 Found by the protocol models and by simulation

@@ -222,6 +222,32 @@ Gate-level run
 
 ``make gatesim`` simulates the netlist of ``make synth`` with the PDK's cell models and the project's macro models, from unknown values in every register and macro. The testbench runs one top-level test and fails if any valid, ready or interrupt output is unknown in any cycle after reset ends. The netlist of the run above passed the test ``smoke``, with every valid, ready and interrupt output known after reset (7 s of wall time, 3.4 GB).
 
+Two-channel build
+~~~~~~~~~~~~~~~~~
+
+The figures above are of release 1.0, with one DRAM channel. The build with two DRAM channels, on the present RTL, gives the figures below from ``make synth``, ``make gatesim`` and the layouts of the two units that changed since release 1.0 (Results, below).
+
+.. list-table:: Full-size build with two DRAM channels (``make synth``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure
+     - value
+   * - cells, macros included
+     - 2,416,377
+   * - registers
+     - 385,021
+   * - area
+     - 810,649 um²
+   * - setup slack by the synthesis estimate of the layout
+     - +76 ps
+   * - worst setup slack, before repair
+     - −175 ps
+   * - total negative slack, before repair
+     - −3,469 ps
+
+The run took 23 minutes of processor time, 10 minutes of wall time with ``JOBS=8`` and 16.6 GB of memory. Before repair, paths miss the clock only in the decoder (−175 ps, the parser's step table), the table cache (−56 ps, ``u_lookup.u_port.bypass_last_q``) and the encoder (−6 ps), and the DRAM master meets it by 322 ps. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset, 10 s and 3.4 GB).
+
 Layout
 ------
 
@@ -386,6 +412,50 @@ Slacks are taken on the extracted parasitics of the final layout. Every row come
      - 0
      - yes (2.5)
      - 16.4
+
+Since release 1.0 the DRAM master and the control unit changed, and both were laid out again on the present RTL with ``JOBS=8`` and ``JOBS=2``:
+
+.. list-table:: Unit layouts of the present RTL (``make pnr``)
+   :header-rows: 1
+
+   * - unit
+     - configuration
+     - cells after synthesis
+     - design area (um²)
+     - utilization
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - recovery / removal (ps)
+     - nets without wires
+     - router DRC violations
+     - routed netlist equal to RTL
+     - run time (min)
+   * - ``jg_mem``
+     - shipped, two channels
+     - 181,052
+     - 29,493
+     - 43 %
+     - 807.1 / 1,214.0
+     - 30.5 / 16.6
+     - 841.9 / 196.4
+     - 0
+     - 0
+     - yes
+     - 5.1
+   * - ``jg_ctl``
+     - shipped
+     - 4,131
+     - 694
+     - 46 %
+     - 720.1 / 836.6
+     - 20.2 / 20.4
+     - 1,372.0 / 53.2
+     - 0
+     - 0
+     - yes
+     - 1.0
+
+The other units did not change since release 1.0, so their rows above stand for the present RTL.
 
 Every unit meets setup and hold at both corners, routes every net with no violation in the router's DRC report, and its routed netlist is proved equal to its RTL. The decoder's check is cut into the ten parts of Equivalence, below, and every part of both checks passed.
 

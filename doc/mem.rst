@@ -200,49 +200,60 @@ Synthesis
 ---------
 
 The unit is synthesized alone at the slow corner with 750 ps of input and
-output delay. The figures below are of the one-channel unit and come from the
-synthesis step of ``make pnr-jg_mem``, which runs the same synthesis as
-``make synth SYN_TOP=jg_mem``.
+output delay, by the synthesis step of ``make pnr-jg_mem``, which runs the same
+synthesis as ``make synth SYN_TOP=jg_mem``. The one-channel column is the unit
+of release 1.0.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
    * - figure
-     - value
+     - two channels
+     - one channel
    * - cells
+     - 181,052
      - 92,780
    * - registers
+     - 49,570
      - 25,809
-   * - worst setup slack
+   * - worst setup slack, before repair
+     - +278 ps
      - +376 ps
 
 Layout
 ------
 
 ``make pnr-jg_mem`` lays out the unit alone, checks it at both corners and
-proves the routed netlist equal to the RTL. The figures below are of the
-one-channel unit.
+proves the routed netlist equal to the RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
    * - figure
-     - value
+     - two channels
+     - one channel
    * - design area
+     - 29,493 um², 43% utilization
      - 15,164 um², 44% utilization
    * - hold buffers
+     - 1,964
      - 2,569
    * - worst setup slack, slow and fast corner
+     - +807 ps, +1,214 ps
      - +971 ps, +1,317 ps
    * - worst hold slack, slow and fast corner
+     - +31 ps, +17 ps
      - +33 ps, +19 ps
    * - reset recovery and removal
+     - +842 ps, +196 ps
      - +1,216 ps, +133 ps
    * - unrouted nets, router DRC violations
      - 0, 0
+     - 0, 0
    * - equivalence of the routed netlist
+     - proved
      - proved
 
 Verification

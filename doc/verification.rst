@@ -519,22 +519,22 @@ The DR-19 pair ran with seeds 1 to 4 in ``top_full`` and ``top_one`` (``make sim
      - target
    * - 24 cycles
      - two channels
-     - 0.2917, 0.2955, 0.2915, 0.2889
-     - 1.19 to 1.21
+     - 0.3551, 0.3470, 0.3550, 0.3567
+     - 1.41 to 1.45
      - 1.7
    * - 24 cycles
      - one channel
-     - 0.2447, 0.2445, 0.2442, 0.2426
+     - 0.2455, 0.2460, 0.2464, 0.2470
      -
      -
    * - 100 cycles
      - two channels
-     - 0.1790, 0.1788, 0.1789, 0.1788
-     - 1.10 to 1.11
+     - 0.2072, 0.2074, 0.2071, 0.2070
+     - 1.16 to 1.18
      - 1.7
    * - 100 cycles
      - one channel
-     - 0.1633, 0.1611, 0.1625, 0.1618
+     - 0.1776, 0.1762, 0.1783, 0.1759
      -
      -
 
@@ -1060,7 +1060,7 @@ The table lists the port cover properties first, then the unit cover properties 
 Known issues and specification questions
 ----------------------------------------
 
-No test of the list fails in ``make test``. The table holds a run that is left out of the list, with its reason.
+No test of the list fails in ``make test``. One run fails in ``make coverage`` only and is marked ``known-coverage``: ``dr17_wready`` (full configuration, seed 1) finds the replacement engine's clock enable high 64 cycles after the last host response while one channel holds W low, against the idle rule of the interface specification (Power). Its cause is not traced. The table holds a run that is left out of the list, with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -1071,7 +1071,7 @@ No test of the list fails in ``make test``. The table holds a run that is left o
    * - ``bw_stream`` (small configuration)
      - Not in the list. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25 beats per cycle, so the target applies to the full configuration only.
 
-The bandwidth target of DR-19 is missed. Two channels give 1.19 to 1.21 times the host read rate of one channel at a read latency of 24 cycles, and 1.10 to 1.11 times at 100, against a target of 1.7. The channels do not bind the rate. The host's read window does: 64 reads in flight are only four granules, and each granule takes about 220 cycles to turn around. The DR-19 tests pass, because they check the data, the 64 reads in flight and that every granule came from DRAM, and print the rate without a bound.
+The bandwidth target of DR-19 is missed. Two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles, and 1.16 to 1.18 times at 100, against a target of 1.7. They gave 1.19 to 1.21 and 1.10 to 1.11 times before a requester of sub-blocks or sectors kept the tag unit's offer until it had all it needs. The channels do not bind the rate. The host's read window does: 64 reads in flight are only four granules, and each turn of that window holds one table-line miss and one gather in series. The DR-19 tests pass, because they check the data, the 64 reads in flight and that every granule came from DRAM, and print the rate without a bound.
 
 ``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations with seeds 1 and 2 (``make sim``), and ``stt_wr_err_bypass`` and ``stt_rd_err_bypass`` with seed 1. ``stt_wr_err_spare``, ``stt_rd_err_spare`` and ``stt_wr_err_slots_full`` pass in both configurations with seed 1. In ``stt_rd_err_bypass`` the read gets SLVERR after 110 cycles (120 in the small configuration), and in ``stt_rd_err_spare`` after 112 (111). In ``stt_wr_err_full_set`` with seed 1 the worst request takes 87 cycles in the refused set and 111 in the set that DRAM takes, in both configurations.
 

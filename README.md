@@ -57,20 +57,22 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | --- | --- | --- | --- |
 | first R beat, buffer hit | 12 cycles | 9 | lat_gbuf_hit |
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
-| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.958, 0.957, 0.959, 0.957 | bw_stream |
-| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.796, 0.796, 0.795, 0.795 | bw_stream |
+| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.972, 0.972, 0.954, 0.958 | bw_stream |
+| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.790, 0.798, 0.794, 0.798 | bw_stream |
 | read streaming in the coverage build, seeds 1 to 4 | 0.75 beats per cycle | 0.958/0.799, 0.957/0.796, 0.959/0.795, 0.957/0.795 (many IDs/one ID) | bw_stream in `make coverage` |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
-| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 400 (small configuration), 320 (full) | held_write_progress |
-| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +35 ps | `make synth` |
-| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −140 ps (−19.2 ns total) | `make synth` |
-| setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +2 ps (−137 ps before repair) | `make synth SYN_TOP=jg_dcmp` |
-| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS`, the encoder and the decoder with one engine each, the decoder's check in ten register-cut parts | `make pnr` |
+| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 328 (small configuration), 183 (full) | held_write_progress |
+| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +76 ps | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −175 ps (−3.5 ns total) | `make synth` |
+| setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +2 ps (−137 ps before repair), unchanged since release 1.0 | `make synth SYN_TOP=jg_dcmp` |
+| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS`, the encoder and the decoder with one engine each, the DRAM master with two channels; the DRAM master and the control unit laid out again on the present RTL, the others unchanged since release 1.0 | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
+| share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
+| host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
 | line coverage of the RTL | 90% | 99.2% (3,310 of 3,337) | `make coverage` |
 | branch coverage of the RTL | 90% | 99.1% (2,209 of 2,230) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
@@ -80,7 +82,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 
 ## Release 1.0
 
-Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release check of the requirements passed on that RTL: lint, elab, test, coverage, formal and mutants in CI (`.ci/run`, 13.9 minutes on eight cores and 42.9 held to two), and outside CI `make synth` (the figure of record above), `make pnr` with every routed netlist proved equal to its RTL, and `make gatesim`. doc/implementation.rst gives every synthesis and layout figure of the release. The known issues below are open in it. None of them corrupts data or hangs.
+Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release check of the requirements passed on that RTL: lint, elab, test, coverage, formal and mutants in CI (`.ci/run`, 13.9 minutes on eight cores and 42.9 held to two), and outside CI `make synth` (+35 ps by the synthesis estimate of the layout, −140 ps before repair), `make synth SYN_TOP=jg_dcmp` (+2 ps by the estimate), `make pnr` of every unit with every routed netlist proved equal to its RTL, and `make gatesim`. doc/implementation.rst gives every synthesis and layout figure of the release. The two-channel DRAM side was built after the release, and the figures of Measured results are of the present two-channel build. The known issues below are open in the present build, and those that do not concern the two-channel DRAM side were open in release 1.0 as well. None of them corrupts data or hangs.
 
 ## Known issues
 
@@ -93,16 +95,17 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (doc/formal.rst). At the shipped size a 64-word spill batch can still hold an offer that is taken while it runs for longer than 24 cycles, which the proof does not reach. |
 | The encoder's packer split is checked by simulation only | The packer was split into three modules with the same registers. A register-matched induction against the single module proved 2,150 of 3,305 points and did not finish within 45 minutes. Every encoder unit test and the top-level corpus pass on it. |
 | Offer bound at the shipped size | The sector manager now offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
-| Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.19 to 1.21 times the host read rate of one channel at a read latency of 24 cycles and 1.10 to 1.11 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. The gather and scatter job slots scale with the channel count, and the DRAM master is not the limit: it uses 2.6 of its 8 gather slots on average and never holds AR or RREADY. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series, about 220 cycles. A second attempt, in which a requester keeps the tag unit's sub-block and sector offer until it has all it needs, gave 1.41 to 1.45 and 1.16 to 1.18 times, but lost three sectors in `stt_err_random` (seed 11, table errors), so it is not in the design. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
+| Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles and 1.16 to 1.18 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. Two attempts were made: gather and scatter job slots scale with the channel count (1.19 and 1.10 times), and a requester of sub-blocks or sectors keeps the tag unit's offer until it has all it needs, so a RAW fill takes its eight sub-blocks in eight cycles. The DRAM master is not the limit. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. The table, list, gather and scatter readies of the unit are high during reset, which the unit's specification leaves open and the testbench only counts. |
+| Replacement engine clock after the last response while a channel is stalled | In the coverage build, `dr17_wready` (full configuration, seed 1) finds the replacement engine's clock enable still high 64 cycles after the last host response while one channel holds W low for 3,000 cycles, against the idle rule of the interface specification (Power). The run passes in the simulator. The cause is not traced: the victim scan that runs while free sub-blocks are low and a dirty victim's write to DRAM is stalled is the likely source. The run is listed as `known-coverage`. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
 | Sector manager loses the stack below a failed list read or write | The loss is taken off FREE_COUNT exactly, and the sectors come back only at the next FORMAT. |
+| ZERO over a table line that keeps failing | ZERO reads the granule's table entry to return its sectors, and retries a failed read up to four reads in all. After the fourth failure it writes ZERO without returning the sectors, which stay lost until FORMAT, and the command does not report it (`MNT_ERR` stays clear). Before the retry, two failed reads lost the sectors in the same way (`stt_err_random` seed 11 with the tag unit's faster takes). |
 | Host hold is registered | One request can still be accepted in the cycle of the CMD write that starts INVALIDATE or FORMAT. It is then drained and preserved. |
-| Sub-block and sector takes of the tag unit run at every other cycle | Their readies are registered at the unit boundary. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
 
