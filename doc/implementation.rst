@@ -225,7 +225,7 @@ Gate-level run
 Two-channel build
 ~~~~~~~~~~~~~~~~~
 
-The figures above are of release 1.0, with one DRAM channel. The build with two DRAM channels, on the present RTL, gives the figures below from ``make synth``, ``make gatesim`` and the layouts of the two units that changed since release 1.0 (Results, below).
+The figures above are of release 1.0, with one DRAM channel. The build with two DRAM channels, on the present RTL, gives the figures below from ``make synth``, ``make gatesim`` and the layouts of the units that changed since release 1.0 (Results, below).
 
 .. list-table:: Full-size build with two DRAM channels (``make synth``)
    :header-rows: 1
@@ -234,19 +234,19 @@ The figures above are of release 1.0, with one DRAM channel. The build with two 
    * - figure
      - value
    * - cells, macros included
-     - 2,416,377
+     - 2,447,842
    * - registers
-     - 385,021
+     - 386,775
    * - area
-     - 810,649 um²
+     - 812,572 um²
    * - setup slack by the synthesis estimate of the layout
-     - +76 ps
+     - +88 ps
    * - worst setup slack, before repair
-     - −175 ps
+     - −197 ps
    * - total negative slack, before repair
-     - −3,469 ps
+     - −11,890 ps
 
-The run took 23 minutes of processor time, 10 minutes of wall time with ``JOBS=8`` and 16.6 GB of memory. Before repair, paths miss the clock only in the decoder (−175 ps, the parser's step table), the table cache (−56 ps, ``u_lookup.u_port.bypass_last_q``) and the encoder (−6 ps), and the DRAM master meets it by 322 ps. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset, 10 s and 3.4 GB).
+The run took 23 minutes of processor time, 10 minutes of wall time with ``JOBS=6`` and 15.3 GB of memory. The latest path of the estimate runs in the decoder's copy stage (``u_seq_fifo.head_idx_q`` into ``u_copy.c2_link_q``). Before repair, paths miss the clock in the tracker (−197 ps, the R pick), the tag store (−112 ps, ``u_lookup.wq_q``) and the decoder (−110 ps, the parser's check stage), and the DRAM master meets it by 300 ps. A run on the RTL before the tag unit's change of its sub-block and sector takes gave +76 ps by the estimate and −175 ps before repair. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset, 9 s and 3.5 GB).
 
 Layout
 ------
@@ -413,7 +413,7 @@ Slacks are taken on the extracted parasitics of the final layout. Every row come
      - yes (2.5)
      - 16.4
 
-Since release 1.0 the DRAM master and the control unit changed, and both were laid out again on the present RTL with ``JOBS=8`` and ``JOBS=2``:
+Since release 1.0 the DRAM master, the control unit and the tag store changed, and they were laid out again on the present RTL with ``JOBS=8``, ``JOBS=2`` and ``JOBS=6``:
 
 .. list-table:: Unit layouts of the present RTL (``make pnr``)
    :header-rows: 1
@@ -454,6 +454,18 @@ Since release 1.0 the DRAM master and the control unit changed, and both were la
      - 0
      - yes
      - 1.0
+   * - ``jg_tag_layout``
+     - layout
+     - 126,766
+     - 21,017
+     - 43 %
+     - 791.2 / 1,292.7
+     - 28.1 / 11.3
+     - 810.0 / 171.4
+     - 0
+     - 0
+     - yes
+     - 4.9
 
 The other units did not change since release 1.0, so their rows above stand for the present RTL.
 

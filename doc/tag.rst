@@ -423,10 +423,8 @@ Layout
 
 The unit is laid out at the layout configuration (``JgCfgLayout``: 64 sets, 256
 tags) through the wrapper ``jg_tag_layout``, with ``make pnr-jg_tag_layout``.
-The figures below are from the RTL before the registered stale checks. The
-layout was not rerun on this release.
-Cells exclude fill and tap cells, and slacks are taken on the extracted
-parasitics of the final layout.
+The figures below are of the present RTL, with the sub-block and sector takes
+above. Slacks are taken on the extracted parasitics of the final layout.
 
 .. list-table::
    :header-rows: 1
@@ -434,25 +432,19 @@ parasitics of the final layout.
    * - figure
      - value
    * - cells after synthesis
-     - 124,736
-   * - cells after layout
-     - 157,260
-   * - timing repair buffers and inverters
-     - 31,767
-   * - macros
-     - 4
+     - 126,766
    * - design area
-     - 22,515 um2
+     - 21,017 um2
    * - utilization
-     - 47 %
-   * - setup slack, WC
-     - 278.9 ps
-   * - hold slack, WC
-     - 65.5 ps
-   * - setup slack, BC
-     - 1,032.8 ps
-   * - hold slack, BC
-     - 16.3 ps
+     - 43 %
+   * - hold buffers
+     - 1,992
+   * - setup slack, WC and BC
+     - 791.2 ps, 1,292.7 ps
+   * - hold slack, WC and BC
+     - 28.1 ps, 11.3 ps
+   * - reset recovery and removal
+     - 810.0 ps, 171.4 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - routed netlist against the RTL

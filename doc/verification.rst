@@ -545,7 +545,7 @@ The failing tests are listed as known issues in the README, each with its reason
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted for lines and branches. The top-level suites start every variable that has no initial value, in the design and in the testbench, from a random value seeded by the test's seed (built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2``), as the simulator does in ``make test``. The unit suites start from zero, because the tag unit's testbench counts each injected gather error from the error flag of the previous response, whose first value is then random (``tag_gather_err`` reports one error more injected than seen).
+``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. The suite ``top_one`` is left out: the one-channel build differs from the shipped build only in the DRAM master's one-channel branches and the control unit's channel count, which the suites ``mem_one`` and ``ctl`` measure, and its own build and runs would cost about ten minutes of processor time in CI. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted for lines and branches. The top-level suites start every variable that has no initial value, in the design and in the testbench, from a random value seeded by the test's seed (built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2``), as the simulator does in ``make test``. The unit suites start from zero, because the tag unit's testbench counts each injected gather error from the error flag of the previous response, whose first value is then random (``tag_gather_err`` reports one error more injected than seen).
 
 A line counts as covered when every Verilator block that contains it has run. A branch is one arm of an ``if`` or of a ``?:`` operator. The arms of a ``case`` are Verilator line blocks and so count as lines. The target is 90% of the lines and 90% of the branches in total, and the target fails with ``FAIL coverage <figure> below 90%``, where the figure is the lower of the two. A build error, a crash, a missing coverage file, an exclusion that matches nothing, a cover property that is never hit and not waived, or a failing test that is not listed as a known issue also fails the target. The merged data, the uncovered points (``uncovered.txt``) and annotated sources are left in ``build/coverage``.
 

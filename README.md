@@ -59,26 +59,26 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
 | read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.972, 0.972, 0.954, 0.958 | bw_stream |
 | read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.790, 0.798, 0.794, 0.798 | bw_stream |
-| read streaming in the coverage build, seeds 1 to 4 | 0.75 beats per cycle | 0.958/0.799, 0.957/0.796, 0.959/0.795, 0.957/0.795 (many IDs/one ID) | bw_stream in `make coverage` |
+| read streaming in the coverage build, seeds 1 to 4 | 0.75 beats per cycle | 0.972/0.790, 0.957/0.797, 0.953/0.799, 0.958/0.795 (many IDs/one ID) | bw_stream in `make coverage` |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 328 (small configuration), 183 (full) | held_write_progress |
-| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +76 ps | `make synth` |
-| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −175 ps (−3.5 ns total) | `make synth` |
+| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +88 ps | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −197 ps (−11.9 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +2 ps (−137 ps before repair), unchanged since release 1.0 | `make synth SYN_TOP=jg_dcmp` |
-| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS`, the encoder and the decoder with one engine each, the DRAM master with two channels; the DRAM master and the control unit laid out again on the present RTL, the others unchanged since release 1.0 | `make pnr` |
+| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS`, the encoder and the decoder with one engine each, the DRAM master with two channels; the DRAM master, the control unit and the tag store laid out again on the present RTL, the others unchanged since release 1.0 | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
-| line coverage of the RTL | 90% | 99.2% (3,310 of 3,337) | `make coverage` |
-| branch coverage of the RTL | 90% | 99.1% (2,209 of 2,230) | `make coverage` |
+| line coverage of the RTL | 90% | 99.2% (3,363 of 3,390) | `make coverage` |
+| branch coverage of the RTL | 90% | 99.0% (2,263 of 2,286) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
-| planted test bugs killed or proved equivalent | 30, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 42.9 minutes (2,572 s wall, 5,054 s processor), every step passed, 173 test runs | `.ci/run` |
-| CI, `.ci/run` on 8 cores | 30 minutes | 13.9 minutes (835 s wall, 5,812 s processor), every step passed, 173 test runs | `.ci/run` |
+| CI, `.ci/run` on 6 cores (`taskset -c 2-7`, `JOBS=6`), beside the run held to 2 cores | 30 minutes on 8 cores | 28.0 minutes (1,681 s wall, 9,500 s processor), every step passed, 213 test runs | `.ci/run` |
 
 ## Release 1.0
 
