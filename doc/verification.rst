@@ -1267,6 +1267,63 @@ Step times
 
 The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Each run below started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder, on the machine of eight cores. The step times and results below were measured on the release tree, before the two-channel DRAM side and its added tests and planted test bugs.
 
+On the present tree, with the two-channel DRAM side, two runs were made at the same time from fresh clones with empty home folders: one held to two cores (``taskset -c 0,1``, ``JOBS=2``) and one on the other six (``taskset -c 2-7``, ``JOBS=6``). For its last 15 minutes the run on two cores had a synthesis and a layout beside it on the other six cores. Both passed every step, with 213 test runs and 33 planted test bugs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 14 14 30
+
+   * - step
+     - wall, 2 cores
+     - processor, 2 cores
+     - wall, 6 cores
+     - processor, 6 cores
+     - notes
+   * - lint
+     - 120 s
+     - 54 s
+     - 84 s
+     - 54 s
+     - both builds
+   * - elab
+     - 23 s
+     - 11 s
+     - 15 s
+     - 11 s
+     - both builds
+   * - formal
+     - 747 s
+     - 960 s
+     - 211 s
+     - 602 s
+     - every task passed
+   * - mutants
+     - 664 s
+     - 436 s
+     - 786 s
+     - 427 s
+     - 28 killed, 4 proved equivalent, 1 waived
+   * - test
+     - 4,211 s
+     - 3,966 s
+     - 1,317 s
+     - 4,013 s
+     - 213 runs, 213 passed
+   * - coverage
+     - 4,166 s
+     - 4,438 s
+     - 1,456 s
+     - 4,393 s
+     - lines 99.2%, branches 99.0%, ``dr17_wready`` of the full configuration failing as listed
+   * - whole run
+     - 4,980 s
+     - 9,865 s
+     - 1,681 s
+     - 9,500 s
+     -
+
+The run held to two cores takes 83 minutes, against the aim of 70. The added tests cost about 800 s of processor time in ``make test`` and about as much again in ``make coverage``, and the larger DRAM master and its testbench model make every top-level run about a fifth slower. Leaving the one-channel top-level build out of ``make coverage`` saved about 700 s of processor time.
+
 On eight cores with ``JOBS=8``, on the tree of this release with 173 test runs, ``.ci/run`` passed every step in 835 s (13.9 minutes) of wall time and 5,812 s of processor time, with nothing else running.
 
 .. list-table::

@@ -47,7 +47,7 @@ make mutants  # planted test bugs, each applied to a copy and run against its te
 make coverage # line and branch coverage in Verilator
 ```
 
-CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 70 minutes on two cores and 30 minutes on eight. Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
+CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 70 minutes on two cores and 30 minutes on eight, and it takes 83 minutes held to two cores (Known issues). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
 
 ## Measured results
 
@@ -77,7 +77,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | branch coverage of the RTL | 90% | 99.0% (2,263 of 2,286) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 42.9 minutes (2,572 s wall, 5,054 s processor), every step passed, 173 test runs | `.ci/run` |
+| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 83.0 minutes (4,980 s wall, 9,865 s processor), every step passed, 213 test runs (known issue) | `.ci/run` |
 | CI, `.ci/run` on 6 cores (`taskset -c 2-7`, `JOBS=6`), beside the run held to 2 cores | 30 minutes on 8 cores | 28.0 minutes (1,681 s wall, 9,500 s processor), every step passed, 213 test runs | `.ci/run` |
 
 ## Release 1.0
@@ -100,6 +100,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. The table, list, gather and scatter readies of the unit are high during reset, which the unit's specification leaves open and the testbench only counts. |
 | Replacement engine clock after the last response while a channel is stalled | In the coverage build, `dr17_wready` (full configuration, seed 1) finds the replacement engine's clock enable still high 64 cycles after the last host response while one channel holds W low for 3,000 cycles, against the idle rule of the interface specification (Power). The run passes in the simulator. The cause is not traced: the victim scan that runs while free sub-blocks are low and a dirty victim's write to DRAM is stalled is the likely source. The run is listed as `known-coverage`. |
+| CI held to two cores takes 83 minutes | The run held to two cores took 4,980 s against the aim of 70 minutes, every step passing (doc/verification.rst, Step times). The two-channel tests add about 800 s of processor time to each of `make test` and `make coverage`, and the larger DRAM master and its testbench model make every top-level run about a fifth slower. Leaving the one-channel top-level build out of `make coverage` saved about 700 s. On eight cores the run takes under 30 minutes. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
