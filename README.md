@@ -65,7 +65,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
-| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 328 (small configuration), 183 (full) | held_write_progress |
+| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 313 (small configuration), 161 (full) | held_write_progress |
 | setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +88 ps | `make synth` |
 | worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −197 ps (−11.9 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +2 ps (−137 ps before repair), unchanged since release 1.0 | `make synth SYN_TOP=jg_dcmp` |
