@@ -131,8 +131,10 @@ copied into the output buffer. The result is ``FmtRaw`` with length 1,024.
 
 While the lines are loaded the engine checks whether every byte is zero and
 whether bytes 0 to 1,018 are equal. Such a granule is reported as ``FmtZero``
-(length 0) or ``FmtTrivial`` (length 14, ``triv`` holding the fill byte and the
-5 tail bytes), whatever the encoder produced. These results use no output
+(length 0) or ``FmtTrivial`` (length 14), whatever the encoder produced. On the
+insert port ``triv`` holds the fill byte in bits 7:0 and byte 1019 + i of the
+granule in tail bits 8i + 7 to 8i, the order of the trivial block in the table
+entry. These results use no output
 buffer and are never released.
 
 Output buffers
@@ -181,7 +183,8 @@ Interfaces
      - in, out
      - Clock-gate override and the engine clock enables
 
-No port accepts a transfer in reset or in the first cycle after it. A reset
+No port accepts a transfer in reset or in the first cycle after it (the cycle
+that ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is high). A reset
 drops every job in flight, every output buffer and every insert not yet taken.
 
 Verification

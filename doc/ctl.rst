@@ -34,7 +34,7 @@ Interrupt and status
      - a rising edge of ``sec_low_i`` (``AVAILABLE`` below ``WM_LOW``, computed
        by jg_sec)
    * - ``CRIT``
-     - each cycle of ``sec_crit_i`` (a refused claim)
+     - a write that starts to wait for its claim (``sec_crit_i``), once per waiting write
    * - ``ERR``
      - any error event
    * - ``MNT_DONE``

@@ -111,16 +111,16 @@ Maintenance beside host traffic
    * - FLUSH
      - Host traffic continues. Every write whose B was sent before the ``CMD`` write is in DRAM when ``STATUS.MNT_BUSY`` falls, except in a granule on which the command gave up (code 8). Later writes may or may not be.
    * - INVALIDATE
-     - New requests are held (``s_awready`` and ``s_arready`` low) from the ``CMD`` write until the command ends. Outstanding requests complete first. Once a write waits for sectors, the drain no longer waits for unanswered writes, for reads that wait on an unanswered write, or for reads ordered behind those on their ID. These stay queued and complete after the command, in their order. The buffer holds one write on sectors, and every later write that needs a lookup waits behind it in AW order, so a write about to be answered cannot be told from one that waits on the held write, and waiting for either could hang the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved. When the command gives up on a tag (code 8), the compressed cache is kept whole, so that tag stays on chip beside the clean ones.
+     - New requests are held (``s_awready`` and ``s_arready`` low) from the cycle after the ``CMD`` write's access phase until the command ends. A request accepted in the access-phase cycle is outstanding. Outstanding requests complete first. Once a write waits for sectors, the drain no longer waits for unanswered writes, for reads that wait on an unanswered write, or for reads ordered behind those on their ID. These stay queued and complete after the command, in their order. The buffer holds one write on sectors, and every later write that needs a lookup waits behind it in AW order, so a write about to be answered cannot be told from one that waits on the held write, and waiting for either could hang the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved. When the command gives up on a tag (code 8), the compressed cache is kept whole, so that tag stays on chip beside the clean ones.
    * - ZERO
-     - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero. A write that waits for sectors never holds up a ZERO, even of its own granule, and is then ordered after it.
+     - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero. A write that waits for sectors never holds up a ZERO, even of its own granule. A write still waiting for sectors when the command reaches its granule is ordered after it, and one granted its claim earlier is a write in between.
    * - FORMAT
      - New requests are held and drained as for INVALIDATE, and a write that the drain leaves queued takes effect after the command. Every on-chip copy of granule data is dropped without write-back, table-cache lines with dirty entries are kept and written back later, the sector allocator is reset to the data region, claims are cleared, and the table entries of the range are written as ZERO without being read. The range is rounded out to whole table lines of four granules. FORMAT is for initialization: sectors held by granules outside the range become free, so the range must cover every granule in use.
 
 Reset and enable
 ~~~~~~~~~~~~~~~~
 
-While ``rst_ni`` is low, no port accepts a transfer: every ready and valid output of the block is low. Reset loses every on-chip copy, dirty data included, and all register state. After reset ``CTRL.ENABLE`` is 0 and every host request completes with SLVERR and zero data, in the first cycle after reset as in any later one. Software programs ``STT_BASE``, ``DATA_FIRST`` and ``DATA_LAST``, runs FORMAT over the granules it will use, and then sets ``CTRL.ENABLE``. Clearing ``CTRL.ENABLE`` does not affect requests already accepted.
+``rst_ni`` is asserted together with the reset of the host interconnect and of both DRAM channels (the AXI4 ARESETn of each side), and transfers in flight on either side are dropped. While ``rst_ni`` is low, no port accepts a transfer: every ready and valid output of the block is low. The first cycle after reset is the cycle that ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is high. Reset loses every on-chip copy, dirty data included, and all register state. After reset ``CTRL.ENABLE`` is 0 and every host request completes with SLVERR and zero data, in the first cycle after reset as in any later one. Software programs ``STT_BASE``, ``DATA_FIRST`` and ``DATA_LAST``, runs FORMAT over the granules it will use, and then sets ``CTRL.ENABLE``. Clearing ``CTRL.ENABLE`` does not affect requests already accepted.
 
 DRAM port
 ---------
@@ -214,7 +214,7 @@ Table entry, 128 bits little-endian:
    * - 111:0
      - four 28-bit sector pointers (pointer i at ``28*i+27:28*i``), or the 14-byte LZ4 block of a trivial granule, byte 0 in bits 7:0
    * - 122:112
-     - length in bytes: the LZ4 block length, 1024 for RAW, 0 for ZERO
+     - length in bytes: the LZ4 block length, 1024 for RAW, 0 for ZERO. A RAW entry is read as its four whole sectors, and its length field is not checked.
    * - 124:123
      - format: 0 ZERO, 1 TRIVIAL, 2 LZ4, 3 RAW
    * - 125
@@ -229,6 +229,8 @@ A granule is TRIVIAL when bytes 0 to 1018 are equal (fill byte ``b``) and not al
 A free-list sector holds 64 words of 32 bits, little-endian. Word 0 links to the next list sector, and words 1 to 63 each name a free sector. In every word, bit 31 is a valid bit and bits 27 to 0 the sector. A list sector with word 0 invalid is the bottom of the stack. The list sector itself is free. Invalid words in 1 to 63 name nothing.
 
 After FLUSH with no host traffic, the DRAM image accounts for every data-region sector exactly once: it belongs to one granule (its table entry points to it), or it is a list sector or listed in one on the chain from ``FREE_HEAD``, or it lies in the untouched range from ``BUMP`` to ``DATA_LAST``. ``FREE_COUNT`` equals the number of free sectors counted that way.
+
+A sector outside the data region that a granule placed by software names joins the free list when the block rewrites or zeroes that granule, and is counted as free from then on.
 
 Registers
 ---------
@@ -253,12 +255,12 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``CTRL``
      - RW
      - 0
-     - [0] ENABLE: accept host requests. [1] CG_FORCE: keep every engine clock running.
+     - [0] ENABLE: accept host requests. A write of ENABLE applies to requests whose address handshake comes in the cycle after the write's access phase or later, and a request accepted in the access-phase cycle may see either value. [1] CG_FORCE: keep every engine clock running.
    * - 0x008
      - ``STATUS``
      - RO
-     - 0x2
-     - [0] MNT_BUSY: a command runs. [1] IDLE: no host request outstanding and no background work, with nothing queued or outstanding on either DRAM channel. [2] MNT_ERR: the last command ended with an error.
+     - 0
+     - [0] MNT_BUSY: a command runs. [1] IDLE: no host request outstanding and no background work, with nothing queued or outstanding on either DRAM channel. IDLE rises once the table cache has cleared its rows after reset, one cycle per table-cache set (about 520 cycles in the shipped build). [2] MNT_ERR: the last command ended with an error.
    * - 0x00C
      - ``CMD``
      - RW
@@ -313,7 +315,7 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] LOW: ``AVAILABLE < WM_LOW`` became true. [1] CRIT: a write was held because ``AVAILABLE - 4 < WM_CRIT``. [2] ERR: an error was recorded. [3] MNT_DONE: a command ended.
+     - [0] LOW: ``AVAILABLE < WM_LOW`` became true. [1] CRIT: a write started to wait for its claim because ``AVAILABLE - 4 < WM_CRIT``. It is set once when the write starts to wait and not again while that write keeps waiting, so a W1C write leaves it clear until the next write starts to wait. [2] ERR: an error was recorded. [3] MNT_DONE: a command ended.
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -373,17 +375,17 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``STAT_HOST_READS``
      - RO
      - 0
-     - host reads accepted
+     - read address handshakes, refused requests included
    * - 0x084
      - ``STAT_HOST_WRITES``
      - RO
      - 0
-     - host writes accepted
+     - write address handshakes, refused requests included
    * - 0x088
      - ``STAT_GBUF_HITS``
      - RO
      - 0
-     - reads and writes that hit the granule buffer
+     - reads and writes that find their granule in the buffer (the first write to an absent granule is a miss)
    * - 0x08C
      - ``STAT_TAG_HITS``
      - RO
@@ -418,7 +420,7 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``STAT_EVICTIONS``
      - RO
      - 0
-     - compressed-cache evictions to DRAM
+     - dirty tags written to DRAM, by eviction and by FLUSH
    * - 0x0A8
      - ``STAT_DRAM1_RD_BEATS``
      - RO
@@ -433,7 +435,7 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``STAT_CLEAR``
      - WO
      - 0
-     - writing 1 to bit 0 clears every ``STAT_*`` counter
+     - writing 1 to bit 0 clears every ``STAT_*`` counter. Reads return zero without PSLVERR.
 
 Statistics counters are 32 bits and wrap. The beats of channel 0 are the total less the channel 1 count.
 
@@ -473,7 +475,7 @@ Error codes in ``ERR_STATUS.CODE``, with the address that ``ERR_ADDR`` then hold
 Sectors and watermarks
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times the number of dirty buffer entries and dirty cache tags. A write that makes a clean or absent granule dirty needs a claim and waits while ``AVAILABLE - 4 < WM_CRIT``. Writes to granules that are already dirty continue. Reads and maintenance never wait on sectors. While a write waits, the block writes dirty copies to DRAM, oldest first, until the claim fits or nothing is dirty. ``IRQ_STATUS.CRIT`` is set when a claim is refused, and ``IRQ_STATUS.LOW`` when ``AVAILABLE < WM_LOW`` becomes true, whether ``AVAILABLE`` fell or ``WM_LOW`` was raised.
+Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times the number of dirty buffer entries and dirty cache tags. A write that makes a clean or absent granule dirty needs a claim. It waits while ``AVAILABLE - 4 < WM_CRIT``. Writes to granules that are already dirty continue. Reads and maintenance never wait on sectors. While a write waits, the block writes dirty copies to DRAM, oldest first, until the claim fits or nothing is dirty. ``IRQ_STATUS.CRIT`` is set when a write starts to wait, and ``IRQ_STATUS.LOW`` when ``AVAILABLE < WM_LOW`` becomes true, whether ``AVAILABLE`` fell or ``WM_LOW`` was raised.
 
 Power
 -----

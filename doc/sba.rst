@@ -32,10 +32,10 @@ Ports
      - insert writes
    * - ``dr``
      - decoders
-     - reads, response four cycles after the handshake
+     - reads, response four or more cycles after the handshake, in request order
    * - ``sr``
      - DRAM master
-     - reads, response four cycles after the handshake
+     - reads, response four or more cycles after the handshake, in request order
 
 Every port enters through a ``jg_skid``, so its ready comes from a flop, and
 the bank group of the request is decoded into a one-hot vector before the skid
@@ -45,10 +45,13 @@ cycle, so up to four ports proceed in the same cycle on four different groups.
 A read is granted one cycle after its handshake when its group is free, its data
 leaves the wrapper's output register two cycles after the grant, and the
 response register of the port drives it one cycle later, four cycles after the
-handshake in all. Responses have no backpressure and return in request order per
+handshake when nothing holds it. Responses have no backpressure and return in request order per
 port. A write is performed in the cycle of its grant. A read is not granted while a
 write of its bank group waits at a port head, so writes compete only with each
-other and reach the array within a few cycles of their handshake. The last beat
+other and reach the array within a few cycles of their handshake, and a held read
+answers more than four cycles after its handshake. A read and a write of one
+sub-block accepted in the same cycle take effect in either order, because no unit
+issues them. The last beat
 of a gather is therefore written well before the decoder can read it after the
 gather's done. ``busy_o`` is a
 register that is high while a port request or a read is in flight, or while the

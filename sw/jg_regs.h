@@ -46,7 +46,7 @@
 /* reset values */
 #define JG_ID_RESET           0x4A470001u
 #define JG_CTRL_RESET         0x00000000u
-#define JG_STATUS_RESET       0x00000002u
+#define JG_STATUS_RESET       0x00000000u
 #define JG_CMD_RESET          0x00000000u
 #define JG_RANGE_BASE_RESET   0x00000000u
 #define JG_RANGE_COUNT_RESET  0x00000000u
