@@ -196,6 +196,10 @@ the counters near 2^32 for one cycle.
    * - ``reset``
      - reset during a ZERO with counters at non-zero values, and an access in
        the first cycle after reset
+   * - ``zero_err``
+     - a ZERO whose tag ``UnitZero`` of the third granule reports code 7 with
+       ``tag_mnt_err_i``: every step of the range, ``MNT_ERR``, ``ERR_STATUS``
+       and ``ERR_ADDR``, then a ZERO that starts with ``MNT_ERR`` clear
 
 Cover points
 ~~~~~~~~~~~~

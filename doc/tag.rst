@@ -222,7 +222,8 @@ and then proceeds as below.
      - decode job, sent in the cycle the payload arrives, then ``FillDecoded``,
        or ``FillError`` with ``ErrMalformed``
    * - miss
-     - table read with the slot number as ``id``, then as below
+     - table read with the slot number as ``id``, held while ``UnitZero`` of
+       the granule runs (see Maintenance), then as below
    * - table entry poisoned, or table read error
      - ``FillError``
    * - table entry ZERO or TRIVIAL
@@ -346,14 +347,28 @@ Maintenance
        because the sub-block pool and the sector manager are reset in the same
        command.
    * - ``UnitZero``
-     - waits until the granule's tag is not busy, drops it (its sub-blocks go to
-       the release queue, and ``claim_rel_o`` pulses if it was dirty), reads the
-       table entry, writes it as ZERO and returns its sectors after the write.
-       A read answered with ``err`` is repeated, up to four reads in all, because
-       the sectors of an entry that is never read stay lost until FORMAT. After
-       the fourth failure ZERO is written and no sector is returned
+     - holds the fills of the granule (see below), waits until the granule's
+       tag is not busy, drops it (its sub-blocks go to the release queue, and
+       ``claim_rel_o`` pulses if it was dirty), reads the table entry, writes it
+       as ZERO, releases the held fills and returns the sectors after the write.
+       A read answered with ``err`` is repeated, up to four reads in all. When
+       the fourth read fails, the entry and its sectors are left unchanged,
+       error code 7 is reported with the host address of the granule, and the
+       step ends with ``mnt_err_o``
    * - ``UnitSpill``
      - nothing to do, ``mnt_done_o`` at once
+
+A fill that misses must not read the old table entry while ``UnitZero`` of
+its granule runs, because it would install a tag with the old data after the
+drop and gather sectors that the step returns. From the cycle after the step is
+accepted until its table write is sent, a fill of the granule that misses waits
+before its table read. Each fill slot compares its granule with that of the step
+into a register, so it sees the hold one cycle later. The step therefore waits
+one more cycle and then until no fill of the granule has a table read issued or
+an entry that is not yet in a busy tag, and until the insert sequencer holds no
+insert of the granule. Such a fill or insert then leaves a tag that the drop
+finds, waiting on it if it is busy. The hold adds no cycle to a fill that does
+not meet it.
 
 Replacement events
 ------------------
@@ -394,13 +409,11 @@ In the full-size synthesis of the block (``make synth``) the worst path of the
 unit ran from a decision (``u_lookup.s3_q``) into the linked flags of the
 compare stage (``u_lookup.s2_linked_q``), at −242 ps before repair. The
 decision now reaches the stages only from the pending register. The layout
-configuration (``make synth SYN_TOP=jg_tag_layout``) then met 2.5 ns with
-+106.9 ps before repair. Its worst path ran from a fill sequencer's state
-through the port grant and the set hash into the row address of a flop way RAM,
-and the set hash was then moved ahead of the grant. Neither that RTL nor the
-full-size unit was synthesized again, because no synthesis slot came free in
-time. The table below is the last full-size run of the unit alone, on the RTL
-before these changes.
+configuration (``make synth SYN_TOP=jg_tag_layout``) meets 2.5 ns with
++107.9 ps before repair, in 127,189 cells. The full-size unit alone misses by
+81.6 ps before repair. Every failing path of it runs from the flush pointer of
+the eviction control (``u_evicts.u_evict_ctl.flush_ptr_q``) into that pointer
+or into the operation register (``op_q``).
 
 ``make synth SYN_TOP=jg_tag`` at the slow corner (full build, 2,048 tags):
 
@@ -409,22 +422,25 @@ before these changes.
 
    * - figure
      - value
-   * - worst setup slack, 2.5 ns clock
-     - +4.6 ps
+   * - worst setup slack, 2.5 ns clock, before repair
+     - −81.6 ps
+   * - total negative slack
+     - −1,170 ps
    * - cells
-     - 259,380
+     - 241,885
    * - registers
-     - 27,658
+     - 28,273
    * - area
-     - 61,040 um2
+     - 59,499 um2
 
 Layout
 ------
 
 The unit is laid out at the layout configuration (``JgCfgLayout``: 64 sets, 256
 tags) through the wrapper ``jg_tag_layout``, with ``make pnr-jg_tag_layout``.
-The figures below are of the present RTL, with the sub-block and sector takes
-above. Slacks are taken on the extracted parasitics of the final layout.
+The figures below are of the last layout, made before fills were held during
+``UnitZero``, which added 423 cells after synthesis. Slacks are taken on the
+extracted parasitics of the final layout.
 
 .. list-table::
    :header-rows: 1
@@ -484,6 +500,24 @@ is checked at every allocation.
        fails (must end with ``mnt_err_o``), then a clean flush and read back
    * - ``tag_stats``
      - one hit or miss pulse per fill of inserted and dropped granules
+   * - ``tag_zero_fill``
+     - 40 granules held only in DRAM, each filled once, from 8 cycles before
+       to 31 cycles after the start of its ``UnitZero``, then 40 more at random
+       offsets with random neighbour timing. A fill accepted after the start must
+       answer zero and must not read the entry before the ZERO write, and a
+       fill after the step must answer zero.
+   * - ``tag_zero_insert``
+     - the ninth granule of a set whose eight tags are dirty is inserted, and
+       its ``UnitZero`` is requested 0 to 7 cycles after the insert was
+       accepted, eight times with every neighbour ready and eight times with
+       random timing.
+       A fill after the step must answer zero, and the flush must leave no
+       claim.
+   * - ``tag_zero_read_err``
+     - every read of the entry fails during ``UnitZero`` of a clean and of a
+       dirty granule: four reads, entry and sectors unchanged, one code 7 with
+       the granule's address and ``mnt_err_o``. Both granules then read as
+       their entries name, and a later ``UnitZero`` zeroes one of them.
    * - ``tag_arb_order``
      - a stand-alone ``jg_tag_arb`` with three requesters and random ready:
        strict round-robin order, also for requests that arrive while the winner

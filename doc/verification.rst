@@ -1101,8 +1101,6 @@ Specification questions:
      - ``AVAILABLE - 4 < WM_CRIT`` should be stated as ``AVAILABLE < WM_CRIT + 4`` to rule out an unsigned wrap when ``AVAILABLE`` is below 4.
    * - end-of-block rules
      - The outcome for a stored block that decodes to 1,024 bytes but breaks LZ4's end-of-block rules is not given. Proposed rule: malformed, code 2. No test depends on it.
-   * - error code 7
-     - The package defines an error for illegal host requests that the register table does not list. Proposed rule: illegal requests are not recorded in ``ERR_STATUS``.
    * - TRIVIAL length field
      - The length of a TRIVIAL entry is taken to be 14, the length of its block. The image checker requires it.
    * - match offset 0

@@ -141,6 +141,7 @@
 #define JG_ERR_DRAM_WRITE  4u
 #define JG_ERR_STT_READ    5u
 #define JG_ERR_LIST_READ   6u
+#define JG_ERR_ZERO_READ   7u
 #define JG_ERR_FLUSH_RETRY 8u
 #define JG_ERR_STT_LOST    9u
 

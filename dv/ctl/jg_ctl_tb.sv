@@ -332,6 +332,9 @@ module jg_ctl_tb;
   int                         done_max = 6;
   bit                         freeze = 1'b0;
   jg_mnt_cmd_e                cur_cmd = MntNone;
+  // tag UnitZero that gives up on its granule and reports code 7
+  int                         zero_fail_g = -1;
+  bit                         zero_fail_sent = 1'b0;
   logic        [NumUnits-1:0] instant;
 
   for (genvar u = 0; u < NumUnits; u++) begin : g_unit_done
@@ -377,6 +380,22 @@ module jg_ctl_tb;
           end
           if (!instant[u]) begin
             done_due[u] = $urandom_range(1, done_max);
+          end
+          if ((u == UnitTag) && (mnt[u].op == UnitZero) && (int'(mnt[u].granule) == zero_fail_g))
+          begin
+            zero_fail_sent = 1'b1;
+            fork
+              begin
+                #1;
+                tag_mnt_err  = 1'b1;
+                err_valid[1] = 1'b1;
+                err[1]       = '{code: jg_err_code_e'(4'd7), addr: {jg_granule_t'(zero_fail_g), 10'b0}};
+                @(posedge clk);
+                #1;
+                tag_mnt_err  = 1'b0;
+                err_valid[1] = 1'b0;
+              end
+            join_none
           end
         end
         if (done_due[u] > 0) begin
@@ -485,6 +504,7 @@ module jg_ctl_tb;
     reg_write(AddrRangeCount, count);
     reg_write(AddrIrqStatus, '1);
     steps.delete();
+    zero_fail_sent = 1'b0;
     cur_cmd = cmd;
     freeze  = 1'b1;
     if (drain_late) begin
@@ -569,7 +589,7 @@ module jg_ctl_tb;
       end
     end
     expect_reg(AddrIrqStatus, IrqMntDone, IrqMntDone);
-    expect_reg(AddrStatus, {29'd0, inject_err && (want.size() != 0), 2'b10});
+    expect_reg(AddrStatus, {29'd0, (inject_err || zero_fail_sent) && (want.size() != 0), 2'b10});
     cur_cmd = MntNone;
     expect_reg(AddrCmd, 32'h0);
   endtask
@@ -972,6 +992,28 @@ module jg_ctl_tb;
     expect_reg(AddrStatus, 32'h0, 32'h1);
   endtask
 
+  // A tag UnitZero in the middle of the range gives up on its granule: the rest of the range is
+  // still zeroed, the command ends with MNT_ERR, and code 7 names the granule.
+  task automatic test_zero_err();
+    int unsigned base;
+    base = 27'h123_4567;
+    reg_write(AddrIrqEnable, IrqErr | IrqMntDone);
+    zero_fail_g = int'(base) + 2;
+    run_command(MntZero, base, 6);
+    if (!zero_fail_sent) fail("the failing UnitZero was never sent");
+    expect_reg(AddrErrStatus, 32'h0000_0007);
+    expect_reg(AddrErrAddrLo, 32'((base + 2) << 10));
+    expect_reg(AddrErrAddrHi, 32'((base + 2) >> 22));
+    expect_reg(AddrIrqStatus, IrqErr | IrqMntDone);
+    if (!irq) fail("irq low with ERR and MNT_DONE pending and enabled");
+
+    // the next command starts with MNT_ERR clear
+    zero_fail_g = -1;
+    reg_write(AddrErrStatus, 32'h8000_0000);
+    run_command(MntZero, base, 3);
+    expect_reg(AddrErrStatus, 32'h0);
+  endtask
+
   task automatic test_reset();
     int unsigned         counts    [NumStats];
     int unsigned         counts_one[NumStats];
@@ -1046,6 +1088,7 @@ module jg_ctl_tb;
       "events": test_events();
       "sequence": test_sequence();
       "reset": test_reset();
+      "zero_err": test_zero_err();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) $display("PASS %s", test_name);

@@ -121,6 +121,17 @@ module tb;
   int dir_fill_g;
   int dir_fill_entry;
   int dir_ins_g;
+  int race_g;
+  int race_accept;
+  int race_kind;
+  bit race_seen;
+  int stt_fail_g;
+  int stt_fail_reads;
+  int zero_err_g;
+  int zero_errs_seen;
+  int window_g;
+  int window_start;
+  int fill_accepted[int];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -328,13 +339,26 @@ module tb;
       if (stt_req_valid && stt_req_ready) begin
         if (stt_req.op == SttWrite) begin
           stt_db[int'(stt_req.granule)] = stt_req.entry;
+          if (int'(stt_req.granule) == window_g) window_g = -1;
         end else begin
           stt_pend_t p;
+          // A fill accepted after the start of the granule's UnitZero misses during it and must
+          // not read the entry before the ZERO write. The driver runs one fill per granule.
+          if (int'(stt_req.granule) == window_g && int'(stt_req.id) < jg_tag_pkg::FillSlots &&
+              fill_accepted.exists(window_g) && fill_accepted[window_g] >= window_start) begin
+            fail($sformatf("fill %0d read the entry of granule %0d %0d cycles into its UnitZero",
+                           stt_req.id, window_g, cycle - window_start));
+          end
           p.rsp.id = stt_req.id;
           p.rsp.granule = stt_req.granule;
           p.rsp.entry = '0;
           if (stt_db.exists(int'(stt_req.granule))) p.rsp.entry = stt_db[int'(stt_req.granule)];
           p.rsp.err = 1'b0;
+          if (int'(stt_req.granule) == stt_fail_g) begin
+            p.rsp.entry = {4{$urandom}};
+            p.rsp.err = 1'b1;
+            stt_fail_reads++;
+          end
           p.due = cycle + (fast ? 2 : 2 + $urandom_range(12));
           stt_pend.push_back(p);
         end
@@ -501,6 +525,8 @@ module tb;
       if (fill_req_valid && fill_req_ready) begin
         fill_req_valid <= 1'b0;
         fill_lat_start[fill_req.entry] = cycle;
+        fill_accepted[int'(fill_req.granule)] = cycle;
+        if (int'(fill_req.granule) == race_g) race_accept = cycle;
       end
       if (fill_rsp_valid && fill_rsp_ready) begin
         int g;
@@ -511,7 +537,12 @@ module tb;
         if (fill_lat_start[fill_rsp.entry] >= 0 && fill_lat_job[fill_rsp.entry] < 0) begin
           fill_lat_job[fill_rsp.entry] = cycle - fill_lat_start[fill_rsp.entry];
         end
-        if (exp.poison) begin
+        if (g == race_g) begin
+          race_kind = int'(fill_rsp.kind);
+          race_seen = 1'b1;
+          if (fill_rsp.kind == FillDecoded && !entry_decoded[fill_rsp.entry])
+            fail($sformatf("granule %0d answered decoded without a decode job", g));
+        end else if (exp.poison) begin
           if (fill_rsp.kind != FillError)
             fail($sformatf("granule %0d is poisoned but filled as %0d", g, fill_rsp.kind));
         end else
@@ -580,6 +611,10 @@ module tb;
           gather_errs_seen++;
         end else if ((err.code == ErrDramWrite || err.code == ErrFlushRetry) && inject_scatter_err) begin
           scatter_errs_seen++;
+        end else if (err.code == jg_err_code_e'(4'd7) && zero_err_g >= 0) begin
+          if (err.addr != {jg_granule_t'(zero_err_g), 10'b0})
+            fail($sformatf("code 7 with address %h for granule %0d", err.addr, zero_err_g));
+          zero_errs_seen++;
         end else begin
           fail($sformatf("unexpected error code %0d address %h", err.code, err.addr));
         end
@@ -681,6 +716,16 @@ module tb;
           claims_held++;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mnt_valid && mnt_ready && mnt.op == UnitZero) begin
+        window_g = int'(mnt.granule);
+        window_start = cycle;
+      end
+      if (mnt_done) window_g = -1;
     end
   end
 
@@ -1015,6 +1060,156 @@ module tb;
     end
   endtask
 
+  // A fill of a granule held only in DRAM starts some cycles before or after the granule's
+  // UnitZero. A fill accepted after the UnitZero must answer zero, and no tag with the old data
+  // may be left: a fill after the step answers zero too.
+  task automatic zero_fill_race(int g, int offset);
+    int zero_start;
+    int latency;
+    race_g    = g;
+    race_seen = 1'b0;
+    race_accept = -1;
+    zero_start = -1;
+    fork
+      begin
+        if (offset > 0) repeat (offset) @(posedge clk);
+        dir_fill_entry = -2;
+        dir_fill_g = g;
+      end
+      begin
+        if (offset < 0) repeat (-offset) @(posedge clk);
+        fork
+          mnt_step(UnitZero, g);
+          begin
+            while (!(mnt_valid && mnt_ready)) @(posedge clk);
+            zero_start = cycle;
+          end
+        join
+        if (mnt_err) fail($sformatf("UnitZero of granule %0d ended with an error", g));
+      end
+    join
+    while (!race_seen) @(posedge clk);
+    if (race_accept >= zero_start && race_kind != int'(FillZero)) begin
+      fail($sformatf(
+           "granule %0d: fill accepted %0d cycles into its UnitZero answered %0d, expected zero",
+           g,
+           race_accept - zero_start,
+           race_kind
+           ));
+    end
+    race_g = -1;
+    ref_db[g] = ZeroGran;
+    wait_quiet();
+    fill_one(g, latency);
+  endtask
+
+  task automatic test_zero_fill();
+    int granules[$];
+    fast = 1'b1;
+    for (int g = 0; g < 80; g++) begin
+      insert_one(g);
+      granules.push_back(g);
+    end
+    wait_quiet();
+    flush_and_check(1'b0);
+    drop_all();
+    for (int k = 0; k < 40; k++) zero_fill_race(granules[k], k - 8);
+    fast = 1'b0;
+    for (int k = 40; k < 80; k++) zero_fill_race(granules[k], $urandom_range(40) - 10);
+    flush_and_check(1'b0);
+  endtask
+
+  // The ninth granule of a full chain of dirty tags waits for an eviction before its insert
+  // finds a tag. A UnitZero that starts after the insert was accepted must drop or zero it.
+  task automatic test_zero_insert();
+    int set_g[$];
+    int g;
+    int latency;
+    for (int gr = 0; gr < NumGranules && set_g.size() < 9; gr++) begin
+      if (fold(gr, $clog2(Cfg.TagSets)) == 0) set_g.push_back(gr);
+    end
+    g = set_g[8];
+    for (int round = 0; round < 16; round++) begin
+      fast = (round < 8);
+      for (int k = 0; k < 8; k++) insert_one(set_g[k]);
+      wait_quiet();
+      fork
+        insert_one(g);
+        begin
+          do @(posedge clk); while (!(ins_valid && ins_ready && int'(ins.granule) == g));
+          repeat (round % 8) @(posedge clk);
+          mnt_step(UnitZero, g);
+          if (mnt_err) fail($sformatf("UnitZero of granule %0d ended with an error", g));
+        end
+      join
+      ref_db[g] = ZeroGran;
+      wait_quiet();
+      fill_one(g, latency);
+      wait_quiet();
+    end
+    flush_and_check(1'b0);
+  endtask
+
+  // Every read of the entry fails. The entry and its sectors stay, the tag is dropped, code 7 is
+  // reported with the granule's address and the step ends with mnt_err_o.
+  task automatic zero_read_fail(int g);
+    jg_stt_entry_t saved;
+    saved = stt_db[g];
+    stt_fail_g = g;
+    stt_fail_reads = 0;
+    zero_err_g = g;
+    zero_errs_seen = 0;
+    mnt_step(UnitZero, g);
+    if (!mnt_err) fail($sformatf("UnitZero of granule %0d ended without an error", g));
+    stt_fail_g = -1;
+    wait_quiet();
+    if (stt_fail_reads != 4)
+      fail($sformatf("granule %0d: %0d reads of its entry, expected 4", g, stt_fail_reads));
+    if (stt_db[g] != saved) fail($sformatf("granule %0d: entry changed", g));
+    if (zero_errs_seen != 1)
+      fail($sformatf("granule %0d: %0d code 7 reports, expected 1", g, zero_errs_seen));
+    zero_err_g = -1;
+    check_sectors();
+  endtask
+
+  task automatic test_zero_read_err();
+    int g_clean;
+    int g_dirty;
+    gran_t stored;
+    int latency;
+    g_clean = 11;
+    g_dirty = 12;
+    fast = 1'b1;
+    insert_one(g_clean);
+    insert_one(g_dirty);
+    wait_quiet();
+    flush_and_check(1'b0);
+    drop_all();
+    stored = ref_db[g_dirty];
+    insert_one(g_dirty);
+    wait_quiet();
+
+    zero_read_fail(g_clean);
+    zero_read_fail(g_dirty);
+
+    // the dirty copy is gone and the granules read as their entries name
+    ref_db[g_dirty] = stored;
+    if (claims_held != 0) fail($sformatf("%0d claims held after the failed steps", claims_held));
+    fill_one(g_clean, latency);
+    fill_one(g_dirty, latency);
+    wait_quiet();
+
+    // a read that succeeds zeroes as usual
+    fast = 1'b0;
+    mnt_step(UnitZero, g_clean);
+    if (mnt_err) fail("UnitZero with good reads ended with an error");
+    ref_db[g_clean] = ZeroGran;
+    wait_quiet();
+    fill_one(g_clean, latency);
+    fill_one(g_dirty, latency);
+    flush_and_check(1'b0);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tag_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1026,6 +1221,12 @@ module tb;
     dir_fill_g = -1;
     dir_ins_g = -1;
     dir_fill_entry = 0;
+    race_g = -1;
+    stt_fail_g = -1;
+    stt_fail_reads = 0;
+    zero_err_g = -1;
+    zero_errs_seen = 0;
+    window_g = -1;
     fast = 1'b0;
     poison_rate = 0;
     demand_force = 1'b0;
@@ -1061,6 +1262,9 @@ module tb;
     case (test_name)
       "tag_arb_order": test_arb_order();
       "tag_stats": test_stats();
+      "tag_zero_fill": test_zero_fill();
+      "tag_zero_insert": test_zero_insert();
+      "tag_zero_read_err": test_zero_read_err();
       "tag_chain": begin
         test_chain();
         flush_and_check(1'b0);

@@ -449,7 +449,7 @@ package jg_pkg;
     ErrDramWrite  = 4'd4,
     ErrSttRead    = 4'd5,
     ErrListRead   = 4'd6,
-    ErrHostReq    = 4'd7,
+    ErrZeroRead   = 4'd7,
     ErrFlushRetry = 4'd8,
     ErrSttLost    = 4'd9
   } jg_err_code_e;

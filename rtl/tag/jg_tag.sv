@@ -215,7 +215,7 @@ module jg_tag
   pay_req_t                     ev_pay           [EvictSlots+1];
   tag_upd_t                     ev_upd           [  EvictSlots];
   stt_req_t                     ev_stt           [EvictSlots+1];
-  jg_err_t                      ev_err           [EvictSlots+1];
+  jg_err_t                      ev_err           [EvictSlots+2];
   logic                         victim_need;
 
   // maintenance and release
@@ -223,6 +223,10 @@ module jg_tag
   logic                         rel_busy;
   logic                         quiet;
   logic                         busy_q;
+  logic                         zero_hold;
+  jg_granule_t                  zero_granule;
+  logic                         fill_zero_wait;
+  logic                         ins_zero_wait;
 
   assign quiet = !(fill_busy != '0) && !ins_busy && (ev_free == '1) && !ev_ctl_busy && !rel_busy &&
       lookup_idle;
@@ -320,6 +324,9 @@ module jg_tag
       .rsp_i(rsp.result),
       .busy_i(tag_busy),
       .kick_i(kick_q),
+      .zero_hold_i(zero_hold),
+      .zero_granule_i(zero_granule),
+      .zero_wait_o(fill_zero_wait),
       .pay_req_o(pay_req[FillSlots-1:0]),
       .pay_gnt_i(pay_gnt[FillSlots-1:0]),
       .pay_data_o(fill_pay),
@@ -392,6 +399,9 @@ module jg_tag
       .rsp_i(rsp.result),
       .busy_i(tag_busy),
       .kick_i(kick_q),
+      .zero_hold_i(zero_hold),
+      .zero_granule_i(zero_granule),
+      .zero_wait_o(ins_zero_wait),
       .pay_valid_o(pay_req[PayIns]),
       .pay_ready_i(pay_gnt[PayIns]),
       .pay_o(pay_req_data[PayIns]),
@@ -485,8 +495,8 @@ module jg_tag
       .upd_req_o(upd_req[FillSlots+1+:EvictSlots]),
       .upd_gnt_i(upd_gnt[FillSlots+1+:EvictSlots]),
       .upd_data_o(ev_upd),
-      .err_req_o(err_req[FillSlots+:EvictSlots+1]),
-      .err_gnt_i(err_gnt[FillSlots+:EvictSlots+1]),
+      .err_req_o(err_req[FillSlots+:EvictSlots+2]),
+      .err_gnt_i(err_gnt[FillSlots+:EvictSlots+2]),
       .err_data_o(ev_err),
       .need_i(victim_need),
       .vic_valid_i(vic_valid_i),
@@ -499,6 +509,9 @@ module jg_tag
       .mnt_i(mnt_i),
       .mnt_done_o(mnt_done_o),
       .mnt_err_o(mnt_err_o),
+      .zero_hold_o(zero_hold),
+      .zero_granule_o(zero_granule),
+      .zero_wait_i(fill_zero_wait || ins_zero_wait),
       .quiet_i(quiet),
       .clear_start_o(clear_start),
       .clear_done_i(clear_done),
@@ -528,6 +541,7 @@ module jg_tag
       assign upd_data[FillSlots+1+s] = ev_upd[s];
     end
   end
+  assign err_data[FillSlots+EvictSlots+1] = ev_err[EvictSlots+1];
 
 
   // shared ports, each sent from a register

@@ -56,15 +56,15 @@ module jg_tag_evicts
     output xfer_req_t                    scatter_data_o      [  EvictSlots],
     input  logic                         scatter_done_valid_i,
     input  xfer_rsp_t                    scatter_done_i,
-    // claims, state updates and errors, the last requester is maintenance or control
+    // claims, state updates and errors: the slots, then control and maintenance
     output logic        [  EvictSlots:0] claim_req_o,
     input  logic        [  EvictSlots:0] claim_gnt_i,
     output logic        [EvictSlots-1:0] upd_req_o,
     input  logic        [EvictSlots-1:0] upd_gnt_i,
     output tag_upd_t                     upd_data_o          [  EvictSlots],
-    output logic        [  EvictSlots:0] err_req_o,
-    input  logic        [  EvictSlots:0] err_gnt_i,
-    output jg_err_t                      err_data_o          [EvictSlots+1],
+    output logic        [EvictSlots+1:0] err_req_o,
+    input  logic        [EvictSlots+1:0] err_gnt_i,
+    output jg_err_t                      err_data_o          [EvictSlots+2],
     // victims and demand
     input  logic                         need_i,
     input  logic                         vic_valid_i,
@@ -78,6 +78,9 @@ module jg_tag_evicts
     input  mnt_t                         mnt_i,
     output logic                         mnt_done_o,
     output logic                         mnt_err_o,
+    output logic                         zero_hold_o,
+    output jg_granule_t                  zero_granule_o,
+    input  logic                         zero_wait_i,
     input  logic                         quiet_i,
     output logic                         clear_start_o,
     input  logic                         clear_done_i,
@@ -262,6 +265,9 @@ module jg_tag_evicts
       .quiet_i(quiet_i),
       .clear_start_o(clear_start_o),
       .clear_done_i(clear_done_i),
+      .zero_hold_o(zero_hold_o),
+      .zero_granule_o(zero_granule_o),
+      .zero_wait_i(zero_wait_i),
       .claim_rel_valid_o(claim_req_o[EvictSlots]),
       .claim_rel_ready_i(claim_gnt_i[EvictSlots]),
       .stt_valid_o(stt_req_o[EvictSlots]),
@@ -274,6 +280,9 @@ module jg_tag_evicts
       .sec_free_valid_o(sec_free_req_o[EvictSlots]),
       .sec_free_ready_i(sec_free_gnt_i[EvictSlots]),
       .sec_free_o(sec_free_data_o[EvictSlots]),
+      .err_valid_o(err_req_o[EvictSlots+1]),
+      .err_ready_i(err_gnt_i[EvictSlots+1]),
+      .err_o(err_data_o[EvictSlots+1]),
       .busy_o(mnt_busy_o)
   );
 

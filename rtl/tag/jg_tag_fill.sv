@@ -22,6 +22,10 @@ module jg_tag_fill
     input  tag_result_t                 rsp_i,
     input  logic          [NumTags-1:0] busy_i,
     input  logic                        kick_i,
+    // zeroing of one granule by maintenance
+    input  logic                        zero_hold_i,
+    input  jg_granule_t                 zero_granule_i,
+    output logic                        zero_wait_o,
     // payload array
     output logic                        pay_valid_o,
     input  logic                        pay_ready_i,
@@ -117,6 +121,8 @@ module jg_tag_fill
   jg_triv_t triv_q;
   jg_err_code_e err_code_q;
   logic gather_failed_q;
+  logic zero_block_q;
+  logic stt_hold_q;
 
   jg_stt_entry_t stt_entry;
   logic stt_malformed;
@@ -168,7 +174,7 @@ module jg_tag_fill
   assign pay_valid_o = (state_q == StPayWrite);
   assign pay_o = '{we: 1'b1, idx: tag_q, data: pay_new};
 
-  assign stt_valid_o = (state_q == StSttReq);
+  assign stt_valid_o = (state_q == StSttReq) && !stt_hold_q;
   assign stt_granule_o = req_q.granule;
 
   assign sb_req_o = (state_q == StSbAlloc) && (sb_count_q != sb_need_q);
@@ -207,6 +213,11 @@ module jg_tag_fill
   assign fill_rsp_valid_o = (state_q == StAnswer);
   assign fill_rsp_o = '{entry: req_q.entry, kind: kind_q, triv: triv_q};
 
+  // a table read under way or a table entry not yet in a busy tag, which maintenance must not miss
+  assign zero_wait_o = zero_block_q && (((state_q == StSttReq) && !stt_hold_q) ||
+      (state_q inside {StSttRsp, StAlloc, StAllocRsp, StWaitRes}) ||
+      ((state_q == StWaitTag) && alloc_q));
+
   assign tag_valid_o = tag_held_q;
   assign tag_o = tag_q;
 
@@ -223,7 +234,13 @@ module jg_tag_fill
       gather_failed_q <= 1'b0;
       err_code_q      <= ErrNone;
       kind_q          <= FillError;
+      zero_block_q    <= 1'b0;
+      stt_hold_q      <= 1'b0;
     end else begin
+      zero_block_q <= zero_hold_i && (zero_granule_i == req_q.granule);
+      // A miss answered while a ZERO of the granule runs holds its table read until the entry is
+      // written. The hold is taken in every cycle of the lookup, so it stays off the answer path.
+      stt_hold_q   <= (state_q == StLookupRsp) ? zero_block_q : (stt_hold_q && zero_block_q);
       case (state_q)
         StIdle: begin
           if (start_valid_i) begin
@@ -468,6 +485,11 @@ module jg_tag_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag_held_q && $past(
       tag_held_q
   ) && (state_q != StRelease) |-> busy_i[tag_q[IdxW-1:0]]);
+
+  // a held table read is never offered, so no port arbiter sees it withdrawn
+  a_stt_hold_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StSttReq && $past(state_q) == StSttReq && stt_hold_q |-> $past(stt_hold_q));
 
   a_sb_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_need_q <= 4'(SbPerGranule));

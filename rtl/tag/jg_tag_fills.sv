@@ -26,6 +26,10 @@ module jg_tag_fills
     input  tag_result_t                 rsp_i,
     input  logic        [  NumTags-1:0] busy_i,
     input  logic                        kick_i,
+    // zeroing of one granule by maintenance
+    input  logic                        zero_hold_i,
+    input  jg_granule_t                 zero_granule_i,
+    output logic                        zero_wait_o,
     // payload array
     output logic        [FillSlots-1:0] pay_req_o,
     input  logic        [FillSlots-1:0] pay_gnt_i,
@@ -77,6 +81,9 @@ module jg_tag_fills
   logic ready_q;
   logic [FillSlots-1:0] tag_valid;
   jg_tag_idx_t tag[FillSlots];
+  logic [FillSlots-1:0] zero_wait;
+
+  assign zero_wait_o = (zero_wait != '0);
 
   // fill requests go to the first idle slot
   always_comb begin
@@ -135,6 +142,9 @@ module jg_tag_fills
         .rsp_i(rsp_i),
         .busy_i(busy_i),
         .kick_i(kick_i),
+        .zero_hold_i(zero_hold_i),
+        .zero_granule_i(zero_granule_i),
+        .zero_wait_o(zero_wait[s]),
         .pay_valid_o(pay_req_o[s]),
         .pay_ready_i(pay_gnt_i[s]),
         .pay_o(pay_data_o[s]),

@@ -22,6 +22,10 @@ module jg_tag_ins
     input  tag_result_t                 rsp_i,
     input  logic        [  NumTags-1:0] busy_i,
     input  logic                        kick_i,
+    // zeroing of one granule by maintenance
+    input  logic                        zero_hold_i,
+    input  jg_granule_t                 zero_granule_i,
+    output logic                        zero_wait_o,
     // payload array
     output logic                        pay_valid_o,
     input  logic                        pay_ready_i,
@@ -107,6 +111,7 @@ module jg_tag_ins
   logic [CmpEngIdW-1:0] release_eng_q;
   logic done_q;
   ins_done_t done_data_q;
+  logic zero_match_q;
 
   assign new_sb = subblocks_for(ins_q.fmt, ins_q.length);
 
@@ -128,6 +133,7 @@ module jg_tag_ins
   end
 
   assign ins_ready_o = idle_q;
+  assign zero_wait_o = zero_match_q && (state_q != StIdle);
   assign busy_o = (state_q != StIdle);
   assign wait_res_o = (state_q == StWaitRes);
 
@@ -208,13 +214,15 @@ module jg_tag_ins
   // ready, release and done leave the unit from flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      idle_q    <= 1'b1;
-      release_q <= 1'b0;
-      done_q    <= 1'b0;
+      idle_q       <= 1'b1;
+      release_q    <= 1'b0;
+      done_q       <= 1'b0;
+      zero_match_q <= 1'b0;
     end else begin
-      idle_q    <= (state_q == StIdle) ? !ins_valid_i : (state_q == StDone);
-      release_q <= release_valid;
-      done_q    <= (state_q == StDone);
+      idle_q       <= (state_q == StIdle) ? !ins_valid_i : (state_q == StDone);
+      release_q    <= release_valid;
+      done_q       <= (state_q == StDone);
+      zero_match_q <= zero_hold_i && (zero_granule_i == ins_q.granule);
     end
   end
 

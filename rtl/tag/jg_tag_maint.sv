@@ -28,6 +28,9 @@ module jg_tag_maint
     output logic                        clear_start_o,
     input  logic                        clear_done_i,
     // zeroing one granule
+    output logic                        zero_hold_o,
+    output jg_granule_t                 zero_granule_o,
+    input  logic                        zero_wait_i,
     output logic                        claim_rel_valid_o,
     input  logic                        claim_rel_ready_i,
     output logic                        stt_valid_o,
@@ -40,6 +43,9 @@ module jg_tag_maint
     output logic                        sec_free_valid_o,
     input  logic                        sec_free_ready_i,
     output jg_sector_t                  sec_free_o,
+    output logic                        err_valid_o,
+    input  logic                        err_ready_i,
+    output jg_err_t                     err_o,
     output logic                        busy_o
 );
 
@@ -48,11 +54,13 @@ module jg_tag_maint
   localparam int unsigned ReadCountW = $clog2(ZeroReads);
   localparam logic [ReadCountW-1:0] LastRead = ReadCountW'(ZeroReads - 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StFlush,
     StDropWait,
     StClear,
+    StZeroHold,
+    StZeroFills,
     StZeroOp,
     StZeroRsp,
     StZeroWait,
@@ -61,6 +69,7 @@ module jg_tag_maint
     StSttRsp,
     StSttWrite,
     StSecFree,
+    StError,
     StDone
   } state_e;
 
@@ -71,6 +80,7 @@ module jg_tag_maint
   jg_granule_t granule_q;
   logic [IdxW-1:0] wait_idx_q;
   logic err_q;
+  logic hold_q;
   logic [2:0] sec_n_q;
   logic [2:0] sec_ptr_q;
   logic [ReadCountW-1:0] read_count_q;
@@ -98,6 +108,12 @@ module jg_tag_maint
   assign sec_free_valid_o = (state_q == StSecFree) && (sec_ptr_q < sec_n_q);
   assign sec_free_o = sector_q[sec_ptr_q[1:0]];
 
+  assign zero_hold_o = hold_q;
+  assign zero_granule_o = granule_q;
+
+  assign err_valid_o = (state_q == StError);
+  assign err_o = host_err(ErrZeroRead, granule_q);
+
   assign mnt_done_o = done_q;
   assign mnt_err_o = done_err_q;
 
@@ -117,6 +133,7 @@ module jg_tag_maint
     if (!rst_ni) begin
       state_q      <= StIdle;
       err_q        <= 1'b0;
+      hold_q       <= 1'b0;
       sec_n_q      <= '0;
       sec_ptr_q    <= '0;
       read_count_q <= '0;
@@ -129,7 +146,10 @@ module jg_tag_maint
             case (mnt_i.op)
               UnitFlush: state_q <= StFlush;
               UnitDrop:  state_q <= StDropWait;
-              UnitZero:  state_q <= StZeroOp;
+              UnitZero: begin
+                hold_q  <= 1'b1;
+                state_q <= StZeroHold;
+              end
               default:   state_q <= StDone;
             endcase
           end
@@ -153,7 +173,17 @@ module jg_tag_maint
           end
         end
 
-        // zero: drop the tag once it is not busy, then the table entry
+        // Fills of the granule that miss from here on wait for the ZERO entry. Fills and an insert
+        // that got ahead of the hold first put their tag in place, so the drop below finds it.
+        // The fills see the hold a cycle late.
+        StZeroHold: state_q <= StZeroFills;
+        StZeroFills: begin
+          if (!zero_wait_i) begin
+            state_q <= StZeroOp;
+          end
+        end
+
+        // drop the tag once it is not busy, then the table entry
         StZeroOp: begin
           if (op_ready_i) begin
             state_q <= StZeroRsp;
@@ -184,26 +214,30 @@ module jg_tag_maint
             state_q <= StSttRsp;
           end
         end
-        // A failed read is retried, because ZERO written over an unknown entry loses its sectors
-        // until FORMAT. The retries are bounded so that a table in the fatal state cannot hold
-        // the command.
+        // A failed read is retried, because ZERO written over an unknown entry would lose its
+        // sectors. The retries are bounded so that a table in the fatal state cannot hold the
+        // command, and after the last one the entry and its sectors are left as they are.
         StSttRsp: begin
           if (stt_rsp_valid_i) begin
-            sec_n_q   <= stt_err_i ? 3'd0 : sectors_for(stt_entry_i.fmt, stt_entry_i.length);
+            sec_n_q   <= sectors_for(stt_entry_i.fmt, stt_entry_i.length);
             sec_ptr_q <= '0;
             for (int i = 0; i < SectorsPerGranule; i++) begin
               sector_q[i] <= stt_entry_i.body[SectorW*i+:SectorW];
             end
-            if (stt_err_i && (read_count_q != LastRead)) begin
+            if (!stt_err_i) begin
+              state_q <= StSttWrite;
+            end else if (read_count_q != LastRead) begin
               read_count_q <= read_count_q + 1'b1;
               state_q      <= StSttRead;
             end else begin
-              state_q <= StSttWrite;
+              err_q   <= 1'b1;
+              state_q <= StError;
             end
           end
         end
         StSttWrite: begin
           if (stt_ready_i) begin
+            hold_q  <= 1'b0;
             state_q <= StSecFree;
           end
         end
@@ -214,7 +248,15 @@ module jg_tag_maint
             sec_ptr_q <= sec_ptr_q + 1'b1;
           end
         end
-        StDone:  state_q <= StIdle;
+        StError: begin
+          if (err_ready_i) begin
+            state_q <= StDone;
+          end
+        end
+        StDone: begin
+          hold_q  <= 1'b0;
+          state_q <= StIdle;
+        end
         default: state_q <= StIdle;
       endcase
     end
@@ -233,11 +275,16 @@ module jg_tag_maint
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mnt_done_o |=> !mnt_done_o);
 
-  // ZERO is written over an entry that could not be read only after the last read
+  // ZERO is never written over an entry that could not be read
   a_zero_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StSttRsp && stt_rsp_valid_i && stt_err_i && read_count_q != LastRead |=>
-      state_q == StSttRead);
+    state_q == StSttRsp && stt_rsp_valid_i && stt_err_i |=> state_q inside {StSttRead, StError});
+
+  // the table entry is read and written only while fills of the granule are held
+  a_zero_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {StZeroOp, StZeroRsp, StZeroWait, StClaim, StSttRead, StSttRsp, StSttWrite}
+      |-> hold_q);
 
   a_stt_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

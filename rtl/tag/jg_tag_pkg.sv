@@ -18,7 +18,7 @@ package jg_tag_pkg;
   localparam int unsigned NumSecFree = EvictSlots + 1;
   localparam int unsigned NumUpd = FillSlots + 1 + EvictSlots;
   localparam int unsigned NumClaim = EvictSlots + 2;
-  localparam int unsigned NumErr = FillSlots + EvictSlots + 1;
+  localparam int unsigned NumErr = FillSlots + EvictSlots + 2;
 
   // table read ids
   localparam int unsigned SttIdEvict = FillSlots;

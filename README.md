@@ -105,7 +105,6 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
 | Sector manager loses the stack below a failed list read or write | The loss is taken off FREE_COUNT exactly, and the sectors come back only at the next FORMAT. |
-| ZERO over a table line that keeps failing | ZERO reads the granule's table entry to return its sectors, and retries a failed read up to four reads in all. After the fourth failure it writes ZERO without returning the sectors, which stay lost until FORMAT, and the command does not report it (`MNT_ERR` stays clear). Before the retry, two failed reads lost the sectors in the same way (`stt_err_random` seed 11 with the tag unit's faster takes). |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
 
