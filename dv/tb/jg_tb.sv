@@ -308,6 +308,7 @@ module jg_tb;
 `include "jg_tb_tests_maint.svh"
 `include "jg_tb_tests_slots.svh"
 `include "jg_tb_tests_chan.svh"
+`include "jg_tb_tests_repair.svh"
 
   // reset falls at time zero so that the asynchronous reset acts before the first clock edge. The
   // fall waits for #0 because the simulator loads its random start state after the first
@@ -342,6 +343,7 @@ module jg_tb;
     bit found;
     bare = name.substr(0, 4) == "test_" ? name.substr(5, name.len() - 1) : name;
     run_chan_test(bare, found);
+    if (!found) run_repair_test(bare, found);
     if (!found) run_test(name);
     else if (!passed) fail("test returned without a verdict");
   endtask

@@ -64,6 +64,9 @@ module jg_tb_dram #(
   bit [1:0] rd_err[bit [27:0]];
   bit [1:0] wr_err[bit [27:0]];
   bit [1:0] wr_err_table = 0;
+  // the next read burst of a sector only, then the entry is removed
+  bit [1:0] rd_err_next[bit [27:0]];
+  int unsigned rd_err_next_taken = 0;
   bit [27:0] data_first = 0;
   bit [27:0] data_last = 0;
   bit [4:0] stt_base = 0;
@@ -447,6 +450,11 @@ module jg_tb_dram #(
     t.refused = refuse(t.addr, arlen[c], 0);
     if (t.refused != 0) rd_refused++;
     t.injected = 0;
+    if (rd_err_next.exists(t.addr[35:8])) begin
+      t.injected = rd_err_next[t.addr[35:8]];
+      rd_err_next.delete(t.addr[35:8]);
+      rd_err_next_taken++;
+    end
     if (channel_rd_err_count[c] > 0) begin
       channel_rd_err_count[c]--;
       t.injected = channel_err_resp[c];

@@ -1,0 +1,669 @@
+  // requests to granules under ZERO, with what each returned
+  bit race_granule[bit [26:0]];
+  line_t race_base[bit [32:0]];
+  rd_rec race_reads[$];
+  wr_rec race_writes[$];
+  line_t race_rdata[int unsigned];
+  bit [1:0] race_rresp[int unsigned];
+  longint race_r_at[int unsigned];
+  longint race_b_at[int unsigned];
+  longint race_cmd_at = 0;
+  longint race_idle_at = 0;
+
+  // taken at the falling edge, so that the read is still outstanding and the edge is the next one
+  always @(negedge clk) begin
+    if (rst_n && race_granule.size() != 0) begin
+      if (s_rvalid && s_rready) begin
+        foreach (rd_out[i]) begin
+          if (rd_out[i].id == s_rid) begin
+            if (race_granule.exists(rd_out[i].addr[36:10])) begin
+              race_rdata[rd_out[i].idx] = s_rdata;
+              race_rresp[rd_out[i].idx] = s_rresp;
+              race_r_at[rd_out[i].idx] = cycle + 1;
+            end
+            break;
+          end
+        end
+      end
+      if (s_bvalid && s_bready && b_out.size() != 0) race_b_at[b_out[0].idx] = cycle + 1;
+    end
+  end
+
+  function automatic void race_track(bit [26:0] g);
+    race_granule[g] = 1;
+    unknown_g[g] = 1;
+    for (int l = 0; l < 16; l++) race_base[{g, 4'(l)}] = ref_get({g, 4'(l)});
+  endfunction
+
+  function automatic void race_read(bit [26:0] g, int l, bit [7:0] id);
+    rd_line(g, l, id);
+    race_reads.push_back(ar_todo[$]);
+  endfunction
+
+  function automatic void race_write(bit [26:0] g, int l, line_t data, bit [63:0] strb, bit [7:0] id);
+    race_writes.push_back(wr_line_rec(g, l, data, strb, id));
+  endfunction
+
+  function automatic line_t merge(line_t value, line_t data, bit [63:0] strb);
+    for (int b = 0; b < 64; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    return value;
+  endfunction
+
+  // The zero of one line takes effect at one point among its requests in handshake order. Writes
+  // answered before the CMD write lie before that point, reads answered before it too, and requests
+  // accepted after MNT_BUSY was seen low lie after it. Returns the line's value after the last
+  // request, or fails when no point explains every read.
+  function automatic line_t race_check_line(bit [32:0] key);
+    longint at[$];
+    bit is_write[$];
+    line_t data[$];
+    bit [63:0] strb[$];
+    bit [1:0] resp[$];
+    longint done[$];
+    int order[$];
+    int n;
+    line_t value;
+    line_t result;
+    bit found;
+    string text;
+
+    // requests of the line, AR before AW in one cycle
+    foreach (race_reads[i]) begin
+      rd_rec r;
+      r = race_reads[i];
+      if (r.addr[36:6] != key) continue;
+      if (!race_rdata.exists(r.idx)) fail($sformatf("read %0d of line %h has no recorded answer", r.idx, key));
+      at.push_back(2 * r.ar_cycle);
+      is_write.push_back(0);
+      data.push_back(race_rdata[r.idx]);
+      strb.push_back('0);
+      resp.push_back(race_rresp[r.idx]);
+      done.push_back(race_r_at[r.idx]);
+    end
+    foreach (race_writes[i]) begin
+      wr_rec w;
+      w = race_writes[i];
+      if (w.addr[36:6] != key) continue;
+      if (!race_b_at.exists(w.idx)) fail($sformatf("write %0d of line %h has no recorded B", w.idx, key));
+      at.push_back(2 * w.aw_cycle + 1);
+      is_write.push_back(1);
+      data.push_back(w.data);
+      strb.push_back(w.strb);
+      resp.push_back(RespOkay);
+      done.push_back(race_b_at[w.idx]);
+    end
+    n = at.size();
+    for (int i = 0; i < n; i++) order.push_back(i);
+    order.sort() with (at[item]);
+
+    found = 0;
+    result = '0;
+    for (int point = 0; point <= n && !found; point++) begin
+      bit ok;
+      ok = 1;
+      value = race_base[key];
+      for (int k = 0; k < n && ok; k++) begin
+        int e;
+        e = order[k];
+        if (k == point) value = '0;
+        if (k < point && at[e] / 2 > race_idle_at) ok = 0;
+        if (k >= point && done[e] <= race_cmd_at) ok = 0;
+        if (is_write[e]) value = merge(value, data[e], strb[e]);
+        else if (resp[e] != RespOkay || data[e] != value) ok = 0;
+      end
+      if (point == n) value = '0;
+      if (ok) begin
+        found = 1;
+        result = value;
+      end
+    end
+    if (!found) begin
+      text = "";
+      foreach (order[k]) begin
+        int e;
+        e = order[k];
+        if (is_write[e])
+          text = {text, $sformatf(" | W at %0d B at %0d", at[e] / 2, done[e])};
+        else
+          text = {text, $sformatf(" | R at %0d resp %0d %s", at[e] / 2, resp[e],
+                                  resp[e] != RespOkay ? "" :
+                                  data[e] == race_base[key] ? "old contents" :
+                                  data[e] == '0 ? "zero" : "other data")};
+      end
+      fail($sformatf("line %h: no single point of the ZERO (CMD at %0d, MNT_BUSY seen low at %0d) explains its requests%s",
+                     {key, 6'b0}, race_cmd_at, race_idle_at, text));
+    end
+    return result;
+  endfunction
+
+  // every line of the tracked granules, then the model takes the values they settled on
+  function automatic void race_finish();
+    foreach (race_granule[g]) begin
+      for (int l = 0; l < 16; l++) ref_line[{g, 4'(l)}] = race_check_line({g, 4'(l)});
+      unknown_g.delete(g);
+      if (poisoned.exists(g)) poisoned.delete(g);
+    end
+    race_granule.delete();
+    race_base.delete();
+    race_reads.delete();
+    race_writes.delete();
+    race_rdata.delete();
+    race_rresp.delete();
+    race_r_at.delete();
+    race_b_at.delete();
+  endfunction
+
+  // until the CMD write is in its access phase
+  task automatic wait_cmd_access();
+    do @(negedge clk); while (!(psel && penable && pwrite && paddr == RegCmd));
+  endtask
+
+  task automatic wait_dirty(int entries, int claimed, string where);
+    bit [31:0] dirty;
+    bit [31:0] claims;
+    longint start;
+    start = cycle;
+    do begin
+      reg_rd(RegDirtyEntries, dirty);
+      reg_rd(RegClaimed, claims);
+      if (cycle - start > 20000)
+        fail($sformatf("%s: DIRTY_ENTRIES %0d and CLAIMED %0d, expected %0d and %0d", where, dirty, claims,
+                       entries, claimed));
+    end while (dirty != entries || claims != claimed);
+  endtask
+
+  // reads of zero granules far from the test data, just enough to push every entry out once
+  task automatic push_out_buffer();
+    for (int i = 0; i < Cfg.GbufEntries + 2; i++) rd_line(evict_base + 27'(i), 0, 8'(i));
+    evict_base += 27'(Cfg.GbufEntries + 2);
+    drain(100000, "reads of other granules");
+  endtask
+
+  // g stored as LZ4, with a newer version of its even lines in a dirty tag
+  task automatic dirty_tag_over_lz4(bit [26:0] g);
+    bit [127:0] entry;
+    wr_granule(g, gen_granule(KindText), 8'h21);
+    drain();
+    run_cmd(OpFlush);
+    entry = read_entry(g);
+    if (entry[124:123] != 2'd2) fail($sformatf("granule %h stored as format %0d, not LZ4", g, entry[124:123]));
+    for (int l = 0; l < 16; l += 2) wr_line(g, l, gen_line(3), '1, 8'h22);
+    drain();
+    push_out_buffer();
+    wait_dirty(0, 4, $sformatf("granule %h after reads of other granules", g));
+  endtask
+
+  task automatic test_zero_fill_race();
+    bit mnt_err;
+    bit [26:0] g;
+    setup(64);
+    for (int trial = 0; trial < 6; trial++) begin
+      g = 27'(8 + 4 * trial + rnd() % 4);
+      dirty_tag_over_lz4(g);
+
+      // a read of line 9 and a full write of line 7, handshakes in the cycle after the CMD write
+      race_track(g);
+      reg_wr(RegRangeBase, 32'(g));
+      reg_wr(RegRangeCount, 1);
+      fork
+        reg_wr(RegCmd, {29'b0, OpZero});
+        begin
+          wait_cmd_access();
+          race_cmd_at = cycle + 1;
+          repeat (trial) @(negedge clk);
+          race_read(g, 9, 8'h23);
+          race_write(g, 7, gen_line(3), '1, 8'h24);
+        end
+      join
+      wait_mnt(100000, mnt_err);
+      if (mnt_err) fail($sformatf("ZERO of granule %h ended with MNT_ERR", g));
+      race_idle_at = cycle;
+      drain();
+      if (race_reads[0].ar_cycle != race_cmd_at + 1 + trial || race_writes[0].aw_cycle != race_cmd_at + 1 + trial)
+        $display("trial %0d: AR at %0d and AW at %0d, CMD write at %0d", trial, race_reads[0].ar_cycle,
+                 race_writes[0].aw_cycle, race_cmd_at);
+      for (int l = 0; l < 16; l++) race_read(g, l, 8'h25);
+      drain();
+      race_finish();
+      for (int l = 0; l < 16; l++)
+        if (l != 7 && ref_get({g, 4'(l)}) != '0) fail($sformatf("granule %h line %0d not zero after ZERO", g, l));
+    end
+    flush_and_check("after the ZERO trials");
+    pass($sformatf("cfg %s, 6 trials", CfgName));
+  endtask
+
+  // random reads and writes of the zeroed range around the CMD write
+  task automatic test_zero_race_random();
+    localparam int Range = 8;
+    localparam int Rounds = 4;
+    bit mnt_err;
+    bit [26:0] base;
+    int requests;
+    int reads;
+    int writes;
+    setup(128);
+    requests = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      base = 27'(16 + 16 * round);
+
+      // stored, then newer versions in tags and in the buffer
+      for (int i = 0; i < Range; i++) wr_granule(base + 27'(i), gen_granule(chance(50) ? KindText : KindSmallInt), 8'(i));
+      drain();
+      run_cmd(OpFlush);
+      if (chance(30)) run_cmd(OpInvalidate);
+      for (int i = 0; i < Range; i++)
+        if (chance(60)) for (int l = 0; l < 16; l++) if (chance(40)) wr_line(base + 27'(i), l, gen_line(3), '1, 8'(i));
+      drain();
+      push_out_buffer();
+      for (int i = 0; i < Range; i++)
+        if (chance(40)) wr_line(base + 27'(i), rnd() % 16, gen_line(rnd() % 4), chance(70) ? '1 : rnd_strb(), 8'(i));
+      drain();
+
+      for (int i = 0; i < Range; i++) race_track(base + 27'(i));
+      reg_wr(RegRangeBase, 32'(base));
+      reg_wr(RegRangeCount, Range);
+      fork
+        begin
+          wait_cycles(rnd_range(0, 60));
+          reg_wr(RegCmd, {29'b0, OpZero});
+          wait_mnt(100000, mnt_err);
+          if (mnt_err) fail($sformatf("ZERO of %0d granules from %h ended with MNT_ERR", Range, base));
+          race_idle_at = cycle;
+        end
+        begin
+          wait_cmd_access();
+          race_cmd_at = cycle + 1;
+        end
+        for (int k = 0; k < 48; k++) begin
+          bit [26:0] g;
+          int l;
+          g = base + 27'(rnd() % Range);
+          l = rnd() % 16;
+          if (chance(50)) race_read(g, l, 8'(rnd() % 8));
+          else race_write(g, l, gen_line(rnd() % 4), chance(70) ? '1 : rnd_strb(), 8'(8 + rnd() % 8));
+          wait_cycles(rnd_range(0, 12));
+        end
+      join
+      drain();
+      for (int i = 0; i < Range; i++) for (int l = 0; l < 16; l++) race_read(base + 27'(i), l, 8'(16 + l % 4));
+      drain();
+      reads = 0;
+      writes = 0;
+      foreach (race_reads[i]) if (race_reads[i].ar_cycle < race_idle_at) reads++;
+      foreach (race_writes[i]) if (race_writes[i].aw_cycle < race_idle_at) writes++;
+      requests += reads + writes;
+      $display("round %0d: CMD write at %0d, MNT_BUSY seen low at %0d, %0d reads and %0d writes before", round,
+               race_cmd_at, race_idle_at, reads, writes);
+      race_finish();
+    end
+    flush_and_check("after the ZERO rounds");
+    pass($sformatf("cfg %s, %0d rounds, %0d requests to the ranges before MNT_BUSY was seen low", CfgName,
+                   Rounds, requests));
+  endtask
+
+  // traffic on the granules outside a range, so that write-backs of the range start during its ZERO
+  task automatic traffic_outside(int count, int granules, bit [26:0] base, int range);
+    for (int i = 0; i < count; i++) begin
+      bit [26:0] g;
+      g = 27'(rnd() % (granules - range));
+      if (g >= base) g += 27'(range);
+      if (chance(70)) wr_line(g, rnd() % 16, gen_line(rnd() % 4), chance(50) ? '1 : rnd_strb(), 8'(rnd() % 16));
+      else rd_line(g, rnd() % 16, 8'(rnd() % 16));
+      if (chance(30)) @(posedge clk);
+    end
+  endtask
+
+  // ZERO after random traffic, while write-backs of the range may still start
+  task automatic test_zero_wb_race();
+    localparam int Granules = 40;
+    localparam int Rounds = 40;
+    bit [26:0] base;
+    int triggered;
+    triggered = 0;
+    setup(Granules);
+    reg_wr(RegSbaLow, 7992);
+    for (int round = 0; round < Rounds; round++) begin
+      random_traffic(rnd_range(100, 300), 0, Granules, 16);
+      drain();
+      base = 27'(rnd() % (Granules - 7));
+      if (round % 2 == 0) begin
+        zero_range(base, 8);
+      end else begin
+        // One line of each granule of the range makes them the oldest dirty entries, with fills
+        // still to do, and writes to the others push them into write-back. The ZERO starts when
+        // DRAM sees the first such fill.
+        bit [27:0] sectors[$];
+        run_cmd(OpInvalidate);
+        for (int g = 0; g < 8; g++) begin
+          bit [127:0] entry;
+          entry = read_entry(base + 27'(g));
+          if (entry[124:123] >= 2'd2) sectors.push_back(entry[27:0]);
+          wr_line(base + 27'(g), rnd() % 16, gen_line(3), '1, 8'(g));
+        end
+        drain();
+        reg_wr(RegRangeBase, 32'(base));
+        reg_wr(RegRangeCount, 8);
+        u_dram.rd_latency = 100;
+        fork
+          begin
+            bit mnt_err;
+            bit seen;
+            longint start;
+            seen = 0;
+            start = cycle;
+            while (!seen && cycle - start < 3000) begin
+              @(posedge clk);
+              foreach (sectors[i]) if (dram_ar_sector_taken(sectors[i])) seen = 1;
+            end
+            if (seen) triggered++;
+            reg_wr(RegCmd, {29'b0, OpZero});
+            wait_mnt(100000, mnt_err);
+            if (mnt_err) fail($sformatf("ZERO of 8 granules from %h ended with MNT_ERR", base));
+          end
+          traffic_outside(rnd_range(100, 200), Granules, base, 8);
+        join
+        u_dram.rd_latency = 24;
+      end
+      for (int g = 0; g < 8; g++) model_zero(base + 27'(g));
+      drain();
+      $display("round %0d: ZERO of 8 granules from %h done at %0d", round, base, cycle);
+      wait_cycles(1000);
+      for (int g = 0; g < 8; g++) rd_granule(base + 27'(g), 8'(g));
+      drain();
+      flush_and_check($sformatf("round %0d, ZERO of 8 granules from %h", round, base));
+    end
+    pass($sformatf("cfg %s, %0d rounds, %0d ZERO commands started on a fill of the range", CfgName, Rounds,
+                   triggered));
+  endtask
+
+  // the first read of a free-list sector fails while new granules are written
+  task automatic test_sec_list_err();
+    bit [31:0] head;
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [35:0] addr;
+    int written;
+    setup(256, 28'd450);
+    for (int g = 0; g < 96; g++) wr_granule(27'(g), gen_granule(KindRandom), 8'(g));
+    drain();
+    run_cmd(OpFlush);
+    zero_range(0, 80);
+    for (int g = 0; g < 80; g++) model_zero(27'(g));
+    run_cmd(OpFlush);
+    reg_rd(RegFreeHead, head);
+    if (!head[31]) fail("no free-list sector in DRAM after ZERO of 80 RAW granules and FLUSH");
+    u_dram.rd_err_next[head[27:0]] = RespSlverr;
+
+    // RAW granules four at a time, each batch flushed, until the list sector has been read
+    written = 0;
+    while (u_dram.rd_err_next_taken == 0 && written < 80) begin
+      for (int i = 0; i < 4; i++) wr_granule(27'(96 + written + i), gen_granule(KindRandom), 8'(i));
+      written += 4;
+      drain(100000, "writes of new granules");
+      run_cmd(OpFlush, 100000, 1);
+    end
+    if (u_dram.rd_err_next_taken == 0) fail($sformatf("list sector %h never read", head[27:0]));
+    wait_cycles(2000);
+    reg_rd(RegErrStatus, status);
+    reg_rd(RegErrAddrLo, low);
+    reg_rd(RegErrAddrHi, high);
+    addr = {high[3:0], low};
+    if (status[3:0] != 4'd6 || addr[35:8] != head[27:0])
+      fail($sformatf("ERR_STATUS %08h ERR_ADDR %h after the failed read of list sector %h, expected code 6", status,
+                     addr, head[27:0]));
+    reg_wr(RegErrStatus, 32'h8000_000f);
+    drain();
+    flush_and_check($sformatf("after %0d granules written over a failed list read", written));
+    pass($sformatf("cfg %s, list sector %h refused once, %0d granules written", CfgName, head[27:0], written));
+  endtask
+
+  // ZERO over a table line that DRAM refuses, and a granule of the next line that it reads
+  task automatic test_zero_table_fail();
+    bit [26:0] g;
+    bit [31:0] value;
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [31:0] free_before;
+    bit [31:0] free_after;
+    bit [36:0] addr;
+    bit seen_code7;
+    bit irq_with_code7;
+    bit mnt_err;
+    int reports;
+    int table_reports;
+    bit kept;
+    g = 27'h4f;
+    setup(128);
+    wr_granule(g, gen_granule(KindRandom), 8'h1);
+    wr_granule(g + 1, gen_granule(KindRandom), 8'h2);
+    drain();
+    run_cmd(OpFlush);
+    run_cmd(OpInvalidate);
+    if (table_sector(g) == table_sector(g + 1)) fail("granules share a table sector");
+    reg_rd(RegFreeCount, free_before);
+    reg_wr(RegIrqEnable, 32'h4);
+    reg_wr(RegIrqStatus, 32'hf);
+    reg_wr(RegErrStatus, 32'h8000_000f);
+
+    // slow reads keep each report apart from the next
+    u_dram.rd_latency = 200;
+    u_dram.rd_err[table_sector(g)] = RespSlverr;
+    reg_wr(RegRangeBase, 32'(g));
+    reg_wr(RegRangeCount, 2);
+    reg_wr(RegCmd, {29'b0, OpZero});
+    seen_code7 = 0;
+    irq_with_code7 = 0;
+    reports = 0;
+    table_reports = 0;
+    kept = 0;
+    do begin
+      bit irq_level;
+      reg_rd(RegIrqStatus, value);
+      irq_level = irq;
+      if (value[2] && !kept) begin
+        reg_rd(RegErrStatus, status);
+        reg_rd(RegErrAddrLo, low);
+        reg_rd(RegErrAddrHi, high);
+        addr = {high[4:0], low};
+        if (status[3:0] == 4'd5) table_reports++;
+        // Code 7 follows the fourth failed read within a few cycles, so a clear after that
+        // report could wipe it. The register is left as it is from then on.
+        if (table_reports < 4 || status[3:0] == 4'd7) begin
+          reg_wr(RegErrStatus, 32'h8000_000f);
+          reg_wr(RegIrqStatus, 32'h4);
+        end else begin
+          kept = 1;
+        end
+        reports++;
+        $display("ERR_STATUS %08h ERR_ADDR %h", status, addr);
+        if (status[3:0] == 4'd7) begin
+          if (addr != {g, 10'b0}) fail($sformatf("code 7 with ERR_ADDR %h, expected %h", addr, {g, 10'b0}));
+          seen_code7 = 1;
+          irq_with_code7 = irq_level;
+        end else if (status[3:0] == 4'd5) begin
+          if (addr[35:8] != table_sector(g))
+            fail($sformatf("code 5 with ERR_ADDR %h, expected the table line at %h", addr, {table_line(g), 6'b0}));
+        end else if (status[3:0] != 0) begin
+          fail($sformatf("code %0d with ERR_ADDR %h during ZERO over a refused table line", status[3:0], addr));
+        end
+      end
+      reg_rd(RegStatus, value);
+      if (cycle > watchdog - 10000) fail("ZERO over a refused table line never ended");
+    end while (value[0]);
+    mnt_err = value[2];
+    reg_rd(RegErrStatus, status);
+    reg_rd(RegErrAddrLo, low);
+    reg_rd(RegErrAddrHi, high);
+    if (status[3:0] == 4'd7 && {high[4:0], low} == {g, 10'b0}) begin
+      seen_code7 = 1;
+      reg_rd(RegIrqStatus, value);
+      irq_with_code7 = value[2] && irq;
+    end else if (!seen_code7 && table_reports == 4 && status == 32'h8000_0005) begin
+      // the fourth table report was kept, so code 7 can only show as MORE behind it
+      seen_code7 = 1;
+      reg_rd(RegIrqStatus, value);
+      irq_with_code7 = value[2] && irq;
+      $display("code 7 shown as MORE behind the fourth code 5");
+    end
+    u_dram.rd_err.delete();
+    u_dram.rd_latency = 24;
+    if (!seen_code7) fail($sformatf("no code 7 for granule %h after %0d reports", g, reports));
+    if (!irq_with_code7) fail("code 7 recorded without IRQ_STATUS.ERR on irq_o");
+    if (!mnt_err) fail("ZERO that could not read a table entry ended without MNT_ERR");
+
+    // the refused granule keeps its sectors, the other returns its four
+    model_zero(g + 1);
+    reg_rd(RegFreeCount, free_after);
+    if (free_after != free_before + 4)
+      fail($sformatf("FREE_COUNT %0d before ZERO and %0d after, expected %0d", free_before, free_after, free_before + 4));
+    rd_granule(g, 8'h3);
+    rd_granule(g + 1, 8'h4);
+    drain();
+    flush_and_check("after ZERO over a refused table line");
+    pass($sformatf("cfg %s, %0d error reports during ZERO", CfgName, reports));
+  endtask
+
+  // APB read whose setup phase is sampled at a given edge
+  task automatic reg_rd_at(longint setup_edge, bit [11:0] addr, output bit [31:0] data);
+    while (apb_lock) @(posedge clk);
+    apb_lock = 1;
+    @(negedge clk);
+    if (cycle >= setup_edge) fail($sformatf("APB read of %03h for edge %0d started at %0d", addr, setup_edge, cycle));
+    while (cycle < setup_edge - 1) @(negedge clk);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= 0;
+    paddr <= addr;
+    @(negedge clk);
+    penable <= 1;
+    @(posedge clk);
+    if (!pready) fail($sformatf("APB read of %03h took a wait state", addr));
+    data = prdata;
+    psel <= 0;
+    penable <= 0;
+    apb_lock = 0;
+  endtask
+
+  // compressed-cache hits, then CLK_STATUS read 64 cycles after the last R handshake
+  task automatic test_idle_after_hits();
+    localparam int Granules = 48;
+    localparam int Rounds = 48;
+    bit [26:0] grans[$];
+    bit [31:0] value;
+    int unsigned hits0;
+    int unsigned hits1;
+    setup(64);
+    for (int g = 0; g < Granules; g++) grans.push_back(27'(g));
+    store_in_dram(grans, KindText);
+    foreach (grans[i]) begin
+      bit [127:0] entry;
+      entry = read_entry(grans[i]);
+      if (entry[124:123] != 2'd2) fail($sformatf("granule %h stored as format %0d, not LZ4", grans[i], entry[124:123]));
+    end
+    foreach (grans[i]) rd_line(grans[i], rnd() % 16, 8'(i));
+    drain();
+
+    stat(RegStatTagHits, hits0);
+    for (int round = 0; round < Rounds; round++) begin
+      // later rounds sweep more often
+      if (round == Rounds / 2) reg_wr(RegGenPeriod, 34);
+      for (int i = 0; i < 34; i++) rd_line(27'(rnd() % Granules), rnd() % 16, 8'(rnd() % 16));
+      drain(50000, "reads of the stored granules");
+      reg_rd_at(last_r_cycle + 64, RegClkStatus, value);
+      if (value[6:0] != 0)
+        fail($sformatf("round %0d: CLK_STATUS %02h with its setup phase 64 cycles after the last R handshake", round,
+                       value[6:0]));
+    end
+    stat(RegStatTagHits, hits1);
+    if (hits1 - hits0 < Rounds * 4) fail($sformatf("only %0d compressed-cache hits in %0d rounds", hits1 - hits0, Rounds));
+    pass($sformatf("cfg %s, %0d rounds, %0d compressed-cache hits", CfgName, Rounds, hits1 - hits0));
+  endtask
+
+  // a claim is granted while AVAILABLE is above WM_CRIT, and a write waits at WM_CRIT = AVAILABLE
+  task automatic crit_round(int below, output longint latency);
+    bit [31:0] value;
+    bit [31:0] available;
+    longint start;
+    wr_rec w;
+    do_reset();
+    setup(16, 28'd200);
+    for (int g = 0; g < 4; g++) wr_granule(27'(g), gen_granule(KindRandom), 8'(g));
+    drain();
+    run_cmd(OpFlush);
+    reg_rd(RegClaimed, value);
+    if (value != 0) fail($sformatf("CLAIMED %0d after FLUSH", value));
+    reg_rd(RegAvailable, available);
+    if (available != 184) fail($sformatf("AVAILABLE %0d with 4 RAW granules in 200 sectors, expected 184", available));
+    reg_wr(RegWmCrit, available - below);
+    reg_wr(RegIrqStatus, 32'hf);
+
+    // full line to an absent granule
+    w = wr_line_rec(27'd10, 3, gen_line(3), '1, 8'h5);
+    start = cycle;
+    while (!write_answered(w) && cycle - start < 20000) @(posedge clk);
+    latency = cycle - start;
+    reg_rd(RegIrqStatus, value);
+    if (below > 0) begin
+      if (!write_answered(w))
+        fail($sformatf("AVAILABLE %0d, WM_CRIT %0d: no B within 20000 cycles", available, available - below));
+      if (latency > held_write_bound())
+        fail($sformatf("AVAILABLE %0d, WM_CRIT %0d: B after %0d cycles, bound %0d", available, available - below,
+                       latency, held_write_bound()));
+      if (value[1]) fail($sformatf("AVAILABLE %0d, WM_CRIT %0d: CRIT set for a granted claim", available,
+                                   available - below));
+    end else begin
+      if (write_answered(w)) fail($sformatf("AVAILABLE and WM_CRIT %0d: write answered after %0d cycles", available, latency));
+      if (!value[1]) fail($sformatf("AVAILABLE and WM_CRIT %0d: write waits with CRIT clear", available));
+      reg_wr(RegIrqStatus, 32'h2);
+      wait_cycles(4000);
+      reg_rd(RegIrqStatus, value);
+      if (value[1]) fail("CRIT set again while the same write keeps waiting");
+      if (write_answered(w)) fail("write answered with nothing freed");
+
+      // one sector above the watermark releases it
+      reg_wr(RegWmCrit, available - 1);
+      start = cycle;
+      while (!write_answered(w) && cycle - start < 20000) @(posedge clk);
+      latency = cycle - start;
+      if (!write_answered(w) || latency > held_write_bound())
+        fail($sformatf("WM_CRIT lowered to %0d: B after %0d cycles, bound %0d", available - 1, latency,
+                       held_write_bound()));
+    end
+    reg_rd(RegClaimed, value);
+    if (value != 4) fail($sformatf("CLAIMED %0d with one dirty granule", value));
+    rd_line(27'd10, 3, 8'h6);
+    flush_and_check($sformatf("WM_CRIT %0d below AVAILABLE", below));
+  endtask
+
+  task automatic test_claim_crit_edge();
+    int below[4] = '{1, 2, 3, 0};
+    longint latency;
+    string figures;
+    figures = "";
+    foreach (below[i]) begin
+      crit_round(below[i], latency);
+      figures = {figures, $sformatf(" WM_CRIT AVAILABLE-%0d: B after %0d cycles.", below[i], latency)};
+    end
+    pass($sformatf("cfg %s,%s", CfgName, figures));
+  endtask
+
+  task automatic run_repair_test(string bare, output bit found);
+    found = 1'b1;
+    case (bare)
+      "zero_fill_race", "zero_race_random", "zero_wb_race", "sec_list_err", "zero_table_fail", "idle_after_hits",
+      "claim_crit_edge": do_reset();
+      default: found = 1'b0;
+    endcase
+    case (bare)
+      "zero_fill_race": fork test_zero_fill_race(); join
+      "zero_race_random": fork test_zero_race_random(); join
+      "zero_wb_race": fork test_zero_wb_race(); join
+      "sec_list_err": fork test_sec_list_err(); join
+      "zero_table_fail": fork test_zero_table_fail(); join
+      "idle_after_hits": fork test_idle_after_hits(); join
+      "claim_crit_edge": fork test_claim_crit_edge(); join
+      default: ;
+    endcase
+  endtask
