@@ -65,7 +65,7 @@ The parser takes the LZ4 jobs of its engine in order, one at a time. A job that 
 
 The scan window is a register of two input lines (128 B), loaded in every cycle from the line of the scan position, together with tables that decode every byte of the window. The position loop therefore runs from flops through table lookups only and never selects lines. Because the window follows the position one cycle late, the position can lie in either line of the window. A position past the window, after a literal run of more than a line, waits one cycle for the window.
 
-The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. For each byte they also hold whether the token after it can be taken in the same cycle and whether that token ends the block, so the chain reads these flags one token early. From its position the scan stage follows these tables for up to five sequences per cycle, and no value it uses is more than two lookups deep. The position register is copied once for each group of tables it reads (seven copies, also kept apart). A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length, start and extension of its token and the extension of its match from the tables. For a token with short literals, one more table holds the position of the next token with the extension count of the match already added, so the first slot reads a single entry for it. A sequence whose literal and match lengths both have extension bytes is split at its offset, like a sequence whose offset lies past the window. Its literals are queued alone and its match is decoded in the next cycle, so the position loop never reads the match extension at the offset it has just looked up. Such a sequence writes at least 34 B in its two cycles, which keeps the rate. The tables hold the extension of the bytes after each byte, shifted by one for the literal length and by two for the match length, so that the position indexes them directly. The offset of a token with an extended literal length is formed in one add, as the token position plus 17, plus 256 for every extension byte of 255, plus the last extension byte. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. A parse can end before the last literals of its block have arrived.
+The tables take every byte of the window as the token of a short sequence (no extension bytes, offset inside the window), which gives the position of the next token from the literal code alone, and they hold that position for the token after next as well. For each byte they also hold whether the token after it can be taken in the same cycle and whether that token ends the block, so the chain reads these flags one token early. From its position the scan stage follows these tables for up to five sequences per cycle, and no value it uses is more than two lookups deep. The position register is copied once for each group of tables it reads (seven copies, also kept apart). A sequence with extension bytes, a sequence whose offset lies past the window, and the match part of such a sequence are taken alone, one per cycle, by a full decoder in the first slot, which reads the literal length, start and extension of its token and the extension of its match from the tables. For a token with short literals, one more table holds the position of the next token with the extension count of the match already added, so the first slot reads a single entry for it. A sequence whose literal and match lengths both have extension bytes is split at its offset, like a sequence whose offset lies past the window. Its literals are queued alone and its match is decoded in the next cycle, so the position loop never reads the match extension at the offset it has just looked up. Such a sequence writes at least 34 B in its two cycles, which keeps the rate. The tables hold the extension of the bytes after each byte, shifted by one for the literal length and by two for the match length, so that the position indexes them directly. The offset of a token with an extended literal length is formed in one add, as the token position plus 17, plus 256 for every extension byte of 255, plus the last extension byte. Such a sequence is decoded only when its token lies in the first 120 bytes of the window, so its extension bytes are inside it. When the literals run past the window they are queued alone and the offset is decoded in the next cycle. The scan stage only takes sequences whose bytes have arrived, so the check stage never needs a line that was missing a cycle earlier. An extension with no byte below 255 among the four that the tables look at counts as four bytes long, so a length whose extension runs into a line that has not arrived waits for that line, whatever bytes of an earlier block the bank still holds there. A parse can end before the last literals of its block have arrived.
 
 The check stage decodes each taken sequence and checks every rule of the block format (see Errors). It keeps a registered copy of the scan window and takes the first slot's token and extension lengths from the scan stage. It also takes from the scan stage whether the first slot's literals end the block and whether they are queued alone, because the scan stage compares the same positions, so the queued fields do not wait on these compares. Slots after the first are only taken behind a short first sequence, and all of them hold short sequences, so the tables give the output length of each. The scan stage adds them up for every slot, as the output bytes of the sequences before it (at most 4 of 32 B each, in 8 bits), with two lookups and one add. The check stage adds this sum to its output position, which keeps the first slot's full decode out of both stages' sums. Every taken sequence is pushed, including one that breaks a rule. The error flag is registered in the same cycle, which stops the copy stage before it can read that sequence, and the parser stops as well.
 

@@ -78,6 +78,7 @@ module tb_dcmp;
     bit          no_reads;
     jg_fmt_e     fmt;
     int          length;
+    int          line1_delay;
     bit [8191:0] block;
     bit [8191:0] expect_data;
   } case_t;
@@ -238,6 +239,141 @@ module tb_dcmp;
     end
   endtask
 
+  // Hand-built blocks whose extension bytes run from line 0 into line 1, and a block whose line 1
+  // holds bytes of 255 where their ends lie, to be decoded before them in the same input bank
+  function automatic void put(ref bit [8191:0] block, ref int length, input bit [7:0] value);
+    block[8*length+:8] = value;
+    length++;
+  endfunction
+
+  function automatic void put_literals(ref bit [8191:0] block, ref int length, input int count,
+                                       input int seed);
+    for (int k = 0; k < count; k++) put(block, length, 8'(k * seed + 3));
+  endfunction
+
+  function automatic case_t hand_case(string name, bit [8191:0] block, int length, int line1_delay);
+    case_t c;
+    int rc;
+    c.name        = name;
+    c.cls         = "stale";
+    c.length      = length;
+    c.block       = block;
+    c.line1_delay = line1_delay;
+    rc = jg_lz4_decompress(c.block, c.length, c.expect_data);
+    if (rc != 1024) begin
+      $fatal(1, "FAIL dcmp_corpus library does not decode block %s (%0d)", name, rc);
+    end
+    return c;
+  endfunction
+
+  localparam int unsigned Line1Delay = 6;
+
+  task automatic add_stale_cases(ref int list_stale[$]);
+    bit [8191:0] block;
+    int length;
+
+    // 100 literals with bytes 60 to 90 of the block 255, a 919-byte match and 5 literals
+    block  = '0;
+    length = 0;
+    put(block, length, 8'hff);
+    put(block, length, 8'd85);
+    for (int k = 0; k < 100; k++) put(block, length, (length >= 60 && length <= 90) ? 8'hff : 8'(k));
+    put(block, length, 8'd1);
+    put(block, length, 8'd0);
+    put(block, length, 8'hff);
+    put(block, length, 8'hff);
+    put(block, length, 8'hff);
+    put(block, length, 8'd135);
+    put(block, length, 8'h50);
+    put_literals(block, length, 5, 7);
+    list_stale.push_back(cases.size());
+    cases.push_back(hand_case("stale_ff", block, length, 0));
+
+    // 58 literals, then a match of 529 + 10 bytes whose extension FF FF 0A lies at bytes 62 to 64
+    block  = '0;
+    length = 0;
+    put(block, length, 8'hff);
+    put(block, length, 8'd43);
+    put_literals(block, length, 58, 29);
+    put(block, length, 8'd5);
+    put(block, length, 8'd0);
+    put(block, length, 8'hff);
+    put(block, length, 8'hff);
+    put(block, length, 8'd10);
+    put(block, length, 8'h0f);
+    put(block, length, 8'd1);
+    put(block, length, 8'd0);
+    put(block, length, 8'hff);
+    put(block, length, 8'd148);
+    put(block, length, 8'h50);
+    put_literals(block, length, 5, 13);
+    list_stale.push_back(cases.size());
+    cases.push_back(hand_case("ext_cross_match", block, length, Line1Delay));
+
+    // a token at byte 62 with 270 literals, extension FF 00 at bytes 63 and 64
+    block  = '0;
+    length = 0;
+    put(block, length, 8'hf0);
+    put(block, length, 8'd43);
+    put_literals(block, length, 58, 29);
+    put(block, length, 8'd5);
+    put(block, length, 8'd0);
+    put(block, length, 8'hff);
+    put(block, length, 8'hff);
+    put(block, length, 8'd0);
+    put_literals(block, length, 270, 17);
+    put(block, length, 8'd1);
+    put(block, length, 8'd0);
+    put(block, length, 8'hff);
+    put(block, length, 8'hff);
+    put(block, length, 8'd158);
+    put(block, length, 8'h50);
+    put_literals(block, length, 5, 13);
+    list_stale.push_back(cases.size());
+    cases.push_back(hand_case("ext_cross_literals", block, length, Line1Delay));
+  endtask
+
+  // 600 literals, a 400-byte match and 24 literals, valid alone and followed by the bytes 10 41,
+  // which make the block end in a token whose offset lies past it
+  task automatic add_trailing_cases(ref int list_trailing[$]);
+    bit [8191:0] block;
+    int length;
+    case_t c;
+    int rc;
+
+    block  = '0;
+    length = 0;
+    put(block, length, 8'hff);
+    put(block, length, 8'hff);
+    put(block, length, 8'hff);
+    put(block, length, 8'd75);
+    put_literals(block, length, 600, 11);
+    put(block, length, 8'd37);
+    put(block, length, 8'd0);
+    put(block, length, 8'hff);
+    put(block, length, 8'd126);
+    put(block, length, 8'hf0);
+    put(block, length, 8'd9);
+    put_literals(block, length, 24, 5);
+    c = hand_case("trailing_valid", block, length, 0);
+    c.cls = "trailing";
+    list_trailing.push_back(cases.size());
+    cases.push_back(c);
+
+    put(block, length, 8'h10);
+    put(block, length, 8'h41);
+    c.name   = "trailing_bytes";
+    c.length = length;
+    c.block  = block;
+    c.bad    = 1'b1;
+    rc = jg_lz4_decompress(c.block, c.length, c.expect_data);
+    if (rc == 1024) begin
+      $fatal(1, "FAIL dcmp_corpus library decodes block trailing_bytes");
+    end
+    list_trailing.push_back(cases.size());
+    cases.push_back(c);
+  endtask
+
   // job records
   typedef struct {
     int           case_idx;
@@ -288,6 +424,10 @@ module tb_dcmp;
       if (sba_rd_valid && sba_rd_ready) begin
         longint due;
         due = cycle + longint'($urandom_range(sba_lat_max, sba_lat_min));
+        if (ptr_owner[sba_rd_addr.ptr] >= 0 && sba_rd_addr.half &&
+            recs[ptr_owner[sba_rd_addr.ptr]].job.ptr[0] == sba_rd_addr.ptr) begin
+          due += longint'(cases[recs[ptr_owner[sba_rd_addr.ptr]].case_idx].line1_delay);
+        end
         if (due <= sba_last_due) due = sba_last_due + 1;
         sba_last_due = due;
         sba_addr_q.push_back(sba_rd_addr);
@@ -683,6 +823,8 @@ module tb_dcmp;
   int list_review[$];
   int list_fuzz[$];
   int list_one[$];
+  int list_stale[$];
+  int list_trailing[$];
   string corpus_dir;
 
   function automatic bit selected(string name);
@@ -765,6 +907,8 @@ module tb_dcmp;
         list_granules.size() == 0 || list_raw.size() == 0) begin
       $fatal(1, "FAIL dcmp_corpus expected cases missing");
     end
+    add_stale_cases(list_stale);
+    add_trailing_cases(list_trailing);
 
     // reset falls after time 0, so every flop sees the edge whatever its start value
     set_knobs(100, 100, 100, 0, 2, 2);
@@ -797,6 +941,33 @@ module tb_dcmp;
       run_cases("dcmp_blocks_bad", list_bad, 1'b1);
       check_idle_enables("dcmp_blocks_bad");
       report("dcmp_blocks_bad");
+    end
+
+    // One job at a time goes to the first engine, and its banks alternate, so the third job of
+    // each group uses the bank of the first. Line 1 of that job arrives late, and until then the
+    // bank holds the first job's bytes of 255 where the extension bytes end.
+    if (selected("dcmp_ext_stale")) begin
+      int list[$];
+      clear_records();
+      for (int k = 1; k < list_stale.size(); k++) begin
+        list.push_back(list_stale[0]);
+        list.push_back(list_granules[0]);
+        list.push_back(list_stale[k]);
+      end
+      run_cases("dcmp_ext_stale", list, 1'b1);
+      foreach (recs[r]) begin
+        if (recs[r].lines_seen != 16) begin
+          fail("dcmp_ext_stale", $sformatf("%s wrote %0d lines", cases[recs[r].case_idx].name,
+                                           recs[r].lines_seen));
+        end
+      end
+      report("dcmp_ext_stale");
+    end
+
+    if (selected("dcmp_trailing_bytes")) begin
+      clear_records();
+      run_cases("dcmp_trailing_bytes", list_trailing, 1'b1);
+      report("dcmp_trailing_bytes");
     end
 
     // latency of every valid case alone, then its sustained rate, with no backpressure

@@ -309,6 +309,7 @@ module jg_tb;
 `include "jg_tb_tests_slots.svh"
 `include "jg_tb_tests_chan.svh"
 `include "jg_tb_tests_repair.svh"
+`include "jg_tb_tests_fill.svh"
 
   // reset falls at time zero so that the asynchronous reset acts before the first clock edge. The
   // fall waits for #0 because the simulator loads its random start state after the first
@@ -344,6 +345,7 @@ module jg_tb;
     bare = name.substr(0, 4) == "test_" ? name.substr(5, name.len() - 1) : name;
     run_chan_test(bare, found);
     if (!found) run_repair_test(bare, found);
+    if (!found) run_fill_test(bare, found);
     if (!found) run_test(name);
     else if (!passed) fail("test returned without a verdict");
   endtask

@@ -45,10 +45,12 @@ package jg_dcmp_pkg;
     return (idx < PosW'(WinBytes)) ? win[idx[6:0]] : 8'h00;
   endfunction
 
-  // extension bytes end at the first one below 255
+  // Extension bytes end at the first one below 255. With no end among the four bytes the count
+  // still covers all four, so a parse that waits for the bytes it needs also waits for the fourth.
   function automatic ext_t ext_decode(input logic [ExtBytes-1:0][7:0] ext);
     ext_t x;
     x = '0;
+    x.count = 2'(ExtBytes - 1);
     for (int i = ExtBytes - 1; i >= 0; i--) begin
       if (ext[i] != 8'hff) begin
         x.found = 1'b1;
