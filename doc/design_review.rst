@@ -250,4 +250,4 @@ Found by the protocol models and by simulation
      - The sector manager rewrote a list sector in the cycle a loss dropped the chain, and the stack count went below zero.
      - high, lost sectors
      - The rewrite is not done in the cycle of a loss.
-     - ``make formal`` (sector manager), ``sec_loss_rewrite``
+     - ``make formal`` (sector manager), ``sec_retry_patch``

@@ -26,7 +26,7 @@ time, and exits non-zero unless every task passes. A failed, errored, timed-out
 or undecided task counts as a failure. Each task has a limit of 420 seconds,
 except those of the sub-block pool and the sector manager, which have 900. The
 pool's proof takes about 2 minutes of processor time, and the sector manager's
-three tasks about 1.7, 2 and 0.5 minutes. On a machine loaded six to eight
+three tasks about 1.6, 1.7 and 0.6 minutes. On a machine loaded six to eight
 times over the pool's proof took up to 14 minutes. On one loaded about four
 times over, the whole of ``make formal`` took 8.5 minutes, of which the pool's
 proof took 3.7.
@@ -80,8 +80,9 @@ beat, and a full return buffer spills one list sector with one entry. The
 harness holds a DRAM model of the region that keeps the valid bit and the
 region index of every list word. It writes a beat at the address of the
 engine's request, which is the request the beat belongs to because a list write
-is one beat and the next request waits for it. Returned sectors are given as an
-index into the region. The environment is constrained by the rules below, and
+is one beat and the next request waits for it. A refused write leaves free
+values in its line, and a failed read returns free values. Returned sectors are
+given as an index into the region. The environment is constrained by the rules below, and
 every input they do not name is free, ``claim_hold_i`` included.
 
 .. list-table::
@@ -122,12 +123,12 @@ The ownership check counts, for every sector of the region, the places that
 hold it: the environment, the offer register, the return buffer, the
 allocation pool, the untouched range, the chain from ``FREE_HEAD`` (list
 sectors and valid entries), and the list engine. During a spill the engine
-holds the list sector it builds and the entries of its beat. During a refill
-the chain is followed from the link that the engine has read, and the engine
-holds the list sector until it is pushed and the entries not yet pushed. The
-entry of an offered sector that was also listed is not counted until it is
-struck out or skipped. A list error loses sectors until the next format, so
-after one only the weaker check that no sector is in two places applies.
+holds the list sector it builds and the entries of its beat. Once a refill has
+read its list sector without error, the chain is followed from the link that
+it read, and the engine holds the list sector until it is pushed and the
+entries not yet pushed. A line whose write was refused is read as the beat
+that the engine holds to send again. The entry of an offered sector that was
+also listed is not counted until it is struck out or skipped.
 
 .. list-table::
    :header-rows: 1
@@ -137,12 +138,8 @@ after one only the weaker check that no sector is in two places applies.
      - statement
      - proof
    * - ``a_own_exact``
-     - in every cycle after a format and up to the first list error, every
-       sector of the region is in exactly one place
-     - induction
-   * - ``a_own_once``
-     - in every cycle after a format, list errors included, no sector is in
-       two places
+     - in every cycle after a format, list errors included, every sector of
+       the region is in exactly one place
      - induction
    * - ``a_list_write_in_region``
      - a list write goes to a list sector of the region, and every valid word
@@ -158,21 +155,20 @@ after one only the weaker check that no sector is in two places applies.
      - an offered sector is never one the environment holds
      - induction
    * - ``a_count_exact``
-     - ``free_count_o`` equals the free sectors of the cycle before, up to the
-       first list error
+     - ``free_count_o`` equals the free sectors of the cycle before
      - induction
    * - ``a_claimed_exact``
      - ``claimed_o`` equals 4 times the claims granted less those released, as
-       of the cycle before, up to the first list error
+       of the cycle before
      - induction
    * - ``a_claim_fits``
-     - a claim is granted only while ``free - claimed - 4 >= WM_CRIT``, list
-       errors included
+     - a claim is granted only while ``free - claimed > WM_CRIT`` and
+       ``free - claimed >= 4``
      - induction
    * - ``a_claim_soon``
      - a claim that waits while it fits, with ``claim_hold_i`` low and no
-       sector allocated or lost meanwhile, is granted within 4 cycles (it
-       waits at most 3). Up to the first list error
+       sector allocated meanwhile, is granted within 4 cycles (it waits at
+       most 3)
      - induction
    * - ``a_offer_soon``
      - while sectors are free, a sector is offered within 24 cycles, spills
@@ -183,26 +179,23 @@ The task prove runs k-induction with ``smtbmc`` and yices at a depth of 6: the
 base case checks the first 6 cycles from reset, and the induction step shows
 that 6 cycles in which every property holds are always followed by one in which
 they hold again. Its results therefore hold for every depth, and they cover
-every spill, refill, rewrite of a listed offer, UnitSpill batch, format, list
-error and withdrawn claim the environment allows. The step needs 73 helper
-invariants, which are properties of the harness checked like the others. They
-state that the queues, the untouched range, the chain root, the list sector in
-the engine and every beat word stay in the region, that the chain ends within 4
-list sectors, that the registered decodes match the maintenance state, that the
-claim count's high registers hold it plus and minus one, that the spill
-bookkeeping leaves enough sources and never makes the offer a list sector, how
-the listed offer relates to its list sector and its rewrite, how each engine
-state relates to the model's request, beat, read and write response, and that
-every state that follows a list error has seen one. Two of them keep the counts
-exact across list errors. The stack count equals the list sectors and entries
-of the chain from ``FREE_HEAD`` in the DRAM model, which a failed list read
-leaves intact, less the entry a refill has skipped and, as a failed refill
-ends, the sectors it has pushed. The free count equals the sectors in the offer
-register, both pools, the untouched range, the stack and the spill being built,
-until the loss takes the stack away. After a list error the free count is
-therefore never above the environment's count, and the claim count stays exact,
-which is what ``a_claim_fits`` needs. The task took about 1.5 minutes of
-processor time.
+every spill, refill, rewrite of a listed offer, UnitSpill batch, format, failed
+list read, refused list write and withdrawn claim the environment allows. The
+step needs 74 helper invariants, which are properties of the harness checked
+like the others. They state that the queues, the untouched range, the chain
+root, the list sector in the engine and every beat word stay in the region,
+that the chain ends within 4 list sectors, that the registered decodes match
+the maintenance state, that the claim count's high registers hold it plus and
+minus one, that the spill bookkeeping leaves enough sources and never makes the
+offer a list sector, how the listed offer relates to its list sector and its
+rewrite, and how each engine state relates to the model's request, beat, read
+and write response. Three of them carry the counts across list errors. A write
+in flight or refused holds in the engine the beat that its line holds or is to
+hold again, and a refused line is marked exactly while the engine owes its
+write. The stack count equals the list sectors and entries of the chain from
+``FREE_HEAD``, less the entry a refill has skipped. The free count equals the
+sectors in the offer register, both pools, the untouched range, the stack and
+the spill being built. The task took about 1.6 minutes of processor time.
 
 The task bmc checks ``a_offer_soon`` alone, from reset to a depth of 44. The
 first format ends 8 cycles after reset at the earliest, so every wait that
@@ -216,41 +209,32 @@ stalls of the model the wait reached 28 cycles. The sector manager now lets a
 full return buffer feed an empty offer register before it spills, loads an
 empty offer register when a UnitSpill starts and before each of its batches,
 and offers from the untouched range while a spill runs, and the unit test
-``sec_offer_spill`` follows the trace. The task took about 2 minutes of
+``sec_offer_spill`` follows the trace. The task took about 1.7 minutes of
 processor time.
 
-The cover task reaches a claim at cycle 11, a returned sector offered again at
-14, the list write of a spill at 16, an allocation after the refill of that
-list sector at 24, a claim granted after 3 cycles of waiting (so a bound of 3
-would fail), a failed list read at 20 and the loss after a failed list write
-at 20, in half a minute of processor time. ``abc pdr`` did not converge in 5
-minutes at this size, and ``abc bmc3`` after register merging was no faster
-than yices.
+The cover task reaches a claim at cycle 11, a claim granted after 3 cycles of
+waiting (so a bound of 3 would fail) and a returned sector offered again at 14,
+the list write of a spill at 16, a refused list write sent again at 19, a
+failed list read at 20, an allocation after the refill of a spilled list
+sector at 22 and a list sector read again after a failed read at 24, in 38
+seconds of processor time. ``abc pdr`` did not converge in 5 minutes at this
+size, and ``abc bmc3`` after register merging was no faster than yices.
 
-What is not proved: the offer bound past a depth of 44, and at the shipped
-sizes, where a 64-word spill batch can still hold an offer taken while it runs
-longer than 24 cycles; ``free_count_o``
-after a list error, which then falls below the environment's count by the
-sectors lost on purpose; write responses that come later than the cycle after
-the write; and sizes other than the ones above. In simulation the harness runs
-beside the unit testbench with write responses in the next cycle, about one
-read and one write response in 150 failing at random and every one that
-follows 40 good ones of its kind failing, and claims that are refused and
-then withdrawn, so the list errors there are followed by a format.
+What is not proved: the offer bound past a depth of 44, at the shipped sizes,
+where a 64-word spill batch can still hold an offer taken while it runs longer
+than 24 cycles, and after a list error, which may hold a refill back for as
+long as DRAM refuses; write responses that come later than the cycle after the
+write; and sizes other than the ones above. In particular a list sector of
+more than one beat, with a failed beat among good ones or a burst sent again,
+is left to the unit tests. In simulation the harness runs beside the unit
+testbench with write responses in the next cycle, about one read and one write
+response in 150 failing at random and every one that follows 40 good ones of
+its kind failing, and claims that are refused and then withdrawn.
 
-The induction found a fault in the first version of the rewrite of a listed
-offer. A rewrite could start in the cycle in which a failed list write dropped
-the chain, and its end then took the stack count below zero. The rewrite now
-waits for that cycle to pass.
-
-``a_claim_fits`` failed on the first version of the sector manager in two
-ways. A claim in the first cycle after reset was granted because the
-registered available count and critical level were both zero, and a claim
-in the two cycles after an allocation was judged on an available count that
-did not show the allocation yet, so it could land up to two sectors below the
-critical watermark. The critical level now leaves reset at 4, and claims are
-locked after a grant, an allocation or a loss of listed sectors until the
-available count shows it.
+The critical level leaves reset at 4, so no claim is granted on the zero
+counts of the first cycles, and claims are locked after a grant or an
+allocation until the available count shows it, so no claim is judged on a
+count that misses an allocation.
 
 Host tracker
 ------------

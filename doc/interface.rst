@@ -228,7 +228,7 @@ A granule is TRIVIAL when bytes 0 to 1018 are equal (fill byte ``b``) and not al
 
 A free-list sector holds 64 words of 32 bits, little-endian. Word 0 links to the next list sector, and words 1 to 63 each name a free sector. In every word, bit 31 is a valid bit and bits 27 to 0 the sector. A list sector with word 0 invalid is the bottom of the stack. The list sector itself is free. Invalid words in 1 to 63 name nothing.
 
-After FLUSH with no host traffic, the DRAM image accounts for every data-region sector exactly once: it belongs to one granule (its table entry points to it), or it is a list sector or listed in one on the chain from ``FREE_HEAD``, or it lies in the untouched range from ``BUMP`` to ``DATA_LAST``. ``FREE_COUNT`` equals the number of free sectors counted that way.
+After FLUSH with no host traffic, the DRAM image accounts for every data-region sector exactly once: it belongs to one granule (its table entry points to it), or it is a list sector or listed in one on the chain from ``FREE_HEAD``, or it lies in the untouched range from ``BUMP`` to ``DATA_LAST``. ``FREE_COUNT`` equals the number of free sectors counted that way. This holds after failed reads (code 6) and refused writes (code 4) of free-list sectors as well, which the block repeats until DRAM answers.
 
 A sector outside the data region that a granule placed by software names joins the free list when the block rewrites or zeroes that granule, and is counted as free from then on.
 
@@ -315,7 +315,7 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [0] LOW: ``AVAILABLE < WM_LOW`` became true. [1] CRIT: a write started to wait for its claim because ``AVAILABLE - 4 < WM_CRIT``. It is set once when the write starts to wait and not again while that write keeps waiting, so a W1C write leaves it clear until the next write starts to wait. [2] ERR: an error was recorded. [3] MNT_DONE: a command ended.
+     - [0] LOW: ``AVAILABLE < WM_LOW`` became true. [1] CRIT: a write started to wait for its claim (``AVAILABLE <= WM_CRIT`` or ``AVAILABLE < 4``). It is set once when the write starts to wait and not again while that write keeps waiting, so a W1C write leaves it clear until the next write starts to wait. [2] ERR: an error was recorded. [3] MNT_DONE: a command ended.
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -478,7 +478,7 @@ Error codes in ``ERR_STATUS.CODE``, with the address that ``ERR_ADDR`` then hold
 Sectors and watermarks
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times the number of dirty buffer entries and dirty cache tags. A write that makes a clean or absent granule dirty needs a claim. It waits while ``AVAILABLE - 4 < WM_CRIT``. Writes to granules that are already dirty continue. Reads and maintenance never wait on sectors. While a write waits, the block writes dirty copies to DRAM, oldest first, until the claim fits or nothing is dirty. ``IRQ_STATUS.CRIT`` is set when a write starts to wait, and ``IRQ_STATUS.LOW`` when ``AVAILABLE < WM_LOW`` becomes true, whether ``AVAILABLE`` fell or ``WM_LOW`` was raised.
+Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times the number of dirty buffer entries and dirty cache tags. A write that makes a clean or absent granule dirty needs a claim. The claim is granted when ``AVAILABLE > WM_CRIT`` and ``AVAILABLE >= 4``, so every claim is backed by free sectors, and otherwise the write waits. Writes to granules that are already dirty continue. Reads and maintenance never wait on sectors. While a write waits, the block writes dirty copies to DRAM, oldest first, until the claim fits or nothing is dirty. ``IRQ_STATUS.CRIT`` is set when a write starts to wait, and ``IRQ_STATUS.LOW`` when ``AVAILABLE < WM_LOW`` becomes true, whether ``AVAILABLE`` fell or ``WM_LOW`` was raised.
 
 Power
 -----

@@ -41,7 +41,8 @@ The unit is split into these modules:
    * - ``jg_sec_mnt``
      - maintenance steps, the registered format decodes and the region size
    * - ``jg_sec_list``
-     - list engine that reads and writes list sectors
+     - list engine that reads and writes list sectors, with a buffer of one
+       list sector
    * - ``jg_sec_queue``
      - flushable queue used for both on-chip pools
 
@@ -92,21 +93,27 @@ List sectors
 ------------
 
 A list sector holds 64 words of 32 bits. Word 0 links to the next list sector,
-words 1 to 63 name free sectors, and bit 31 of each word is its valid bit. A
-spill takes the first sector of its batch as the list sector, writes the
-current head into word 0 and up to 63 further sectors into the other words, and
-marks the remaining words invalid. The list engine assembles one word per cycle
-into a 64-byte beat and sends the four beats as one burst. The memory may take
-a beat before its request, so the write ends when both the last beat and the
-request have been taken. The list sector then becomes the new head.
+words 1 to 63 name free sectors, and bit 31 of each word is its valid bit. The
+list engine holds one list sector in a buffer of four 64-byte beats. A spill
+takes the first sector of its batch as the list sector, writes the current head
+into word 0 and up to 63 further sectors into the other words, and marks the
+remaining words invalid. The engine assembles one word per cycle into the
+buffer and sends each beat once its 16 words are in, the four beats as one
+burst. The memory may take a beat before its request, so the write ends when
+both the last beat and the request have been taken. The list sector then
+becomes the new head. One list write is outstanding at a time: the engine
+keeps the buffer and starts no other work until the write response is good.
 
-A refill reads the head list sector as one four-beat burst. Word 0 gives the
-next head, and its place in the pool is taken by the list sector itself. Every
-valid word of words 1 to 63 is pushed into the allocation pool, one per cycle,
-and invalid words are skipped, so a partly filled list sector hands out only the
-sectors it names. A refill waits until every list write has its B response.
-It also stalls while the allocation pool is full, which at full size never
-happens, because a refill starts with the pool empty.
+A refill reads the head list sector into the buffer as one four-beat burst, and
+takes nothing from it until every beat has arrived without error. Word 0 then
+gives the next head. Every valid word of words 1 to 63 is pushed into the
+allocation pool, one per cycle, and invalid words are skipped, so a partly
+filled list sector hands out only the sectors it names. The list sector itself
+is pushed last, and the head moves in the same cycle, so the sector is not
+handed out while it may still have to be read. A refill starts only when no
+list write is outstanding. It also stalls while the allocation pool is full,
+which at full size never happens, because a refill starts with the pool
+empty.
 
 Counters
 --------
@@ -130,13 +137,17 @@ Claims
 ------
 
 A claim of 4 sectors is granted on ``claim_valid_i``/``claim_ready_o`` while
-``available - 4 >= WM_CRIT``. ``claim_ready_o`` is registered from the
-available count, which shows a grant, an allocation or a loss of listed
-sectors three cycles after it. ``claim_ready_o`` is therefore low for three
-cycles after each of these events, and it falls one cycle after
-``claim_hold_i`` rises. While a claim is refused, ``demand_o`` is high one
-cycle later, and ``crit_o`` pulses once for each refused request. ``claim_rel_gbuf_i`` and ``claim_rel_tag_i`` each release one
-claim and may pulse in the same cycle.
+``available > WM_CRIT`` and ``available >= 4``, so every claim is backed by
+free sectors. The two conditions are one comparison with a registered level,
+``WM_CRIT + 1`` but at least 4. ``claim_ready_o`` is registered from the
+available count, which shows a grant or an allocation three cycles after it.
+``claim_ready_o`` is therefore low for three cycles after each of these events,
+and it falls one cycle after ``claim_hold_i`` rises. While a claim is refused,
+``demand_o`` is high one cycle later. ``crit_o`` pulses when a request is
+refused and not again until a claim is granted, so a write that keeps waiting,
+or withdraws its request and asks again, raises it once.
+``claim_rel_gbuf_i`` and ``claim_rel_tag_i`` each release one claim and may
+pulse in the same cycle.
 
 A refused request may be withdrawn without a grant. The buffer withdraws it
 only while the command sequence holds the host for INVALIDATE or FORMAT, and
@@ -144,17 +155,18 @@ its own assertions check that rule, because ``jg_sec`` does not see that hold.
 
 Two assertions in ``jg_sec_count`` guard against a claim that fits and is
 never granted. The first compares the threshold with
-``AVAILABLE - 4 >= WM_CRIT``, computed from the count that ``AVAILABLE`` shows
-and the ``WM_CRIT`` of the cycle before. The second requires
-``claim_ready_o`` after three cycles in which a fitting claim is requested with
-no hold, grant, allocation or loss.
+``AVAILABLE > WM_CRIT`` and ``AVAILABLE >= 4``, computed from the count that
+``AVAILABLE`` shows and the ``WM_CRIT`` of the cycle before. The second
+requires ``claim_ready_o`` after three cycles in which a fitting claim is
+requested with no hold, grant or allocation.
 
 Maintenance
 -----------
 
 A step is taken into a request register while ``mnt_ready_o`` is high, and
 ``mnt_ready_o`` stays low until the cycle after ``mnt_done_o``. The step starts
-once a spill, refill or rewrite in progress has finished. UnitSpill spills the
+once a spill, refill or rewrite in progress has finished and its write has a
+good response. UnitSpill spills the
 return buffer and then the allocation pool, as many list sectors as needed, and
 waits for every B response. An empty offer register is loaded in the cycle the
 step starts, before the sectors on chip are counted. The sectors counted at the
@@ -169,31 +181,56 @@ is then allocated, its word is struck out by rewriting that one beat of its
 list sector, and a refill of that list sector while it is still offered leaves
 it out. If the offer register is empty before a batch that takes sectors from
 the pools, it is loaded with the first of them. That sector stays on chip, and
-the step then lists no offered sector. No rewrite starts in the cycle in which
-a list error drops the chain, because the rewrite would then take one more
-sector off a stack count that is already zero. After UnitSpill with no other
+the step then lists no offered sector. After UnitSpill with no other
 traffic, the chain from ``FREE_HEAD``, the range from ``BUMP`` to ``DATA_LAST``
 and the allocated sectors name every data-region sector exactly once, and
 ``FREE_COUNT`` equals the number of free sectors named. An offered sector from
 the pools cannot be listed when nothing else is on chip and the untouched range
 is empty, and the image then misses that one sector until it is allocated.
 
-UnitDrop waits for the list engine to finish, then sets ``BUMP`` to
-``DATA_FIRST``, empties the stack and both pools, sets ``free_count`` to
-``DATA_LAST - DATA_FIRST + 1`` (zero if ``DATA_LAST < DATA_FIRST``) and clears
-the claims. The offered sector is withdrawn, which is safe only because FORMAT
+UnitDrop waits for the list engine to finish, a repeated list write included,
+then sets ``BUMP`` to ``DATA_FIRST``, empties the stack and both pools, sets
+``free_count`` to ``DATA_LAST - DATA_FIRST + 1`` (zero if
+``DATA_LAST < DATA_FIRST``) and clears the claims. The offered sector is withdrawn, which is safe only because FORMAT
 holds every client.
 
 Errors
 ------
 
-A list read with an error response, or a list write with an error response,
-leaves the chain below the head unreadable. The unit keeps the sectors of the
-failed refill that came from good beats, and drops the rest of the stack. The
-number of sectors lost is the stack count less the sectors kept, and it is
-taken off ``free_count`` so the count stays exact. A read error is reported as
-ErrListRead with the address of the list sector. Write errors are reported by
-the DRAM master. The lost sectors return only at the next FORMAT.
+An error response on a list sector loses no sector. Every free sector stays in
+the pools, the offer register, the DRAM stack or the untouched range, and
+``free_count`` and the stack count stay exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - error
+     - reported
+     - action
+   * - error on any beat of a refill
+     - ErrListRead (code 6) with the address of the list sector, by
+       ``err_o``
+     - Nothing of the list sector is taken and the head stays. The next
+       refill reads the same list sector again, which starts as soon as the
+       offer register and both pools are empty, so a read that fails in
+       turn is tried again without delay. Meanwhile only returned sectors
+       are offered, and allocation from the stack continues once DRAM
+       answers.
+   * - error response to a spill's list write
+     - code 4 by the DRAM master
+     - The write is sent again at once with the same request and beats from
+       the buffer, after every further error as well. The list sector is
+       already the head and counted, and no refill, spill, rewrite or
+       maintenance step starts until the write has a good response.
+   * - error response to the rewrite of a listed offer
+     - code 4 by the DRAM master
+     - The one-beat rewrite is sent again in the same way.
+
+Each refused attempt is reported again. While DRAM keeps refusing, the engine
+keeps trying, and a refill, a spill of a full return buffer and UnitSpill or
+UnitDrop wait. Returns are still taken until the return buffer is full, and
+outside UnitSpill the offer register is still loaded from the pools.
 
 Implementation
 --------------
@@ -202,20 +239,24 @@ The decodes of the format states that load or clear most of the unit
 (``dropping_q`` and ``drop_set_q``) are registers of their own, so the
 allocation path does not decode the maintenance state.
 
-At full size the unit has 20,409 cells and 5,418 registers after synthesis
+At full size the unit has 27,074 cells and 6,843 registers after synthesis
 (the synthesis step of ``make pnr-jg_sec``, the same as ``make synth
-SYN_TOP=jg_sec``), and the worst setup slack at the slow corner is 353 ps. The
-longest paths update ``free_delta`` from ``alloc_ready_i``. After layout
-(``make pnr-jg_sec``) the worst setup slack is 665 ps at the slow corner and
-1,248 ps at the fast corner, the worst hold slack is 29 ps and 19 ps with 33
-hold buffers, no net is left unrouted, the router reports no violation, and the
-routed netlist is equivalent to the RTL.
+SYN_TOP=jg_sec``), of which 2,048 hold the list engine's buffer. The worst
+setup slack at the slow corner is 183 ps by the synthesis estimate of the
+layout, and the longest paths add ``free_delta`` into ``free_count``. After
+layout (``make pnr-jg_sec``) the worst setup slack is 631 ps at the slow corner
+and 1,263 ps at the fast corner, the worst hold slack is 32 ps and 20 ps with
+18 hold buffers, no net is left unrouted, the router reports no violation, and
+the routed netlist is equivalent to the RTL.
 
 Verification
 ------------
 
 The unit testbench uses a 700-sector region, a DRAM model for list sectors and
-a model of the allocator written from this page.
+a model of the allocator written from this page. The DRAM model returns random
+words with a failed read beat and leaves random words in the lines of a
+refused write. The expected free sectors are the region less the sectors the
+model holds.
 
 .. list-table::
    :header-rows: 1
@@ -239,26 +280,40 @@ a model of the allocator written from this page.
    * - sec_spill_image_batch
      - 64 sectors on chip besides the offered one, so the batch is cut
    * - sec_claims
-     - number of claims granted down to ``WM_CRIT``, one ``crit_o`` pulse,
-       ``demand_o`` and ``low_o``, a waiting claim granted after a release
-   * - sec_list_error
-     - a failed beat on the head list sector, ErrListRead with its address,
-       loss counted exactly, allocation continues
+     - number of claims granted while ``AVAILABLE > WM_CRIT``, one ``crit_o``
+       pulse, ``demand_o`` and ``low_o``, a waiting claim granted after a
+       release
+   * - sec_refill_retry
+     - a failed beat on the head list sector, ErrListRead with its address and
+       the head kept, then DRAM answers again: the sector is read again, the
+       free count is exact, the image after UnitSpill accounts for every
+       sector once, and every sector of the region is then allocated once
+       (also the last step of ``tb_sec``)
    * - sec_offer_spill
      - the offer is allocated in the cycle a full return buffer would spill,
        then in the cycle after such a spill starts, and each time a UnitSpill
        follows, with one more sector returned once it is taken. A sector is
        offered within the bound of ``a_offer_soon`` throughout, and the free
        count is exact (its own run, ``+test=sec_offer_spill``)
-   * - sec_loss_rewrite
-     - a spill lists the offered sector and its list write fails, and the
-       offer is allocated while the error is pending, so its rewrite is due in
-       the cycle the loss drops the chain: no list write after the loss, no
-       ``FREE_HEAD``, free count exact with the offer counted as taken,
-       allocation continues (its own run, ``+test=sec_loss_rewrite``)
+   * - sec_write_retry
+     - the list write of a spill of a full return buffer is refused twice and
+       the first write of a UnitSpill once: three extra writes, no error from
+       the unit, free count exact, the image after UnitSpill accounts for
+       every sector once, and every sector is then allocated once (its own
+       run)
+   * - sec_retry_patch
+     - a spill lists the offered sector, its list write is refused, and the
+       offer is allocated with the error response: the write is repeated, the
+       offer is struck out, the image accounts for every sector once and
+       every sector is then allocated once (its own run)
+   * - sec_claim_rule
+     - a claim at ``AVAILABLE`` of ``WM_CRIT + 1`` and ``WM_CRIT + 3`` is
+       granted at once, one at ``WM_CRIT`` waits with one ``crit_o`` pulse
+       and ``demand_o`` until ``WM_CRIT`` falls, and with ``WM_CRIT`` 0 the
+       claims stop with 1 to 3 sectors available, ``AVAILABLE`` taken from
+       the model (its own run)
 
 The proofs of the allocator are described on the formal verification page.
-They found the rewrite that started as a list error dropped the chain.
 
 Cover points
 ------------
@@ -293,10 +348,10 @@ The cover points of the test plan that are seen inside the unit are SVA
      - list read error
    * - ``cp_list_write_error``
      - list write error
-   * - ``cp_list_loss``
-     - listed sectors lost after a list read or write error
-   * - ``cp_write_error_drop``
-     - recovery after a list write error
+   * - ``cp_refill_retry``
+     - refill that failed and kept the head
+   * - ``cp_write_retry``
+     - list write sent again after an error
    * - ``cp_spill_source_stall``, ``cp_spill_write_stall``
      - stalls of the spill
    * - ``cp_refill_read_stall``, ``cp_refill_pool_stall``

@@ -1023,11 +1023,11 @@ The table lists the port cover properties first, then the unit cover properties 
    * - ``cp_spill``, ``cp_patch``, ``cp_bump_alloc``
      - spill of a full return buffer, listed offer struck out of its list sector, allocation from the untouched range
      - ``jg_sec``
-   * - ``cp_list_read_error``, ``cp_list_write_error``, ``cp_list_loss``
-     - list read and write errors, and the listed sectors lost by them
+   * - ``cp_list_read_error``, ``cp_list_write_error``
+     - list read and write errors
      - ``jg_sec``
-   * - ``cp_write_error_drop``
-     - recovery after a list write error
+   * - ``cp_refill_retry``, ``cp_write_retry``
+     - a failed refill that kept its head, a list write sent again after an error
      - ``jg_sec_list``
    * - ``cp_spill_source_stall``, ``cp_spill_write_stall``, ``cp_refill_read_stall``, ``cp_refill_pool_stall``
      - stalls of the spill and of the refill
@@ -1097,8 +1097,6 @@ Specification questions:
      - Reads never wait on sectors, but a read of a line with an older write held for a claim must wait for that write by the ordering rule. Proposed rule: ordering wins, and the specification says so.
    * - data after reset
      - Reset loses the allocator state, so FORMAT is the only defined way back and the DRAM contents cannot be reused. The tests re-format after every reset.
-   * - CRIT compare
-     - ``AVAILABLE - 4 < WM_CRIT`` should be stated as ``AVAILABLE < WM_CRIT + 4`` to rule out an unsigned wrap when ``AVAILABLE`` is below 4.
    * - end-of-block rules
      - The outcome for a stored block that decodes to 1,024 bytes but breaks LZ4's end-of-block rules is not given. Proposed rule: malformed, code 2. No test depends on it.
    * - TRIVIAL length field

@@ -24,6 +24,8 @@ module jg_sec_drive
   logic              mr_err;
   logic              mb_valid;
   logic              mb_err;
+  logic        [1:0] junk_valid;
+  logic        [3:0] junk_index;
 
   jg_sec_harness u_harness (
       .clk_i(clk_i),
@@ -43,7 +45,9 @@ module jg_sec_drive
       .mr_valid_i(mr_valid),
       .mr_err_i(mr_err),
       .mb_valid_i(mb_valid),
-      .mb_err_i(mb_err)
+      .mb_err_i(mb_err),
+      .junk_valid_i(junk_valid),
+      .junk_index_i(junk_index)
   );
 
   // random traffic under the harness rules, which hold here as assertions
@@ -65,6 +69,8 @@ module jg_sec_drive
     wm_crit = 3'($urandom_range(0, 1));
     {alloc_ready, free_valid, claim_valid, claim_hold, claim_rel_gbuf, claim_rel_tag} = '0;
     {mnt_valid, mreq_ready, mw_ready, mr_valid, mr_err, mb_valid, mb_err} = '0;
+    junk_valid = '0;
+    junk_index = '0;
     free_index = '0;
     mnt = '0;
     clean_reads = 0;
@@ -137,10 +143,12 @@ module jg_sec_drive
       mb_valid = (u_harness.b_owed_q != '0);
       mr_valid = (u_harness.rd_wait_q != '0) || 1'($urandom_range(0, 1));
 
-      // rare list errors, each lifted by the next format. A run makes only about a hundred list
-      // reads and as many writes, so a beat also fails after ErrorGap clean ones
+      // rare list errors with junk in the failed reads and refused lines. A run makes only about
+      // a hundred list reads and as many writes, so a beat also fails after ErrorGap clean ones
       mr_err = (clean_reads >= ErrorGap) || ($urandom_range(0, 150) == 0);
       mb_err = (clean_writes >= ErrorGap) || ($urandom_range(0, 150) == 0);
+      junk_valid = 2'($urandom);
+      junk_index = 4'($urandom);
     end
   end
 

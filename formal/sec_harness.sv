@@ -18,7 +18,9 @@ module jg_sec_harness
     input logic              mr_valid_i,
     input logic              mr_err_i,
     input logic              mb_valid_i,
-    input logic              mb_err_i
+    input logic              mb_err_i,
+    input logic        [1:0] junk_valid_i,
+    input logic        [3:0] junk_index_i
 );
 
   localparam int unsigned DataFirst = 5;
@@ -171,6 +173,8 @@ module jg_sec_harness
   logic          [           1:0]                            mreq_stall_q;
   logic          [           1:0]                            mw_stall_q;
   logic          [           1:0]                            rd_wait_q;
+  logic                                                      bad_valid_q;
+  index_t                                                    bad_index_q;
 
   jg_sector_t                                                mreq_sector;
   index_t                                                    mreq_index;
@@ -211,12 +215,26 @@ module jg_sec_harness
       b_owed_q       <= '0;
       rd_armed_q     <= 1'b0;
       rd_index_q     <= '0;
+      bad_valid_q    <= 1'b0;
+      bad_index_q    <= '0;
     end else begin
       if (mw_fire) begin
         for (int w = 0; w < ListWords; w++) begin
           mem_valid_q[mreq_index][w] <= mw_word[w].valid;
           mem_index_q[mreq_index][w] <= index_t'(mw_word[w].sector - jg_sector_t'(DataFirst));
         end
+      end
+      // a refused write leaves any contents in its line. The write is the one the engine still
+      // holds, because the next request waits for its response
+      if (mb_valid_i && mb_err_i) begin
+        for (int w = 0; w < ListWords; w++) begin
+          mem_valid_q[mreq_index][w] <= junk_valid_i[w];
+          mem_index_q[mreq_index][w] <= junk_index_i[IndexW*w+:IndexW];
+        end
+        bad_valid_q <= 1'b1;
+        bad_index_q <= mreq_index;
+      end else if (mw_fire) begin
+        bad_valid_q <= 1'b0;
       end
       if (wr_req_now && wr_beat_now) begin
         wr_req_done_q  <= 1'b0;
@@ -235,13 +253,15 @@ module jg_sec_harness
     end
   end
 
+  // a failed read returns junk
   always_comb begin
     mr = '0;
     mr.last = 1'b1;
     mr.err = mr_err_i;
     for (int w = 0; w < ListWords; w++) begin
-      mr.data[32*w+31] = mem_valid_q[rd_index_q][w];
-      mr.data[32*w+:SectorW] = jg_sector_t'(DataFirst) + jg_sector_t'(mem_index_q[rd_index_q][w]);
+      mr.data[32*w+31] = mr_err_i ? junk_valid_i[w] : mem_valid_q[rd_index_q][w];
+      mr.data[32*w+:SectorW] = jg_sector_t'(DataFirst) + jg_sector_t'(
+          mr_err_i ? junk_index_i[IndexW*w+:IndexW] : mem_index_q[rd_index_q][w]);
     end
   end
 
@@ -299,9 +319,10 @@ module jg_sec_harness
   localparam logic [3:0] StRefillWords = 4'd5;
   localparam logic [3:0] StSpillEnd = 4'd6;
   localparam logic [3:0] StRefillEnd = 4'd7;
-  localparam logic [3:0] StLoss = 4'd8;
+  localparam logic [3:0] StRetrySend = 4'd8;
   localparam logic [3:0] StPatchSend = 4'd9;
   localparam logic [3:0] StPatchEnd = 4'd10;
+  localparam logic [3:0] StRetryEnd = 4'd11;
   localparam logic [2:0] MntIdle = 3'd0;
   localparam logic [2:0] MntSpill = 3'd1;
   localparam logic [2:0] MntSpillWait = 3'd2;
@@ -325,7 +346,6 @@ module jg_sec_harness
   jg_list_word_t       x_link;
   logic                formatted;
   logic                live;
-  logic                list_err_q;
 
   assign list_state = 4'(u_sec.u_list.state_q);
   assign mnt_state = 3'(u_sec.u_mnt.mnt_state_q);
@@ -335,28 +355,31 @@ module jg_sec_harness
 
   always_comb begin
     for (int w = 0; w < ListWords; w++) begin
-      beat_word[w] = jg_list_word_t'(u_sec.u_list.beat_q[32*w+:32]);
+      beat_word[w] = jg_list_word_t'(u_sec.u_list.sector_q[32*w+:32]);
     end
   end
 
-  // a failed list read or write may lose sectors until the next format
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_err_q <= 1'b0;
-    end else if (u_props.format_done) begin
-      list_err_q <= 1'b0;
-    end else if ((mr_valid && mr_ready && mr_err_i) || (mb_valid_i && mb_err_i)) begin
-      list_err_q <= 1'b1;
+  // the list sectors as the engine will leave them: a line whose write was refused holds the beat
+  // that the engine sends again
+  logic [RegionSize-1:0][ListWords-1:0]             vmem_valid;
+  logic [RegionSize-1:0][ListWords-1:0][IndexW-1:0] vmem_index;
+
+  always_comb begin
+    vmem_valid = mem_valid_q;
+    vmem_index = mem_index_q;
+    if (bad_valid_q) begin
+      for (int w = 0; w < ListWords; w++) begin
+        vmem_valid[bad_index_q][w] = beat_word[w].valid;
+        vmem_index[bad_index_q][w] = index_of(beat_word[w].sector);
+      end
     end
   end
 
-  // ownership: every sector of the region is in exactly one place, or in none once a list error
-  // has lost it
+  // ownership: every sector of the region is in exactly one place
   typedef logic [4:0] own_t;
 
   logic   [RegionSize-1:0] held;
   logic                    own_exact;
-  logic                    own_once;
   own_t                    own_count   [RegionSize];
   logic                    root_valid;
   jg_sector_t              root;
@@ -365,33 +388,34 @@ module jg_sec_harness
   index_t                  x_index;
   logic   [   SectorW+1:0] bump_end;
   logic                    spill_built;
-  logic                    refill_head;
   logic                    refill_words;
+  logic                    refill_good;
+  logic                    refill_holds;
   logic                    x_in_beat;
 
   assign held = u_props.held_q[RegionSize-1:0];
   assign x_index = index_of(u_sec.x_list_q);
   assign bump_end = {2'b00, u_sec.bump_q} + {1'b0, u_sec.bump_left_q};
 
-  // sectors the list engine holds: the list sector of a spill with its entries, and during a refill
-  // the list sector and the entries not yet in the pool
+  // sectors the list engine holds: the list sector of a spill with its entries, and once a refill
+  // has read its list sector whole, that sector and the entries not yet in the pool
   assign spill_built = (list_state == StSpillSend) || (list_state == StSpillEnd);
   assign refill_words = (list_state == StRefillWords);
-  assign refill_head = refill_words && (u_sec.u_list.word_q == '0);
+  assign refill_good = (list_state == StRefillEnd) && !u_sec.u_list.any_err_q;
+  assign refill_holds = refill_words || refill_good;
   assign x_in_beat = u_sec.x_listed_q && (u_sec.x_list_q == u_sec.u_list.list_q);
 
-  // a refill follows the chain from the link it read, and a failed one drops it
+  // a refill that has read its list sector whole follows the chain from the link it read, and a
+  // failed one keeps the head
   always_comb begin
     root_valid = u_sec.u_list.head_valid_q;
     root       = u_sec.u_list.head_q;
-    if (refill_head) begin
-      root_valid = beat_word[0].valid && !u_sec.u_list.beat_err_q;
+    if (refill_words && (u_sec.u_list.word_q == '0)) begin
+      root_valid = beat_word[0].valid;
       root       = beat_word[0].sector;
-    end else if (refill_words || (list_state == StRefillEnd)) begin
+    end else if (refill_holds) begin
       root_valid = u_sec.u_list.next_valid_q;
       root       = u_sec.u_list.next_q;
-    end else if (list_state == StLoss) begin
-      root_valid = 1'b0;
     end
   end
 
@@ -400,8 +424,8 @@ module jg_sec_harness
     link_valid[0] = root_valid;
     link_index[0] = index_of(root);
     for (int k = 1; k < RegionSize; k++) begin
-      link_valid[k] = link_valid[k-1] && mem_valid_q[link_index[k-1]][0];
-      link_index[k] = mem_index_q[link_index[k-1]][0];
+      link_valid[k] = link_valid[k-1] && vmem_valid[link_index[k-1]][0];
+      link_index[k] = vmem_index[link_index[k-1]][0];
     end
   end
 
@@ -435,20 +459,20 @@ module jg_sec_harness
         end
         for (int w = 1; w < ListWords; w++) begin
           // the offered sector is listed too until it is struck out or skipped
-          if (link_valid[k] && mem_valid_q[link_index[k]][w] &&
-              (mem_index_q[link_index[k]][w] == index_t'(s)) &&
+          if (link_valid[k] && vmem_valid[link_index[k]][w] &&
+              (vmem_index[link_index[k]][w] == index_t'(s)) &&
               !(u_sec.x_listed_q && (x_index == link_index[k]) &&
                 (int'(u_sec.x_word_q) == w))) begin
             own_count[s] += 1'b1;
           end
         end
       end
-      if ((spill_built || (list_state == StSpillBuild) || refill_head) &&
+      if ((spill_built || (list_state == StSpillBuild) || refill_holds) &&
           (u_sec.u_list.list_q == jg_sector_t'(DataFirst + s))) begin
         own_count[s] += 1'b1;
       end
       for (int w = 1; w < ListWords; w++) begin
-        if ((spill_built || (refill_words && !u_sec.u_list.beat_err_q)) && beat_word[w].valid &&
+        if ((spill_built || refill_words) && beat_word[w].valid &&
             (beat_word[w].sector == jg_sector_t'(DataFirst + s)) &&
             !(x_in_beat && (int'(u_sec.x_word_q) == w))) begin
           own_count[s] += 1'b1;
@@ -457,13 +481,9 @@ module jg_sec_harness
     end
 
     own_exact = 1'b1;
-    own_once  = 1'b1;
     for (int s = 0; s < RegionSize; s++) begin
       if (own_count[s] != own_t'(1)) begin
         own_exact = 1'b0;
-      end
-      if (own_count[s] > own_t'(1)) begin
-        own_once = 1'b0;
       end
     end
   end
@@ -471,16 +491,10 @@ module jg_sec_harness
 `ifndef FORMAL_LIVENESS
 `ifdef FORMAL
   a_own_exact :
-  assert property (@(posedge clk_i) !rst_ni || !live || u_props.lost_q || list_err_q ||
-    own_exact);
-  a_own_once :
-  assert property (@(posedge clk_i) !rst_ni || !live || own_once);
+  assert property (@(posedge clk_i) !rst_ni || !live || own_exact);
 `else
   a_own_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live && !u_props.lost_q && !list_err_q |-> own_exact);
-  a_own_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live |-> own_once);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live |-> own_exact);
 `endif
 
   // invariants that make the properties above inductive, each checked like them
@@ -495,6 +509,8 @@ module jg_sec_harness
   logic [RegionSize-1:0] x_chain_hit;
   logic [RegionSize-1:0] list_chain_hit;
   logic                  beat_is_list;
+  logic                  write_held;
+  logic                  line_is_beat;
   logic       ret_in_region;
   logic       pool_in_region;
   logic [2:0] spill_pops;
@@ -521,16 +537,28 @@ module jg_sec_harness
     end
   end
 
+  assign write_held = (list_state == StSpillEnd) || (list_state == StPatchEnd) ||
+      (list_state == StRetrySend) || (list_state == StRetryEnd) ||
+      ((list_state == StIdle) && ((u_sec.u_list.writes_q != '0) || u_sec.u_list.write_err_q));
+
   always_comb begin
     for (int k = 0; k < RegionSize; k++) begin
       x_chain_hit[k]    = (link_index[k] == x_index);
       list_chain_hit[k] = (link_index[k] == index_of(u_sec.u_list.list_q));
     end
+    line_is_beat = 1'b1;
+    for (int w = 0; w < ListWords; w++) begin
+      if ((beat_word[w].valid != vmem_valid[mreq_index][w]) ||
+          (beat_word[w].valid && (beat_word[w].sector != jg_sector_t'(DataFirst) +
+           jg_sector_t'(vmem_index[mreq_index][w])))) begin
+        line_is_beat = 1'b0;
+      end
+    end
     beat_is_list = 1'b1;
     for (int w = 0; w < ListWords; w++) begin
-      if ((beat_word[w].valid != mem_valid_q[index_of(u_sec.u_list.list_q)][w]) ||
+      if ((beat_word[w].valid != vmem_valid[index_of(u_sec.u_list.list_q)][w]) ||
           (beat_word[w].valid && (beat_word[w].sector != jg_sector_t'(DataFirst) +
-           jg_sector_t'(mem_index_q[index_of(u_sec.u_list.list_q)][w])))) begin
+           jg_sector_t'(vmem_index[index_of(u_sec.u_list.list_q)][w])))) begin
         beat_is_list = 1'b0;
       end
     end
@@ -562,14 +590,14 @@ module jg_sec_harness
     stack_valid[0] = u_sec.u_list.head_valid_q;
     stack_index[0] = index_of(u_sec.u_list.head_q);
     for (int k = 1; k < RegionSize; k++) begin
-      stack_valid[k] = stack_valid[k-1] && mem_valid_q[stack_index[k-1]][0];
-      stack_index[k] = mem_index_q[stack_index[k-1]][0];
+      stack_valid[k] = stack_valid[k-1] && vmem_valid[stack_index[k-1]][0];
+      stack_index[k] = vmem_index[stack_index[k-1]][0];
     end
     stack_places = 0;
     for (int k = 0; k < RegionSize; k++) begin
       stack_places += int'(stack_valid[k]);
       for (int w = 1; w < ListWords; w++) begin
-        if (stack_valid[k] && mem_valid_q[stack_index[k]][w] &&
+        if (stack_valid[k] && vmem_valid[stack_index[k]][w] &&
             !(u_sec.x_listed_q && (x_index == stack_index[k]) && (int'(u_sec.x_word_q) == w))) begin
           stack_places += 1;
         end
@@ -577,17 +605,14 @@ module jg_sec_harness
     end
   end
 
-  assign refill_busy = refill_words || (list_state == StRefillEnd) ||
-      ((list_state == StLoss) && u_sec.u_list.any_err_q);
-  assign x_in_stack = u_sec.x_listed_q && !u_sec.loss_valid &&
+  assign refill_busy = refill_words || (list_state == StRefillEnd);
+  assign x_in_stack = u_sec.x_listed_q &&
       !(((list_state == StSpillBuild) || spill_built) && x_in_beat);
-  assign stack_held = stack_places + int'(x_in_stack) - int'(refill_busy && skipped_q) -
-      (((list_state == StLoss) && u_sec.u_list.any_err_q) ? int'(u_sec.u_list.pushed_q) : 0);
+  assign stack_held = stack_places + int'(x_in_stack) - int'(refill_busy && skipped_q);
 
   always_comb begin
     free_places = int'(u_sec.offer_valid_q) + int'(u_sec.ret_count) + int'(u_sec.pool_count) +
-        int'(u_sec.bump_left_q) + int'(u_sec.u_list.stack_count_o) -
-        int'(u_sec.x_listed_q && !u_sec.loss_valid);
+        int'(u_sec.bump_left_q) + int'(u_sec.u_list.stack_count_o) - int'(u_sec.x_listed_q);
     if ((list_state == StSpillBuild) || spill_built) begin
       free_places += 1 + int'(u_sec.u_list.listed_q);
     end
@@ -595,26 +620,21 @@ module jg_sec_harness
       free_places -= int'(u_sec.u_list.pushed_q);
     end
     free_seen = int'(u_sec.u_count.free_count_q) + int'(u_sec.u_count.free_delta_q);
-    if (u_sec.loss_valid) begin
-      free_seen -= int'(u_sec.loss_count) - int'(u_sec.x_listed_q);
-    end
   end
 
-  `SEC_INVARIANT(a_stack_count, list_state != StLoss || u_sec.u_list.any_err_q,
-                 int'(u_sec.u_list.stack_count_o) == stack_held)
+  `SEC_INVARIANT(a_stack_count, 1'b1, int'(u_sec.u_list.stack_count_o) == stack_held)
   `SEC_INVARIANT(a_free_places, 1'b1, free_seen == free_places)
   `SEC_INVARIANT(a_refill_pushed, (list_state == StRefillBeat) || refill_words ||
                  (list_state == StRefillEnd),
                  (list_state == StRefillBeat) ?
                  ((u_sec.u_list.pushed_q == '0) && !u_sec.u_list.any_err_q) :
-                 refill_words ? (int'(u_sec.u_list.pushed_q) == int'(u_sec.u_list.word_q)) :
+                 refill_words ? (u_sec.u_list.pushed_q == '0) :
                  (int'(u_sec.u_list.pushed_q) ==
-                  1 + int'(beat_word[1].valid && !u_sec.u_list.beat_err_q && !skipped_q)))
+                  int'(refill_good && beat_word[1].valid && !skipped_q)))
   `SEC_INVARIANT(a_x_entry,
                  live && u_sec.x_listed_q && !u_sec.x_capture_q && (list_state != StPatchEnd),
-                 mem_valid_q[x_index][1])
-  `SEC_INVARIANT(a_refill_error, refill_words || (list_state == StRefillEnd),
-                 u_sec.u_list.any_err_q == u_sec.u_list.beat_err_q)
+                 vmem_valid[x_index][1])
+  `SEC_INVARIANT(a_refill_error, refill_words, !u_sec.u_list.any_err_q)
   `SEC_INVARIANT(a_refill_skip, refill_busy && skipped_q, !refill_words && !u_sec.x_listed_q)
   `SEC_INVARIANT(a_spill_listed,
                  (list_state == StSpillLink) || (list_state == StSpillBuild) || spill_built,
@@ -633,14 +653,13 @@ module jg_sec_harness
                  (bump_end <= (SectorW + 2)'(DataFirst + RegionSize)))
   `SEC_INVARIANT(a_root_in_region, root_valid, in_region(root))
   `SEC_INVARIANT(a_chain_ends, live,
-                 !link_valid[RegionSize-1] || !mem_valid_q[link_index[RegionSize-1]][0])
+                 !link_valid[RegionSize-1] || !vmem_valid[link_index[RegionSize-1]][0])
   `SEC_INVARIANT(a_list_in_region,
-                 (list_state != StIdle) && (list_state != StSpillLink) && (list_state != StLoss) &&
-                 (list_state != StPatchSend) && (list_state != StPatchEnd) &&
-                 (list_state != StRefillEnd), in_region(u_sec.u_list.list_q))
-  `SEC_INVARIANT(a_beat_in_region,
-                 spill_built || refill_words || (list_state == StPatchSend) ||
-                 (list_state == StPatchEnd),
+                 (list_state != StIdle) && (list_state != StSpillLink) &&
+                 (list_state != StRetrySend) && (list_state != StRetryEnd) &&
+                 (list_state != StPatchSend) && (list_state != StPatchEnd),
+                 in_region(u_sec.u_list.list_q))
+  `SEC_INVARIANT(a_beat_in_region, spill_built || refill_holds || write_held,
                  (!beat_word[0].valid || in_region(beat_word[0].sector)) &&
                  (!beat_word[1].valid || in_region(beat_word[1].sector)))
 
@@ -701,17 +720,16 @@ module jg_sec_harness
   `SEC_INVARIANT(a_held_count, 1'b1, u_props.held_count_q == int'(held_total))
 
   // counts seen from outside
-  `SEC_INVARIANT(a_free_exact, live && !u_props.lost_q,
+  `SEC_INVARIANT(a_free_exact, live,
                  int'(u_sec.u_count.free_count_q) + int'(u_sec.u_count.free_delta_q) ==
-                 u_props.size_q - u_props.held_count_q)
-  `SEC_INVARIANT(a_free_below, live,
-                 int'(u_sec.u_count.free_count_q) + int'(u_sec.u_count.free_delta_q) <=
                  u_props.size_q - u_props.held_count_q)
   `SEC_INVARIANT(a_claims_exact, live,
                  (int'(u_sec.u_count.claimed) + 4 * int'(u_sec.u_count.claim_delta_q) == 4 * u_props.claims_q) &&
                  (u_props.claims_q <= RegionSize / 4))
   `SEC_INVARIANT(a_crit_level, u_props.formatted_q,
-                 u_sec.u_count.crit_level_q == (SectorW + 1)'(wm_crit_i) + (SectorW + 1)'(ClaimSectors))
+                 u_sec.u_count.crit_level_q == ((wm_crit_i < 3'(ClaimSectors - 1)) ?
+                                                (SectorW + 1)'(ClaimSectors) :
+                                                (SectorW + 1)'(wm_crit_i) + (SectorW + 1)'(1)))
   `SEC_INVARIANT(a_claims_positive, 1'b1, u_props.claims_q >= 0)
   `SEC_INVARIANT(a_claim_ready_locked, u_sec.u_count.claim_ready_q, u_sec.u_count.claim_lock_q == '0)
 
@@ -745,20 +763,18 @@ module jg_sec_harness
                  u_sec.x_listed_q && (list_state == StSpillSend) && x_in_beat)
   `SEC_INVARIANT(a_x_patch_capture, u_sec.x_patch_q, u_sec.x_listed_q)
   `SEC_INVARIANT(a_x_link, live && u_sec.x_listed_q && !u_sec.x_capture_q,
-                 (x_link.valid == mem_valid_q[x_index][0]) &&
+                 (x_link.valid == vmem_valid[x_index][0]) &&
                  (!x_link.valid || (x_link.sector ==
-                                    jg_sector_t'(DataFirst) + jg_sector_t'(mem_index_q[x_index][0]))) &&
+                                    jg_sector_t'(DataFirst) + jg_sector_t'(vmem_index[x_index][0]))) &&
                  in_region(u_sec.x_list_q))
   `SEC_INVARIANT(a_x_offered, live && u_sec.x_listed_q && !u_sec.x_patch_q,
                  u_sec.offer_valid_q && !u_sec.offer_bump_q &&
                  ((spill_built && x_in_beat) ?
                   (beat_word[1].valid && (beat_word[1].sector == u_sec.offer_q)) :
-                  (mem_valid_q[x_index][1] &&
-                   (jg_sector_t'(DataFirst) + jg_sector_t'(mem_index_q[x_index][1]) == u_sec.offer_q))))
+                  (vmem_valid[x_index][1] &&
+                   (jg_sector_t'(DataFirst) + jg_sector_t'(vmem_index[x_index][1]) == u_sec.offer_q))))
   `SEC_INVARIANT(a_x_listed_where, live && u_sec.x_listed_q && !(spill_built && x_in_beat),
-                 (refill_words && x_in_beat) || (list_state == StRefillBeat && x_in_beat) ||
-                 (|(link_valid & x_chain_hit)) || u_sec.loss_valid || (list_state == StLoss) ||
-                 ((refill_words || (list_state == StRefillEnd)) && u_sec.u_list.any_err_q))
+                 (refill_words && x_in_beat) || (|(link_valid & x_chain_hit)))
   `SEC_INVARIANT(a_patch, (list_state == StPatchSend) || (list_state == StPatchEnd),
                  u_sec.x_listed_q && u_sec.x_patch_q && !u_sec.x_capture_q &&
                  u_sec.u_list.mreq_we_q &&
@@ -766,15 +782,17 @@ module jg_sec_harness
                  (beat_word[0] == x_link) && !beat_word[1].valid)
 
   // the list engine against the DRAM model
-  `SEC_INVARIANT(a_list_state, 1'b1, list_state <= StPatchEnd)
+  `SEC_INVARIANT(a_list_state, 1'b1, list_state <= StRetryEnd)
   `SEC_INVARIANT(a_list_beat, 1'b1,
                  (u_sec.u_list.mw_valid_q == ((list_state == StSpillSend) ||
-                                              (list_state == StPatchSend))) &&
+                                              (list_state == StPatchSend) ||
+                                              (list_state == StRetrySend))) &&
                  (u_sec.u_list.mw_last_q == u_sec.u_list.mw_valid_q) &&
                  (u_sec.u_list.mr_ready_q == (list_state == StRefillBeat)))
   `SEC_INVARIANT(a_list_request, u_sec.u_list.mreq_pending_q,
                  (list_state == StSpillBuild) || spill_built || (list_state == StRefillBeat) ||
-                 (list_state == StPatchSend) || (list_state == StPatchEnd))
+                 (list_state == StPatchSend) || (list_state == StPatchEnd) ||
+                 (list_state == StRetrySend) || (list_state == StRetryEnd))
   `SEC_INVARIANT(a_list_spill_request, (list_state == StSpillBuild) || spill_built,
                  u_sec.u_list.mreq_we_q && (u_sec.u_list.mreq_beats_q == '0) &&
                  (u_sec.u_list.mreq_addr_q == {u_sec.u_list.list_q, 8'h00}))
@@ -786,12 +804,13 @@ module jg_sec_harness
                  (rd_armed_q == !u_sec.u_list.mreq_pending_q) &&
                  (!rd_armed_q || (rd_index_q == index_of(u_sec.u_list.list_q))))
   `SEC_INVARIANT(a_list_reading, rd_armed_q, list_state == StRefillBeat)
-  `SEC_INVARIANT(a_refill_list, refill_words || (list_state == StRefillEnd),
+  `SEC_INVARIANT(a_refill_head, list_state == StRefillEnd,
+                 u_sec.u_list.head_valid_q && (u_sec.u_list.head_q == u_sec.u_list.list_q))
+  `SEC_INVARIANT(a_refill_list, refill_holds,
                  u_sec.u_list.head_valid_q && (u_sec.u_list.head_q == u_sec.u_list.list_q) &&
                  beat_is_list && !(|(link_valid & list_chain_hit)))
-  `SEC_INVARIANT(a_refill_next,
-                 (refill_words && (u_sec.u_list.word_q != '0)) || (list_state == StRefillEnd),
-                 (u_sec.u_list.next_valid_q == (beat_word[0].valid && !u_sec.u_list.beat_err_q)) &&
+  `SEC_INVARIANT(a_refill_next, (refill_words && (u_sec.u_list.word_q != '0)) || refill_good,
+                 (u_sec.u_list.next_valid_q == beat_word[0].valid) &&
                  (!u_sec.u_list.next_valid_q || (u_sec.u_list.next_q == beat_word[0].sector)))
   `SEC_INVARIANT(a_list_words, spill_built, int'(u_sec.u_list.word_q) == 1)
   `SEC_INVARIANT(a_spill_link,
@@ -801,23 +820,29 @@ module jg_sec_harness
   `SEC_INVARIANT(a_list_refill_end, list_state == StRefillEnd, u_sec.u_list.word_q == '0)
   `SEC_INVARIANT(a_list_write_open,
                  (list_state == StSpillBuild) || (list_state == StSpillSend) ||
-                 (list_state == StPatchSend),
+                 (list_state == StPatchSend) || (list_state == StRetrySend),
                  !wr_beat_done_q && (wr_req_done_q == !u_sec.u_list.mreq_pending_q))
-  `SEC_INVARIANT(a_list_write_sent, (list_state == StSpillEnd) || (list_state == StPatchEnd),
+  `SEC_INVARIANT(a_list_write_sent,
+                 (list_state == StSpillEnd) || (list_state == StPatchEnd) ||
+                 (list_state == StRetryEnd),
                  !wr_req_done_q && (wr_beat_done_q == u_sec.u_list.mreq_pending_q))
   `SEC_INVARIANT(a_list_write_none,
                  !((list_state == StSpillBuild) || spill_built || (list_state == StPatchSend) ||
-                   (list_state == StPatchEnd)), !wr_req_done_q && !wr_beat_done_q)
+                   (list_state == StPatchEnd) || (list_state == StRetrySend) ||
+                   (list_state == StRetryEnd)), !wr_req_done_q && !wr_beat_done_q)
   `SEC_INVARIANT(a_list_writes, 1'b1,
                  (u_sec.u_list.writes_q == b_owed_q + 3'(wr_req_done_q)) && (b_owed_q <= 3'd1))
-  `SEC_INVARIANT(a_list_errors,
-                 u_sec.u_list.write_err_q || (list_state == StLoss) || u_sec.u_list.loss_valid_q ||
-                 ((refill_words || (list_state == StRefillEnd) || (list_state == StRefillBeat)) &&
-                  u_sec.u_list.any_err_q) ||
-                 (refill_words && u_sec.u_list.beat_err_q), list_err_q)
-  `SEC_INVARIANT(a_list_lost,
-                 u_sec.u_list.write_err_q || ((list_state == StLoss) && !u_sec.u_list.any_err_q) ||
-                 (u_sec.u_list.loss_valid_q && !u_sec.u_list.err_valid_q), u_props.lost_q)
+
+  // a write in flight or refused: its line holds, or is to hold again, the beat in the engine
+  `SEC_INVARIANT(a_write_held, write_held,
+                 u_sec.u_list.mreq_we_q && (u_sec.u_list.mreq_beats_q == '0) &&
+                 (u_sec.u_list.mreq_addr_q[7:0] == '0) && in_region(mreq_sector) && line_is_beat)
+  `SEC_INVARIANT(a_write_refused, 1'b1,
+                 (bad_valid_q == (u_sec.u_list.write_err_q || (list_state == StRetrySend))) &&
+                 (!bad_valid_q || (bad_index_q == mreq_index)))
+  `SEC_INVARIANT(a_write_err_idle, u_sec.u_list.write_err_q,
+                 (list_state == StIdle) && (u_sec.u_list.writes_q == '0) &&
+                 !u_sec.u_list.mreq_pending_q)
 `endif
 
 `ifdef COVER
@@ -826,13 +851,18 @@ module jg_sec_harness
   logic spilled_q;
   logic refilled_q;
   logic returned_q;
+  logic read_failed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spilled_q  <= 1'b0;
-      refilled_q <= 1'b0;
-      returned_q <= 1'b0;
+      spilled_q     <= 1'b0;
+      refilled_q    <= 1'b0;
+      returned_q    <= 1'b0;
+      read_failed_q <= 1'b0;
     end else begin
+      if (mr_valid && mr_ready && mr_err_i) begin
+        read_failed_q <= 1'b1;
+      end
       if (mw_fire) begin
         spilled_q <= 1'b1;
       end
@@ -856,15 +886,17 @@ module jg_sec_harness
   c_claim :
   cover property (@(posedge clk_i) rst_ni && (free_count != '0) && claim_valid_i && claim_ready);
 
-  // a claim granted after the longest wait the bound allows, a failed list read, and the loss
-  // after a failed list write
+  // a claim granted after the longest wait the bound allows, a failed list read, a refused list
+  // write sent again, and a list sector read again after a failed read
   c_claim_late :
   cover property (@(posedge clk_i) rst_ni && claim_valid_i && claim_ready &&
     (32'(u_props.claim_late_q) == ClaimBound - 1));
   c_read_error :
   cover property (@(posedge clk_i) rst_ni && mr_valid && mr_ready && mr_err_i);
-  c_write_loss :
-  cover property (@(posedge clk_i) rst_ni && u_sec.loss_valid && !err_valid);
+  c_write_retry :
+  cover property (@(posedge clk_i) rst_ni && mw_fire && (list_state == StRetrySend));
+  c_read_retry :
+  cover property (@(posedge clk_i) rst_ni && read_failed_q && mr_valid && mr_ready && !mr_err_i);
 `endif
 
   jg_sec_props #(
@@ -897,7 +929,6 @@ module jg_sec_harness
       .mnt_done_o(mnt_done),
       .free_count_o(free_count),
       .claimed_o(claimed),
-      .loss_valid(u_sec.loss_valid),
       .err_valid_o(err_valid)
   );
 

@@ -31,7 +31,6 @@ module jg_sec_props
     input logic                   mnt_done_o,
     input logic       [SectorW:0] free_count_o,
     input logic       [SectorW:0] claimed_o,
-    input logic                   loss_valid,
     input logic                   err_valid_o
 );
 
@@ -119,16 +118,16 @@ module jg_sec_props
     end
   end
 
-  // a failed list read or write loses free sectors until the next format
-  logic lost_q;
+  // a failed list read or write delays a refill until DRAM answers again
+  logic list_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_q <= 1'b0;
+      list_err_q <= 1'b0;
     end else if (format_done) begin
-      lost_q <= 1'b0;
+      list_err_q <= 1'b0;
     end else if (err_valid_o || (mb_valid_i && mb_err_i)) begin
-      lost_q <= 1'b1;
+      list_err_q <= 1'b1;
     end
   end
 
@@ -155,12 +154,12 @@ module jg_sec_props
 
   logic claim_fits;
 
-  // cycles a fitting claim waits with nothing allocated, held or lost meanwhile
+  // cycles a fitting claim waits with nothing allocated or held meanwhile
   logic                  claim_blocked;
   logic [ClaimLateW-1:0] claim_late_q;
 
-  assign claim_blocked = !claim_valid_i || !claim_fits || claim_hold_i || take || loss_valid ||
-      lost_q || !formatted_q || format_q;
+  assign claim_blocked = !claim_valid_i || !claim_fits || claim_hold_i || take || !formatted_q ||
+      format_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,11 +215,12 @@ module jg_sec_props
   assign rel_legal = released <= claims_q;
   assign handshakes_kept = (!free_wait_q || (free_valid_i && (free_sector_i == free_sector_q))) &&
       (!mnt_wait_q || (mnt_valid_i && (mnt_i == mnt_q)));
-  assign checked = !format_q && !format_done_q && !lost_q;
+  assign checked = !format_q && !format_done_q;
   assign count_exact = int'(free_count_o) == free_seen_q;
   assign claimed_exact = int'(claimed_o) == 4 * claims_seen_q;
-  assign claim_fits = free_now - 4 * claims_q - 4 >= int'(regs_i.wm_crit);
-  assign offer_soon = (list_used_q && !ListWaitBounded) || lost_q || (32'(wait_q) < AllocBound);
+  assign claim_fits = (free_now - 4 * claims_q > int'(regs_i.wm_crit)) &&
+      (free_now - 4 * claims_q >= 4);
+  assign offer_soon = (list_used_q && !ListWaitBounded) || list_err_q || (32'(wait_q) < AllocBound);
 
 `ifdef FORMAL
   // environment
@@ -276,9 +276,7 @@ module jg_sec_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_o && !format_q |-> offer_not_held);
   a_count_exact :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) checked && !$past(
-      lost_q
-  ) |-> int'(free_count_o) == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> int'(free_count_o) == $past(
       free_now
   ));
   a_claimed_exact :
@@ -289,8 +287,9 @@ module jg_sec_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> claim_fits);
   a_offer_soon :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    formatted_q && !format_q && (free_now != 0) && !lost_q && (!list_used_q || ListWaitBounded) |->
-    ##[0:AllocBound] alloc_valid_o || format_q || (free_now == 0) || lost_q ||
+    formatted_q && !format_q && (free_now != 0) && !list_err_q &&
+    (!list_used_q || ListWaitBounded) |->
+    ##[0:AllocBound] alloc_valid_o || format_q || (free_now == 0) || list_err_q ||
     (list_used_q && !ListWaitBounded));
   a_claim_soon :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

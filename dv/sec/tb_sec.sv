@@ -122,6 +122,8 @@ module tb;
   int unsigned b_due_q     [$];
   bit          b_err_q     [$];
   bit          fail_writes;
+  int unsigned writes_to_fail;
+  int unsigned failed_writes;
   int unsigned wbeat;
   logic        ready_toss;
   int unsigned list_reads;
@@ -129,6 +131,13 @@ module tb;
 
   function automatic jg_data_t dram_line(addr_t addr);
     return dram.exists(addr) ? dram[addr] : {16{32'h0bad_0bad}};
+  endfunction
+
+  // random words with random valid bits, for failed reads and refused writes
+  function automatic jg_data_t junk_line();
+    jg_data_t line;
+    for (int w = 0; w < 16; w++) line[32*w+:32] = $urandom;
+    return line;
   endfunction
 
   always @(posedge clk) begin
@@ -150,9 +159,9 @@ module tb;
             jg_mrdata_t beat;
             addr_t      a;
             a         = dreq_q[0].addr + addr_t'(64 * b);
-            beat.data = dram_line(a);
             beat.last = (b == dreq_q[0].beats_m1);
             beat.err  = bad_addr.exists(a);
+            beat.data = beat.err ? junk_line() : dram_line(a);
             rd_q.push_back(beat);
           end
           list_reads++;
@@ -164,9 +173,19 @@ module tb;
             errors++;
           end
           if (wbeat == dreq_q[0].beats_m1) begin
+            bit fail;
+            fail = fail_writes || (writes_to_fail != 0);
+            // a refused write leaves the lines it was to write unknown
+            if (fail) begin
+              for (int b = 0; b <= dreq_q[0].beats_m1; b++) begin
+                dram[dreq_q[0].addr+addr_t'(64*b)] = junk_line();
+              end
+              failed_writes++;
+              if (writes_to_fail != 0) writes_to_fail--;
+            end
             wbeat = 0;
             b_due_q.push_back(cycle + 4 + $urandom_range(0, 20));
-            b_err_q.push_back(fail_writes);
+            b_err_q.push_back(fail);
             list_writes++;
             void'(dreq_q.pop_front());
           end else begin
@@ -266,36 +285,14 @@ module tb;
   int unsigned err_events;
   jg_err_t     last_err;
 
+  logic [31:0] head_at_err;
+
   always @(posedge clk) begin
     if (rst_n && crit) crit_pulses++;
     if (rst_n && err_valid) begin
       err_events++;
       last_err = err;
-    end
-  end
-
-  // loss of the chain while an allocated listed offer waits for its rewrite
-  int unsigned loss_events;
-  int unsigned patch_at_loss;
-  int unsigned writes_after_loss;
-
-  always @(posedge clk) begin
-    if (rst_n && dut.loss_valid) begin
-      loss_events++;
-      if (dut.x_patch_q && !dut.x_capture_q && dut.list_idle) patch_at_loss++;
-    end
-    if (rst_n && (loss_events != 0) && mreq_valid && mreq_ready && mreq.we) writes_after_loss++;
-  end
-
-  // cycles in which the idle list engine drops the stack after a failed list write
-  // The state is compared by name, because Verilator faults on a hierarchical reference to the
-  // enum literal.
-  int unsigned write_error_drops;
-
-  always @(posedge clk) begin
-    if (rst_n && (dut.u_list.state_q.name() == "StIdle") && !dut.u_list.drop_i &&
-        dut.u_list.write_err_q && !dut.u_list.writes_pending_o) begin
-      write_error_drops++;
+      head_at_err = free_head;
     end
   end
 
@@ -351,12 +348,11 @@ module tb;
     end
   endtask
 
-  // expected free count from the model: the region less what is owned and what was lost
-  int unsigned lost;
+  // expected free count from the model: the region less what is owned
 
   task automatic check_count(string name);
     int unsigned expect_free;
-    expect_free = RegionSize - owned.size() - lost;
+    expect_free = RegionSize - owned.size();
     if (free_count != (SectorW + 1)'(expect_free)) begin
       $error("FAIL %s free count %0d, expected %0d", name, free_count, expect_free);
       errors++;
@@ -445,135 +441,134 @@ module tb;
     end
   endtask
 
-  // sectors named by the chain and not kept by the failed refill, less the offered and owned ones
-  function automatic int unsigned lost_sectors(logic [31:0] link, int bad_beat);
-    bit                 named [int unsigned];
-    logic        [31:0] head;
-    int unsigned        hops;
-    int unsigned        count;
-    head = link;
-    hops = 0;
-    while (link[31] && (hops < RegionSize)) begin
-      addr_t base;
-      base = {link[SectorW-1:0], 8'h00};
-      if (hops != 0) named[link[SectorW-1:0]] = 1'b1;
-      for (int w = 1; w < 64; w++) begin
-        jg_data_t line;
-        line = dram_line(base + addr_t'(64 * (w / 16)));
-        if (line[32*(w%16)+31] && ((hops != 0) || ((w / 16) == bad_beat))) begin
-          named[line[32*(w%16)+:SectorW]] = 1'b1;
-        end
-      end
-      link = dram_line(base) [31:0];
-      hops++;
+  // every sector of the region allocated once, from the model's count of free sectors
+  task automatic drain(string name);
+    int unsigned start_cycle;
+    start_cycle = cycle;
+    take_en = 1'b1;
+    while ((owned.size() < RegionSize) && (cycle - start_cycle < 20000)) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    if (owned.size() != RegionSize) begin
+      $error("FAIL %s %0d of %0d sectors allocated after the region was drained", name,
+             owned.size(), RegionSize);
+      errors++;
     end
-    count = 0;
-    foreach (named[k]) begin
-      if (!owned.exists(k) && !(alloc_valid && (alloc_sector == k))) count++;
+    if (alloc_valid || (free_count != '0)) begin
+      $error("FAIL %s offer %0b free count %0d with every sector allocated", name, alloc_valid,
+             free_count);
+      errors++;
     end
-    return count;
-  endfunction
+  endtask
 
-  // sectors named by a whole chain, list sectors included
-  function automatic void chain_named(logic [31:0] link, ref bit named[int unsigned]);
-    for (int hops = 0; link[31] && (hops < RegionSize); hops++) begin
-      addr_t base;
-      base = {link[SectorW-1:0], 8'h00};
-      named[link[SectorW-1:0]] = 1'b1;
-      for (int w = 1; w < 64; w++) begin
-        jg_data_t line;
-        line = dram_line(base + addr_t'(64 * (w / 16)));
-        if (line[32*(w%16)+31]) named[line[32*(w%16)+:SectorW]] = 1'b1;
-      end
-      link = dram_line(base) [31:0];
-    end
-  endfunction
-
-  // sectors named by a whole chain, list sectors included, less the owned ones
-  function automatic int unsigned chain_sectors(logic [31:0] link);
-    bit          named [int unsigned];
-    int unsigned count;
-    chain_named(link, named);
-    count = 0;
-    foreach (named[k]) begin
-      if (!owned.exists(k)) count++;
-    end
-    return count;
-  endfunction
-
-  // The list write of a spill of a full return buffer fails after the engine has gone idle, so
-  // the idle engine drops the stack, which holds only that list sector.
-  task automatic write_error_drop();
+  // A beat of the head list sector fails once during a refill. Nothing of that sector is taken,
+  // the head stays, and the next refill reads it again.
+  task automatic refill_read_error();
     int unsigned start_errors;
-    int unsigned count_before;
-    int unsigned writes_before;
-    int unsigned dropped;
-    logic [31:0] head_at_error;
-    bit          named        [int unsigned];
+    int unsigned reads_before;
+    logic [31:0] head;
     start_errors = errors;
 
-    // a spill of a full return buffer with its list write failing
+    // a stack of list sectors in DRAM
+    take_en = 1'b1;
+    while (owned.size() < 300) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    give_back(200);
+    settle();
+    head = free_head;
+    if (!head[31]) begin
+      $error("FAIL sec_refill_retry no list sector on the stack");
+      errors++;
+    end
+
+    // beat 1 of the head fails on its first read, then DRAM answers again
+    bad_addr[{head[SectorW-1:0], 8'h00}+addr_t'(64)] = 1'b1;
+    err_events   = 0;
+    reads_before = list_reads;
+    take_en      = 1'b1;
+    while (err_events == 0) @(negedge clk);
+    take_en = 1'b0;
+    bad_addr.delete();
+    settle();
+    if ((err_events != 1) || (last_err.code != ErrListRead) ||
+        (last_err.addr != (DramAddrW + 1)'({head[SectorW-1:0], 8'h00})) ||
+        (head_at_err != head)) begin
+      $error("FAIL sec_refill_retry %0d errors, code %0d at %h, head %h at the error, %h before",
+             err_events, last_err.code, last_err.addr, head_at_err, head);
+      errors++;
+    end
+    check_count("sec_refill_retry");
+
+    // the list sector is read again and its sectors handed out
+    take_en = 1'b1;
+    repeat (300) @(negedge clk);
+    take_en = 1'b0;
+    settle();
+    if (list_reads < reads_before + 2) begin
+      $error("FAIL sec_refill_retry %0d list reads after the error, expected the retry",
+             list_reads - reads_before - 1);
+      errors++;
+    end
+    check_count("sec_refill_retry after");
+    give_back(90);
+    settle();
+    maintenance(UnitSpill);
+    settle();
+    check_image("sec_refill_retry");
+    drain("sec_refill_retry");
+    report("sec_refill_retry", start_errors);
+  endtask
+
+  // The list write of a spill of a full return buffer is refused twice in a row. The unit sends it
+  // again until it is taken, so the stack keeps every sector.
+  task automatic spill_write_error();
+    int unsigned start_errors;
+    int unsigned writes_before;
+    logic [31:0] head_before;
+    start_errors = errors;
+
     take_en = 1'b1;
     while (owned.size() < 150) @(negedge clk);
     take_en = 1'b0;
     settle();
-    count_before  = free_count;
-    writes_before = list_writes;
-    err_events    = 0;
-    fail_writes   = 1'b1;
     give_back(Cfg.SecRetDepth);
-    while (!(mb_valid && mb_err)) @(negedge clk);
-    head_at_error = free_head;
-    fail_writes   = 1'b0;
     settle();
+    head_before = free_head;
 
-    // the whole stack is lost and taken off the free count, and the unit reports nothing itself
-    chain_named(head_at_error, named);
-    dropped = 0;
-    foreach (named[k]) if (!owned.exists(k)) dropped++;
-    lost = lost + dropped;
-    if ((list_writes != writes_before + 1) || !head_at_error[31] || free_head[31] ||
-        (dropped != Cfg.SecRetDepth)) begin
-      $error("FAIL sec_write_error_drop %0d list writes, head %h at the error, %h after, %0d lost",
-             list_writes - writes_before, head_at_error, free_head, dropped);
-      errors++;
-    end
-    if (free_count != (SectorW + 1)'(count_before)) begin
-      $error("FAIL sec_write_error_drop free count %0d, expected %0d", free_count, count_before);
-      errors++;
-    end
-    if (err_events != 0) begin
-      $error("FAIL sec_write_error_drop %0d errors reported by the sector manager", err_events);
-      errors++;
-    end
-    if (write_error_drops == 0) begin
-      $error("FAIL sec_write_error_drop the idle list engine never dropped the stack");
-      errors++;
-    end
-    check_count("sec_write_error_drop");
-
-    // allocation continues and never hands out a lost sector
-    take_en = 1'b1;
-    repeat (150) @(negedge clk);
-    take_en = 1'b0;
+    // a second full return buffer spills onto the stack and its write fails twice
+    writes_before  = list_writes;
+    failed_writes  = 0;
+    writes_to_fail = 2;
+    err_events     = 0;
+    give_back(Cfg.SecRetDepth);
     settle();
-    foreach (named[k]) begin
-      if (owned.exists(k)) begin
-        $error("FAIL sec_write_error_drop lost sector %0d allocated", k);
-        errors++;
-      end
+    if ((failed_writes != 2) || (list_writes != writes_before + 3) || !free_head[31] ||
+        (free_head == head_before) || (err_events != 0)) begin
+      $error("FAIL sec_write_retry %0d list writes, %0d refused, head %h then %h, %0d errors",
+             list_writes - writes_before, failed_writes, head_before, free_head, err_events);
+      errors++;
     end
-    check_count("sec_write_error_drop after");
-    $display("sec_write_error_drop: %0d sectors lost, %0d allocations", dropped, allocs);
-    report("sec_write_error_drop", start_errors);
+    check_count("sec_write_retry");
+
+    // a UnitSpill whose first write is refused as well
+    give_back(70);
+    settle();
+    writes_to_fail = 1;
+    maintenance(UnitSpill);
+    settle();
+    check_image("sec_write_retry");
+    drain("sec_write_retry");
+    report("sec_write_retry", start_errors);
   endtask
 
   // A spill lists the offered sector and its list write fails. The offer is taken while the
-  // engine waits out the error, so its rewrite is due in the cycle the loss drops the chain.
-  task automatic loss_with_rewrite_due();
+  // write waits for its response, so the rewrite that strikes it out follows the repeated write.
+  task automatic retry_with_patch();
     int unsigned start_errors;
     int unsigned target;
-    logic [31:0] head_at_error;
+    int unsigned writes_before;
+    jg_sector_t  offered;
     start_errors = errors;
 
     // an offer from the return buffer with five more sectors on chip
@@ -588,58 +583,153 @@ module tb;
     while (allocs < target) @(negedge clk);
     take_en = 1'b0;
     settle();
+    offered = alloc_sector;
     if (!alloc_valid || dut.offer_bump_q) begin
-      $error("FAIL sec_loss_rewrite offer valid %0b from the untouched range %0b", alloc_valid,
+      $error("FAIL sec_retry_patch offer valid %0b from the untouched range %0b", alloc_valid,
              dut.offer_bump_q);
       errors++;
     end
 
     // the spill's list write fails, and the offer is taken with the error response
-    fail_writes = 1'b1;
+    writes_before     = list_writes;
+    failed_writes     = 0;
+    fail_writes       = 1'b1;
     take_on_write_err = 1'b1;
-    target = allocs + 1;
+    target            = allocs + 1;
     fork
       maintenance(UnitSpill);
       begin
         while (!(mb_valid && mb_err)) @(negedge clk);
-        head_at_error = free_head;
-        fail_writes   = 1'b0;
+        fail_writes = 1'b0;
         @(negedge clk);
         take_on_write_err = 1'b0;
       end
     join
     settle();
+    if ((allocs != target) || !owned.exists(offered)) begin
+      $error("FAIL sec_retry_patch %0d allocations during the spill, offer %0d taken %0b",
+             allocs - target + 1, offered, owned.exists(offered));
+      errors++;
+    end
+    if ((failed_writes != 1) || (list_writes < writes_before + 3)) begin
+      $error("FAIL sec_retry_patch %0d list writes, %0d refused, expected a repeat and a rewrite",
+             list_writes - writes_before, failed_writes);
+      errors++;
+    end
+    check_count("sec_retry_patch");
+    check_image("sec_retry_patch");
+    drain("sec_retry_patch");
+    report("sec_retry_patch", start_errors);
+  endtask
 
-    // every sector of the chain is lost except the offer, which is already taken
-    lost = lost + chain_sectors(head_at_error);
-    if (allocs != target) begin
-      $error("FAIL sec_loss_rewrite %0d allocations during the spill, expected 1",
-             allocs - target + 1);
-      errors++;
-    end
-    if ((loss_events != 1) || (patch_at_loss != 1)) begin
-      $error("FAIL sec_loss_rewrite %0d losses, %0d with the rewrite due, expected 1 and 1",
-             loss_events, patch_at_loss);
-      errors++;
-    end
-    if (writes_after_loss != 0) begin
-      $error("FAIL sec_loss_rewrite %0d list writes after the loss", writes_after_loss);
-      errors++;
-    end
-    if (free_head[31] || !head_at_error[31]) begin
-      $error("FAIL sec_loss_rewrite head %h after the loss, %h before", free_head, head_at_error);
-      errors++;
-    end
-    check_count("sec_loss_rewrite");
+  // the claim rule against the model's AVAILABLE: a claim fits while AVAILABLE > WM_CRIT and
+  // AVAILABLE >= 4
+  int unsigned claims_held;
 
-    // allocation continues from the pools and the untouched range
+  function automatic int available_model();
+    return int'(RegionSize) - int'(owned.size()) - 4 * int'(claims_held);
+  endfunction
+
+  task automatic claim_rule();
+    int unsigned start_errors;
+    int          margin [3] = '{1, 3, 0};
+    int          avail;
+    int          expect_claims;
+    int unsigned granted_count;
+    bit          granted;
+    start_errors = errors;
+    claims_held  = 0;
+
     take_en = 1'b1;
-    repeat (100) @(negedge clk);
+    while (owned.size() < 30) @(negedge clk);
     take_en = 1'b0;
     settle();
-    check_count("sec_loss_rewrite after");
-    $display("sec_loss_rewrite: %0d sectors lost", lost);
-    report("sec_loss_rewrite", start_errors);
+
+    // WM_CRIT one, three and zero below AVAILABLE
+    foreach (margin[m]) begin
+      avail        = available_model();
+      regs.wm_crit = jg_sector_t'(avail - margin[m]);
+      repeat (8) @(negedge clk);
+      if (available != (SectorW + 1)'(avail)) begin
+        $error("FAIL sec_claim_rule AVAILABLE %0d, expected %0d", available, avail);
+        errors++;
+      end
+      crit_pulses = 0;
+      claim(granted);
+      if (granted != (margin[m] > 0)) begin
+        $error("FAIL sec_claim_rule AVAILABLE %0d WM_CRIT %0d granted %0b", avail, regs.wm_crit,
+               granted);
+        errors++;
+      end
+      if (!granted) begin
+        // the write keeps waiting with one CRIT, and is granted once WM_CRIT falls below it
+        repeat (40) @(negedge clk);
+        if ((crit_pulses != 1) || !demand || !claim_valid) begin
+          $error("FAIL sec_claim_rule waiting claim: %0d CRIT pulses, demand %0b, request %0b",
+                 crit_pulses, demand, claim_valid);
+          errors++;
+        end
+        regs.wm_crit = jg_sector_t'(avail - 1);
+        repeat (10) @(negedge clk);
+        granted = (claims_granted == claims_asked);
+        if (!granted || (crit_pulses != 1)) begin
+          $error("FAIL sec_claim_rule claim granted %0b after WM_CRIT fell, %0d CRIT pulses",
+                 granted, crit_pulses);
+          errors++;
+        end
+      end else if (crit_pulses != 0) begin
+        $error("FAIL sec_claim_rule %0d CRIT pulses for a granted claim", crit_pulses);
+        errors++;
+      end
+      if (granted) claims_held++;
+      repeat (4) @(negedge clk);
+      if (claimed != (SectorW + 1)'(4 * claims_held)) begin
+        $error("FAIL sec_claim_rule CLAIMED %0d, expected %0d", claimed, 4 * claims_held);
+        errors++;
+      end
+      release_claims(claims_held);
+      claims_held = 0;
+      repeat (8) @(negedge clk);
+    end
+
+    // AVAILABLE below 4 with WM_CRIT 0: claims stop with 1 to 3 sectors left
+    regs.wm_crit = '0;
+    if (available_model() % 4 == 0) begin
+      int unsigned target;
+      target  = allocs + 1;
+      take_en = 1'b1;
+      while (allocs < target) @(negedge clk);
+      take_en = 1'b0;
+      settle();
+    end
+    avail         = available_model();
+    expect_claims = avail / 4;
+    granted_count = 0;
+    crit_pulses   = 0;
+    granted       = 1'b1;
+    while (granted && (granted_count <= RegionSize / 4)) begin
+      claim(granted);
+      if (granted) begin
+        granted_count++;
+        claims_held++;
+      end
+    end
+    repeat (20) @(negedge clk);
+    if ((granted_count != expect_claims) || (available_model() < 1) ||
+        (available_model() > 3)) begin
+      $error("FAIL sec_claim_rule %0d claims granted from AVAILABLE %0d, expected %0d",
+             granted_count, avail, expect_claims);
+      errors++;
+    end
+    if ((claimed != (SectorW + 1)'(4 * claims_held)) ||
+        (available != (SectorW + 1)'(available_model())) || (crit_pulses != 1) || !demand) begin
+      $error("FAIL sec_claim_rule CLAIMED %0d AVAILABLE %0d (model %0d), %0d CRIT, demand %0b",
+             claimed, available, available_model(), crit_pulses, demand);
+      errors++;
+    end
+    $display("sec_claim_rule: %0d claims from AVAILABLE %0d, %0d left", granted_count, avail,
+             available_model());
+    report("sec_claim_rule", start_errors);
   endtask
 
   // The offer is taken in the cycle the return buffer fills, or in the cycle after its spill
@@ -717,12 +807,9 @@ module tb;
     string       test_name;
     int unsigned start_errors;
     bit          granted;
-    int unsigned claims_held;
-    jg_sector_t  free_head_at_error;
 
     errors            = 0;
     cycle             = 0;
-    lost              = 0;
     allocs            = 0;
     frees             = 0;
     crit_pulses       = 0;
@@ -737,9 +824,8 @@ module tb;
     offer_wait        = 0;
     offer_wait_max    = 0;
     fail_writes       = 1'b0;
-    loss_events       = 0;
-    patch_at_loss     = 0;
-    writes_after_loss = 0;
+    writes_to_fail    = 0;
+    failed_writes     = 0;
     rst_n             = 1'b0;
     mnt_valid         = 1'b0;
     mnt               = '0;
@@ -768,23 +854,19 @@ module tb;
     report("sec_format", start_errors);
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_sec";
-    if (test_name == "sec_write_error_drop") begin
-      write_error_drop();
-      if (errors != 0) $fatal(1, "sec_write_error_drop failed");
-      $finish;
-    end
-    if (test_name == "sec_offer_spill") begin
-      offer_wait_at_spill();
-      if (errors != 0) $fatal(1, "sec_offer_spill failed");
-      $finish;
-    end
-    if (test_name == "sec_loss_rewrite") begin
-      loss_with_rewrite_due();
-      if (errors == 0) begin
-        $display("PASS sec_loss_rewrite");
-      end else begin
-        $fatal(1, "sec_loss_rewrite failed");
-      end
+    if (test_name != "tb_sec") begin
+      case (test_name)
+        "sec_refill_retry": refill_read_error();
+        "sec_write_retry":  spill_write_error();
+        "sec_retry_patch":  retry_with_patch();
+        "sec_claim_rule":   claim_rule();
+        "sec_offer_spill":  offer_wait_at_spill();
+        default: begin
+          $error("FAIL tb_sec no test named %s", test_name);
+          errors++;
+        end
+      endcase
+      if (errors != 0) $fatal(1, "%s failed", test_name);
       $finish;
     end
 
@@ -876,22 +958,25 @@ module tb;
     check_image("sec_spill_image_batch");
     report("sec_spill_image_batch", start_errors);
 
-    // claims: granted down to the critical watermark, then refused with one CRIT pulse
+    // claims: granted while AVAILABLE is above the critical watermark, then refused with one
+    // CRIT pulse
     start_errors = errors;
     claims_held = 0;
     crit_pulses = 0;
     granted = 1'b1;
-    while (granted) begin
-      claim(granted);
-      if (granted) claims_held++;
-    end
-    repeat (20) @(negedge clk);
     begin
+      int avail;
       int expect_claims;
-      expect_claims = (int'(free_count) - 40) / 4;
+      avail = available_model();
+      expect_claims = (avail - 40 + 3) / 4;
+      while (granted) begin
+        claim(granted);
+        if (granted) claims_held++;
+      end
+      repeat (20) @(negedge clk);
       if (claims_held != expect_claims) begin
-        $error("FAIL sec_claims %0d claims granted with %0d free, expected %0d", claims_held,
-               free_count, expect_claims);
+        $error("FAIL sec_claims %0d claims granted from AVAILABLE %0d, expected %0d", claims_held,
+               avail, expect_claims);
         errors++;
       end
     end
@@ -918,36 +1003,8 @@ module tb;
     end
     report("sec_claims", start_errors);
 
-    // a failed list read drops the stack below it and counts the loss
-    start_errors = errors;
-    give_back(200);
-    settle();
-    if (!free_head[31]) begin
-      $error("FAIL sec_list_error no list sector on the stack");
-      errors++;
-    end else begin
-      bad_addr[{free_head[SectorW-1:0], 8'h00}+addr_t'(64)] = 1'b1;
-      lost = lost_sectors(free_head, 1);
-      free_head_at_error = free_head[SectorW-1:0];
-      err_events = 0;
-      take_en = 1'b1;
-      while (err_events == 0) @(negedge clk);
-      take_en = 1'b0;
-      settle();
-      if ((last_err.code != ErrListRead) || free_head[31] ||
-          (last_err.addr != (DramAddrW + 1)'({free_head_at_error, 8'h00}))) begin
-        $error("FAIL sec_list_error code %0d head %h", last_err.code, free_head);
-        errors++;
-      end
-      take_en = 1'b1;
-      repeat (200) @(negedge clk);
-      take_en = 1'b0;
-      settle();
-      check_count("sec_list_error");
-      $display("sec_list_error: %0d sectors lost", lost);
-    end
-    bad_addr.delete();
-    report("sec_list_error", start_errors);
+    // a failed list read, then DRAM answers again
+    refill_read_error();
 
     if (errors == 0) begin
       $display("PASS tb_sec");

@@ -1254,7 +1254,7 @@
       g = part == 0 ? 27'd100 : 27'd120;
       if (part == 1) run_cmd(OpFlush);
       reg_rd(RegAvailable, available);
-      reg_wr(RegWmCrit, available - 3);
+      reg_wr(RegWmCrit, available);
       reg_wr(RegIrqStatus, 32'hf);
       data = gen_line(3);
       held = wr_line_rec(g, 0, data);
@@ -1368,7 +1368,7 @@
 
     // hold a write to an absent granule
     reg_rd(RegAvailable, available);
-    reg_wr(RegWmCrit, available - 3);
+    reg_wr(RegWmCrit, available);
     reg_wr(RegIrqStatus, 32'hf);
     wr_line(140, 6, gen_line(3));
     wait_cycles(3000);

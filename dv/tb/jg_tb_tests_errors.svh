@@ -605,7 +605,7 @@
     irq_expect(2'b00, "AVAILABLE still below WM_LOW");
 
     // every new claim refused
-    crit = start_avail - 3;
+    crit = start_avail;
     reg_wr(RegWmCrit, crit);
     wait_cycles(300);
     irq_expect(2'b00, "WM_CRIT raised with no write");
@@ -632,7 +632,7 @@
     while (writes_pending() != 0) begin
       int avail_mid;
       reg_rd(RegAvailable, value);
-      if (int'(value) >= crit + 4) begin
+      if (int'(value) > crit) begin
         done = wr_done;
         if (writes_pending() == 0) continue;
         start = cycle;
@@ -656,7 +656,7 @@
       avail_mid = int'(value);
       // writes to a granule that is already dirty need no claim and may all be answered by now
       done = wr_done;
-      if (avail_mid < crit + 4 || writes_pending() == 0) continue;
+      if (avail_mid <= crit || writes_pending() == 0) continue;
       start = cycle;
       while (wr_done == done && cycle - start <= bound) @(posedge clk);
       if (wr_done == done)

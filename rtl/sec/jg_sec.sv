@@ -93,8 +93,6 @@ module jg_sec
   logic                        head_valid;
   jg_sector_t                  head;
   count_t                      stack_count;
-  logic                        loss_valid;
-  count_t                      loss_count;
   logic                        list_writes_pending;
 
   // spill source bookkeeping
@@ -387,9 +385,8 @@ module jg_sec
   end
 
   // a listed offer that is then allocated is struck from its list sector by a one-beat rewrite,
-  // and a refill of that list sector while it is still offered leaves it out. No rewrite starts
-  // as a loss drops the chain, whose stack count would then go below zero
-  assign list_patch = x_patch_q && !x_capture_q && list_idle && !dropping && !loss_valid;
+  // and a refill of that list sector while it is still offered leaves it out
+  assign list_patch = x_patch_q && !x_capture_q && list_idle && !dropping;
   assign stack_dec  = patch_done || skip_done;
 
   always_comb begin
@@ -422,7 +419,7 @@ module jg_sec
         if (x_listed_q && offer_take) begin
           x_patch_q <= 1'b1;
         end
-        if (patch_done || skip_done || loss_valid) begin
+        if (patch_done || skip_done) begin
           x_listed_q <= 1'b0;
           x_patch_q  <= 1'b0;
         end
@@ -474,8 +471,6 @@ module jg_sec
       .head_valid_o(head_valid),
       .head_o(head),
       .stack_count_o(stack_count),
-      .loss_valid_o(loss_valid),
-      .loss_count_o(loss_count),
       .writes_pending_o(list_writes_pending),
       .mreq_valid_o(mreq_valid_o),
       .mreq_ready_i(mreq_ready_i),
@@ -532,9 +527,6 @@ module jg_sec
       .region_size_i(region_size),
       .ret_push_i(ret_push),
       .offer_take_i(offer_take),
-      .loss_valid_i(loss_valid),
-      .loss_count_i(loss_count),
-      .x_listed_i(x_listed_q),
       .claim_hold_i(claim_hold_i),
       .claim_valid_i(claim_valid_i),
       .claim_ready_o(claim_ready_o),
@@ -562,7 +554,7 @@ module jg_sec
     end else begin
       bump_out_q <= offer_bump_q ? offer_q : bump_q;
       busy_q          <= mnt_busy || !list_idle || list_writes_pending || counts_changing ||
-                         ret_push || offer_take || loss_valid || claim_grant || claim_rel_gbuf_i ||
+                         ret_push || offer_take || claim_grant || claim_rel_gbuf_i ||
                          claim_rel_tag_i || list_spill || list_refill || list_patch ||
                          (mb_valid_i && mb_err_i);
     end
@@ -577,7 +569,7 @@ module jg_sec
   // every free sector sits in exactly one of the five places
   a_free_count_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !dropping && list_idle && !loss_valid && !mnt_done |->
+    !dropping && list_idle && !mnt_done |->
     scount_t'({1'b0, u_count.free_count_q}) + u_count.free_delta_q ==
     scount_t'(ret_count) + scount_t'(pool_count) + scount_t'(offer_valid_q) +
     scount_t'({1'b0, stack_count}) + scount_t'({1'b0, bump_left_q}) - scount_t'(x_listed_q));
@@ -608,8 +600,6 @@ module jg_sec
   cover property (@(posedge clk_i) disable iff (!rst_ni) err_valid_o);
   cp_list_write_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni) mb_valid_i && mb_err_i);
-  cp_list_loss :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) loss_valid && (loss_count != '0));
 `endif
 
 endmodule

@@ -11,9 +11,6 @@ module jg_sec_count
     // sector events
     input  logic                   ret_push_i,
     input  logic                   offer_take_i,
-    input  logic                   loss_valid_i,
-    input  logic       [SectorW:0] loss_count_i,
-    input  logic                   x_listed_i,
     // claims
     input  logic                   claim_hold_i,
     input  logic                   claim_valid_i,
@@ -71,11 +68,12 @@ module jg_sec_count
   assign claimed = {claims_high_q, claims_low_q, ClaimShift'(0)};
 
   // free count and claims, each updated from a registered increment
-  // a grant, an allocation or a loss is seen in available_q three cycles later, and the ready is
-  // registered from the available count, so no claim is granted in the three cycles after one
+  // a grant or an allocation is seen in available_q three cycles later, and the ready is
+  // registered from the available count, so no claim is granted in the three cycles after one.
+  // crit_level_q is the lowest available count that takes a claim, WM_CRIT + 1 but at least 4
   assign claim_ok = (available_q >= scount_t'({1'b0, crit_level_q}));
   assign claim_grant = claim_valid_i && claim_ready_q;
-  assign claim_lock_set = claim_grant || offer_take_i || loss_valid_i;
+  assign claim_lock_set = claim_grant || offer_take_i;
   assign claim_ready_o = claim_ready_q;
   assign claim_grant_o = claim_grant;
   assign demand_o = demand_q;
@@ -111,9 +109,7 @@ module jg_sec_count
       refused_q     <= 1'b0;
       crit_o        <= 1'b0;
     end else begin
-      // a listed offer lost with the chain is still free on chip, or already counted as taken
-      free_delta_q <= scount_t'(ret_push_i) - scount_t'(offer_take_i) -
-                      (loss_valid_i ? scount_t'({1'b0, loss_count_i}) - scount_t'(x_listed_i) : '0);
+      free_delta_q <= scount_t'(ret_push_i) - scount_t'(offer_take_i);
       free_count_q <= count_t'(scount_t'({1'b0, free_count_q}) + free_delta_q);
 
       claim_delta_q <= 2'(claim_grant) - 2'(claim_rel_gbuf_i) - 2'(claim_rel_tag_i);
@@ -128,7 +124,8 @@ module jg_sec_count
         claims_down_q <= claims_down_q - 1'b1;
       end
       available_q <= available_next;
-      crit_level_q <= count_t'(wm_crit_i) + count_t'(ClaimSectors);
+      crit_level_q <= (wm_crit_i < jg_sector_t'(ClaimSectors - 1)) ? count_t'(ClaimSectors) :
+                      count_t'(wm_crit_i) + count_t'(1);
 
       claim_lock_q <= claim_lock_set ? 2'b11 : {1'b0, claim_lock_q[1]};
       claim_ready_q <= claim_ok && !claim_lock_set && (claim_lock_q == '0) && !claim_hold_i;
@@ -185,13 +182,13 @@ module jg_sec_count
     end
   end
 
-  assign claim_fits = {1'b0, available_out_q} >=
-                      {2'b00, wm_crit_last_q} + (SectorW + 2)'(ClaimSectors);
+  assign claim_fits = ({1'b0, available_out_q} > {2'b00, wm_crit_last_q}) &&
+                      (available_out_q >= count_t'(ClaimSectors));
 
   a_claim_ok_spec :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !drop_last_q |-> claim_ok == claim_fits);
 
-  // a claim that fits is ready three cycles after the last grant, allocation or loss
+  // a claim that fits is ready three cycles after the last grant or allocation
   a_claim_fit_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (claim_valid_i && claim_ok && !claim_hold_i && !claim_lock_set && !drop_set_i) [* 3] |=>

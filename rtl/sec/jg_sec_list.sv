@@ -41,8 +41,6 @@ module jg_sec_list
     output logic                       head_valid_o,
     output jg_sector_t                 head_o,
     output logic       [    SectorW:0] stack_count_o,
-    output logic                       loss_valid_o,
-    output logic       [    SectorW:0] loss_count_o,
     output logic                       writes_pending_o,
     // DRAM client
     output logic                       mreq_valid_o,
@@ -66,6 +64,7 @@ module jg_sec_list
   localparam int unsigned BeatWordW = $clog2(WordsPerBeat);
   localparam int unsigned ListBeats = ListWords / WordsPerBeat;
   localparam int unsigned WrCountW = 3;
+  localparam int unsigned SectorBits = 32 * ListWords;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -76,9 +75,10 @@ module jg_sec_list
     StRefillWords,
     StSpillEnd,
     StRefillEnd,
-    StLoss,
+    StRetrySend,
     StPatchSend,
-    StPatchEnd
+    StPatchEnd,
+    StRetryEnd
   } state_e;
 
   typedef logic [SectorW:0] count_t;
@@ -93,8 +93,7 @@ module jg_sec_list
   logic          [          1:0] mreq_beats_q;
   logic                          skip_hit;
   logic                          write_err_q;
-  logic          [    BeatW-1:0] beat_q;
-  logic                          beat_err_q;
+  logic          [ SectorBits-1:0] sector_q;
   logic                          any_err_q;
   logic                          mreq_pending_q;
   logic                          mreq_we_q;
@@ -110,8 +109,6 @@ module jg_sec_list
   logic                          mr_ready_q;
   logic          [          6:0] pushed_q;
   logic          [ WrCountW-1:0] writes_q;
-  logic                          loss_valid_q;
-  count_t                        loss_count_q;
   logic                          err_valid_q;
   jg_err_t                       err_q;
 
@@ -122,11 +119,15 @@ module jg_sec_list
   logic                          refill_end;
   logic                          refill_step;
   logic                          word_is_last_of_beat;
+  logic          [          1:0] word_beat;
+  logic                          word_beat_last;
 
   logic                          unused_bits;
   assign unused_bits = ^{mr_i.last, refill_word.rsvd};
 
   assign word_is_last_of_beat = (word_q[BeatWordW-1:0] == BeatWordW'(WordsPerBeat - 1));
+  assign word_beat = 2'(word_q >> BeatWordW);
+  assign word_beat_last = (word_beat == 2'(ListBeats - 1));
 
   // next word of a spilled list sector
   always_comb begin
@@ -144,20 +145,19 @@ module jg_sec_list
   assign src_pop_o = ((state_q == StSpillLink) && src_valid_i) ||
                      (spill_step && (word_q != '0) && (left_q != '0));
 
-  // next word of a refilled list sector: word 0 is replaced by the list sector itself
-  assign refill_word = jg_list_word_t'(beat_q[32*word_q[BeatWordW-1:0]+:32]);
+  // next word of a refilled list sector. Word 0 is the link, and the list sector itself goes to
+  // the pool last, so it stays untouched until the refill is complete
+  assign refill_word = jg_list_word_t'(sector_q[32*word_q+:32]);
   assign refill_step = (state_q == StRefillWords) && sink_ready_i;
 
   always_comb begin
     sink_push_o   = 1'b0;
     sink_sector_o = refill_word.sector;
     if (refill_step) begin
-      if (word_q == '0) begin
-        sink_push_o   = 1'b1;
-        sink_sector_o = list_q;
-      end else begin
-        sink_push_o = refill_word.valid && !beat_err_q && !skip_hit;
-      end
+      sink_push_o = (word_q != '0) && refill_word.valid && !skip_hit;
+    end else if (refill_end) begin
+      sink_push_o   = 1'b1;
+      sink_sector_o = list_q;
     end
   end
 
@@ -176,7 +176,7 @@ module jg_sec_list
   end
 
   assign mw_valid_o = mw_valid_q;
-  assign mw_o.data = DataW'(beat_q);
+  assign mw_o.data = DataW'(sector_q[BeatW*word_beat+:BeatW]);
   assign mw_o.last = mw_last_q;
   assign mr_ready_o = mr_ready_q;
 
@@ -194,7 +194,6 @@ module jg_sec_list
       mreq_addr_q    <= '0;
       mreq_beats_q   <= '0;
       write_err_q    <= 1'b0;
-      beat_err_q     <= 1'b0;
       any_err_q      <= 1'b0;
       mreq_pending_q <= 1'b0;
       mreq_we_q      <= 1'b0;
@@ -207,13 +206,10 @@ module jg_sec_list
       next_q         <= '0;
       pushed_q       <= '0;
       writes_q       <= '0;
-      loss_valid_q   <= 1'b0;
-      loss_count_q   <= '0;
       err_valid_q    <= 1'b0;
       err_q          <= '0;
     end else begin
-      loss_valid_q <= 1'b0;
-      err_valid_q  <= 1'b0;
+      err_valid_q <= 1'b0;
 
       if (mreq_valid_o && mreq_ready_i) begin
         mreq_pending_q <= 1'b0;
@@ -225,7 +221,7 @@ module jg_sec_list
         writes_q <= writes_q - 1'b1;
       end
 
-      // a failed list write leaves the chain unreadable, so it is dropped like a failed read
+      // a failed list write is sent again from the sector held here
       if (mb_valid_i && mb_err_i) begin
         write_err_q <= 1'b1;
       end
@@ -234,13 +230,16 @@ module jg_sec_list
         StIdle: begin
           if (drop_i) begin
             head_valid_q <= 1'b0;
-            write_err_q  <= 1'b0;
           end else if (write_err_q && !writes_pending_o) begin
-            write_err_q <= 1'b0;
-            any_err_q   <= 1'b0;
-            state_q     <= StLoss;
+            write_err_q    <= 1'b0;
+            mreq_pending_q <= 1'b1;
+            mw_valid_q     <= 1'b1;
+            mw_last_q      <= (mreq_beats_q == '0);
+            word_q         <= WordIdxW'(WordsPerBeat - 1);
+            state_q        <= StRetrySend;
           end else if (patch_i) begin
-            beat_q         <= patch_data_i;
+            sector_q[BeatW-1:0] <= patch_data_i;
+            word_q         <= WordIdxW'(WordsPerBeat - 1);
             mreq_addr_q    <= patch_addr_i;
             mreq_beats_q   <= 2'd0;
             mreq_pending_q <= 1'b1;
@@ -281,7 +280,7 @@ module jg_sec_list
 
         StSpillBuild: begin
           if (spill_step) begin
-            beat_q[32*word_q[BeatWordW-1:0]+:32] <= spill_word;
+            sector_q[32*word_q+:32] <= spill_word;
             if ((word_q != '0) && (left_q != '0)) begin
               left_q   <= left_q - 1'b1;
               listed_q <= listed_q + 7'(!src_none_i);
@@ -317,51 +316,65 @@ module jg_sec_list
           end
         end
 
-        // refill: one beat at a time, one word a cycle into the pool
+        // refill: the whole list sector is read first, and nothing is taken from a sector with a
+        // failed beat. The head stays, so the next refill reads it again
         StRefillBeat: begin
           if (mr_valid_i) begin
-            mr_ready_q <= 1'b0;
-            beat_q     <= mr_i.data[BeatW-1:0];
-            beat_err_q <= mr_i.err;
-            any_err_q  <= any_err_q || mr_i.err;
-            state_q    <= StRefillWords;
+            sector_q[BeatW*word_beat+:BeatW] <= mr_i.data[BeatW-1:0];
+            any_err_q <= any_err_q || mr_i.err;
+            word_q    <= word_q + WordIdxW'(WordsPerBeat);
+            if (word_beat_last) begin
+              mr_ready_q <= 1'b0;
+              state_q    <= (any_err_q || mr_i.err) ? StRefillEnd : StRefillWords;
+            end
           end
         end
 
         StRefillWords: begin
           if (refill_step) begin
             if (word_q == '0) begin
-              next_valid_q <= refill_word.valid && !beat_err_q;
+              next_valid_q <= refill_word.valid;
               next_q       <= refill_word.sector;
             end
             pushed_q <= pushed_q + 7'(sink_push_o);
             word_q   <= word_q + 1'b1;
-            if (word_is_last_of_beat) begin
-              mr_ready_q <= (word_q != '1);
-              state_q    <= (word_q == '1) ? StRefillEnd : StRefillBeat;
+            if (word_q == '1) begin
+              state_q <= StRefillEnd;
             end
           end
         end
 
         StRefillEnd: begin
           if (any_err_q) begin
-            state_q <= StLoss;
-          end else begin
+            err_valid_q <= 1'b1;
+            err_q.code  <= ErrListRead;
+            err_q.addr  <= (DramAddrW + 1)'({list_q, 8'h00});
+            state_q     <= StIdle;
+          end else if (sink_ready_i) begin
             head_valid_q <= next_valid_q;
             head_q       <= next_q;
             state_q      <= StIdle;
           end
         end
 
-        // a failed list read loses the rest of the chain, so its count leaves the free count
-        StLoss: begin
-          loss_valid_q <= 1'b1;
-          loss_count_q <= stack_count_o;
-          head_valid_q <= 1'b0;
-          err_valid_q  <= any_err_q;
-          err_q.code   <= ErrListRead;
-          err_q.addr   <= (DramAddrW + 1)'({list_q, 8'h00});
-          state_q      <= StIdle;
+        // a failed list write or rewrite is sent again with the same request and beats
+        StRetrySend: begin
+          if (mw_ready_i) begin
+            if (word_beat == mreq_beats_q) begin
+              mw_valid_q <= 1'b0;
+              mw_last_q  <= 1'b0;
+              state_q    <= StRetryEnd;
+            end else begin
+              mw_last_q <= (word_beat + 1'b1 == mreq_beats_q);
+              word_q    <= word_q + WordIdxW'(WordsPerBeat);
+            end
+          end
+        end
+
+        StRetryEnd: begin
+          if (!mreq_pending_q || mreq_ready_i) begin
+            state_q <= StIdle;
+          end
         end
 
         StPatchSend: begin
@@ -387,28 +400,29 @@ module jg_sec_list
   // is registered first, so the count takes one add a cycle
   assign stack_step = {{(SectorW - 7) {stack_delta_q[7]}}, stack_delta_q};
   assign spill_end  = (state_q == StSpillEnd) && (!mreq_pending_q || mreq_ready_i);
-  assign refill_end = (state_q == StRefillEnd);
+  assign refill_end = (state_q == StRefillEnd) && !any_err_q && sink_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stack_count_q <= '0;
       stack_delta_q <= '0;
-    end else if (((state_q == StIdle) && drop_i) || (state_q == StLoss)) begin
+    end else if ((state_q == StIdle) && drop_i) begin
       stack_count_q <= '0;
       stack_delta_q <= '0;
     end else begin
       stack_count_q <= stack_count_q + stack_step;
       stack_delta_q <= (spill_end ? delta_t'(listed_q) + delta_t'(1) : delta_t'(0)) -
-                       (refill_end ? delta_t'(pushed_q) : delta_t'(0)) - delta_t'(stack_dec_i);
+                       (refill_end ? delta_t'(pushed_q) + delta_t'(1) : delta_t'(0)) -
+                       delta_t'(stack_dec_i);
     end
   end
 
-  assign idle_o           = (state_q == StIdle) && !mreq_pending_q && !write_err_q;
+  // one list write at a time, held until its response is good
+  assign idle_o           = (state_q == StIdle) && !mreq_pending_q && !write_err_q &&
+                            (writes_q == '0);
   assign head_valid_o     = head_valid_q;
   assign head_o           = head_q;
   assign stack_count_o    = stack_count_q + stack_step;
-  assign loss_valid_o     = loss_valid_q;
-  assign loss_count_o     = loss_count_q;
   assign writes_pending_o = (writes_q != '0);
   assign err_valid_o      = err_valid_q;
   assign err_o            = err_q;
@@ -435,7 +449,9 @@ module jg_sec_list
     mb_valid_i |-> writes_q != '0 || (mreq_valid_o && mreq_ready_i && mreq_we_q));
   a_refill_in_stack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == StRefillEnd |-> stack_count_o >= count_t'(pushed_q));
+    state_q == StRefillEnd |-> stack_count_o > count_t'(pushed_q));
+  a_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_q <= WrCountW'(1));
 
   // cover points
   cp_spill_source_stall :
@@ -448,9 +464,11 @@ module jg_sec_list
   cp_refill_pool_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == StRefillWords) && !sink_ready_i);
-  cp_write_error_drop :
+  cp_write_retry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) state_q == StRetrySend);
+  cp_refill_retry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == StIdle) && !drop_i && write_err_q && !writes_pending_o);
+    (state_q == StRefillEnd) && any_err_q && head_valid_q);
 `endif
 
 endmodule
