@@ -60,7 +60,9 @@ Sweeps
 65,536) a sweep runs. It promotes every referenced tag one level, demotes every
 unreferenced tag one level and clears the reference bits, 64 tags per cycle, so
 a sweep of 2,048 tags takes 32 cycles. An idle block sees no lookups and makes
-no sweeps. An event in the same cycle as the sweep of its tag wins.
+no sweeps. An event in the same cycle as the sweep of its tag wins. A sweep
+pauses, with its pointer held, when the tag unit falls quiet (see Clock gating),
+and goes on with its next request.
 
 Victim pool
 -----------
@@ -122,11 +124,21 @@ Clock gating
 ------------
 
 The sweep and scan pointers and the window run on a clock from
-``jg_clk_gate``. The enable is high while a sweep is pending or running, while
-a candidate is in the push stage, while the pool is not full and the scanner is
-not parked, and while ``cg_force_i`` is high. ``clk_en_o`` reports it one cycle
-late, from a flop. The per-tag state, the pool and the window's valid flag stay
-on the free clock, because events arrive at any time.
+``jg_clk_gate``. Sweeps and pool refills run only while the tag unit is awake,
+that is within 16 cycles of its last request (an event, a lookup, a victim taken
+or ``vic_need_i``). A sweep of 32 cycles and a few passes of the scanner take
+longer than the 64 cycles that the interface specification allows after the
+last host response, so they pause when the requests stop. Nothing changes the
+tag state while no request comes, so the paused work gives the same result when
+it resumes. ``vic_need_i`` counts as a request, so a wanted victim is never held
+up.
+
+The enable is high while a candidate is in the push stage, while ``cg_force_i``
+is high, and, while the tag unit is awake, while a sweep is pending or running
+or the pool is not full and the scanner is not parked. It therefore falls at
+most 18 cycles after the last request. ``clk_en_o`` reports it one cycle late,
+from a flop. The per-tag state, the pool and the window's valid flag stay on the
+free clock, because events arrive at any time.
 
 Synthesis
 ---------
@@ -210,11 +222,17 @@ Verification
        102)
    * - ``gen_idle``
      - 20 rounds of random traffic, after each the clock enable must be low
-       within 64 cycles of the last event (measured: at most 30)
+       within 64 cycles of the last event (measured: at most 6)
+   * - ``gen_idle_sweep``
+     - eight unreferenced tags and a sweep due at the last lookup, three
+       times: the clock enable must stay low from 64 cycles after the last
+       request on (measured: 17). Then ``vic_need_i``, and a victim must be
+       offered within 300 cycles
 
 Assertions in these modules check that an offered tag is valid, not busy and in
-the pool, that no tag is in the pool twice, that a sweep lasts exactly 32
-cycles and that nothing moves while the clock is gated.
+the pool, that no tag is in the pool twice, that a running sweep takes one step
+a cycle and a paused one holds its place, and that nothing moves while the clock
+is gated.
 
 .. list-table::
    :header-rows: 1

@@ -77,10 +77,12 @@ The class IDs, the burst type, the channel hash and the local address are in
 ``jg_mem_pkg``.
 
 Every output to another unit comes from a flop. Gather and scatter jobs enter
-through a ``jg_skid``. The client queues and buffers are FIFOs or reorder
-buffers whose flags and head are registers. Sub-block reads and writes leave
-from request registers, and the write responses of the table and list clients,
-``err_o``, ``busy_o`` and ``stat_o`` are registered.
+through a ``jg_skid``. The readies of the gather, scatter, table and list ports
+are flops gated with ``rst_ni``, so they are low while ``rst_ni`` is low and a
+request in the first cycle after reset is taken. The client queues and buffers
+are FIFOs or reorder buffers whose flags and head are registers. Sub-block reads
+and writes leave from request registers, and the write responses of the table
+and list clients, ``err_o``, ``busy_o`` and ``stat_o`` are registered.
 
 Issue
 -----
@@ -292,8 +294,9 @@ the outstanding limits of each channel.
      - an error on one burst of a gather split across both channels fails that
        gather only
    * - mem_reset_traffic
-     - reset during gathers, AXI valid and ready outputs low in reset, then one
-       request of each kind
+     - reset during gathers, every AXI and client valid and ready output low in
+       each cycle of reset, every client ready high in the first cycle after
+       it, and one request of each kind offered in that cycle and completed
    * - mem_write_loses
      - with AR held, a list read of a sector is queued ahead of a table-line
        write into it, and the write's AW must follow the read's last R beat
@@ -305,7 +308,9 @@ sector's channel (``a_ar_chan``, ``a_aw_chan``, ``a_rd_push_chan`` and
 limits of each channel (``a_rd_limit``, ``a_wr_limit``), that no read and write
 of one sector are in flight together on a channel (``a_no_rd_wr_overlap``,
 ``a_no_wr_over_rd``, ``a_no_same_cycle_pair``), and that gathers and scatters
-complete in acceptance order (``a_done_in_order``).
+complete in acceptance order (``a_done_in_order``). The testbench asserts at
+every clock edge that every valid and ready output is low while ``rst_ni`` is
+low (``a_quiet_in_reset``).
 
 .. list-table:: Cover points
    :header-rows: 1

@@ -56,7 +56,7 @@ Every channel is valid/ready unless it is listed as having no backpressure. A pa
 Unit boundary
 ~~~~~~~~~~~~~
 
-Every signal that one unit sends to another is driven directly by a flop: a register, the output register of a RAM wrapper, the registered flag of a FIFO, or the output of a ``jg_skid``. No logic stands between that flop and the port, so a path from one unit into another has logic on the receiving side only and never spans two units. A ready that depends on the receiver's state is registered too. The usual form is a ``jg_skid`` at the receiving end, whose ``in_ready_o`` comes from a flop. Latency figures in the unit documents count these boundary registers. The rule applies between units and does not cover the block's own ports, whose timing is set by the input and output delays of the constraints.
+Every signal that one unit sends to another is driven directly by a flop: a register, the output register of a RAM wrapper, the registered flag of a FIFO, or the output of a ``jg_skid``. No logic stands between that flop and the port, so a path from one unit into another has logic on the receiving side only and never spans two units. A ready that depends on the receiver's state is registered too. The usual form is a ``jg_skid`` at the receiving end, whose ``in_ready_o`` comes from a flop. The one gate allowed between that flop and the port is an AND with ``rst_ni`` on a ready (``jg_skid``, ``jg_fifo`` and the sub-block pool's return ready), which holds every ready low in reset and lets it rise with the synchronous release, so a transfer in the first cycle after reset is taken. Latency figures in the unit documents count these boundary registers. The rule applies between units and does not cover the block's own ports, whose timing is set by the input and output delays of the constraints.
 
 Host tracker and buffer
 ~~~~~~~~~~~~~~~~~~~~~~~

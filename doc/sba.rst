@@ -37,25 +37,26 @@ Ports
      - DRAM master
      - reads, response four or more cycles after the handshake, in request order
 
-Every port enters through a ``jg_skid``, so its ready comes from a flop, and
-the bank group of the request is decoded into a one-hot vector before the skid
-register. Each bank group has its own round-robin arbiter over the four skid
-outputs, and the grant goes straight to the macro. A group serves one access per
-cycle, so up to four ports proceed in the same cycle on four different groups.
-A read is granted one cycle after its handshake when its group is free, its data
-leaves the wrapper's output register two cycles after the grant, and the
-response register of the port drives it one cycle later, four cycles after the
-handshake when nothing holds it. Responses have no backpressure and return in request order per
-port. A write is performed in the cycle of its grant. A read is not granted while a
-write of its bank group waits at a port head, so writes compete only with each
-other and reach the array within a few cycles of their handshake, and a held read
-answers more than four cycles after its handshake. A read and a write of one
-sub-block accepted in the same cycle take effect in either order, because no unit
-issues them. The last beat
-of a gather is therefore written well before the decoder can read it after the
-gather's done. ``busy_o`` is a
-register that is high while a port request or a read is in flight, or while the
-pool moves pointers.
+Every port enters through a ``jg_skid``, so its ready comes from a flop, and the
+bank group of the request is decoded into a one-hot vector before the skid
+register. The skid gates its ready with ``rst_ni``, so every port ready is low
+while ``rst_ni`` is low and high in the first cycle after reset, and a request
+offered then is taken. Each bank group has its own round-robin arbiter over the
+four skid outputs, and the grant goes straight to the macro. A group serves one
+access per cycle, so up to four ports proceed in the same cycle on four
+different groups. A read is granted one cycle after its handshake when its group
+is free, its data leaves the wrapper's output register two cycles after the
+grant, and the response register of the port drives it one cycle later, four
+cycles after the handshake when nothing holds it. Responses have no backpressure
+and return in request order per port. A write is performed in the cycle of its
+grant. A read is not granted while a write of its bank group waits at a port
+head, so writes compete only with each other and reach the array within a few
+cycles of their handshake, and a held read answers more than four cycles after
+its handshake. A read and a write of one sub-block accepted in the same cycle
+take effect in either order, because no unit issues them. The last beat of a
+gather is therefore written well before the decoder can read it after the
+gather's done. ``busy_o`` is a register that is high while a port request or a
+read is in flight, or while the pool moves pointers.
 
 Free pool
 ---------
@@ -71,8 +72,8 @@ The RAM serves one read or one write per cycle, reads first, so returns wait
 while allocations run at full rate. The choice between them is made a cycle
 ahead from the next values of the counts, and the address and write data of the
 access are registered with it, because they fan out to every list macro.
-``ret_ready_o`` is a register, and a return offered in a cycle of
-``pool_reset_i`` is dropped.
+``ret_ready_o`` is a register gated with ``rst_ni`` in the same way, and a
+return offered in a cycle of ``pool_reset_i`` is dropped.
 
 ``free_count_o`` counts returns and allocations and is exact every cycle.
 ``pool_reset_i`` empties every queue, withdraws the offered pointer and restarts
@@ -153,3 +154,11 @@ the array and of the pool.
        count after each round
    * - sba_pool_reset
      - after a pool reset every sub-block can be taken again
+   * - sba_reset
+     - reset under traffic: every ready and valid output low in each cycle of
+       reset, every ready high in the first cycle after it, and a write and a
+       read offered in that cycle taken, the read answered and the write
+       read back
+
+The testbench also asserts at every clock edge that every ready and valid
+output is low while ``rst_ni`` is low.

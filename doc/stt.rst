@@ -342,10 +342,12 @@ Maintenance
        before the step are in the cache, then visits every set once and
        writes each dirty line to DRAM, and finally waits for every line write to
        get its B response. A set whose dirty line still waits for the B response
-       of an earlier write is visited again until it can be written. If a line
-       write failed during the step, every set is visited once more. After that
-       second pass the step ends even if a write failed again, and the failed
-       lines stay dirty. A line with dirty and unknown entries, and a slot with
+       of an earlier write is visited again until it can be written. A visit
+       writes each way, the spare line and each slot at most once, because a
+       refused write makes its line dirty again at once. If a line write failed
+       during the step, every set is visited once more. After that second pass
+       the step ends even if a write failed again, and the failed lines stay
+       dirty, so no line is written more than twice in one step. A line with dirty and unknown entries, and a slot with
        unknown entries, is not written. Instead the visit posts a read of it (a
        refill), which completes the unknown entries through a normal MSHR with
        no parked request. The visit stays on its set until every such line of
@@ -460,8 +462,9 @@ Verification
 
 The unit testbench runs the pressure build (8 sets) against a flat model of the
 table and an in-order DRAM model with random latency, random backpressure and
-chosen lines that fail reads or writes a given number of times. Its tests
-run in sequence in one simulation. A failed check prints a ``FAIL`` line and
+chosen lines that fail reads or writes a given number of times. A second unit
+in the layout configuration (64 sets), with an in-order DRAM model of its own,
+serves the last test. Its tests run in sequence in one simulation. A failed check prints a ``FAIL`` line and
 the following tests still run, and the suite fails at its end if any check
 failed.
 
@@ -559,6 +562,13 @@ failed.
        which then ends, and the next UnitFlush writes it
    * - stt_reset_traffic
      - reset in the middle of traffic, then a read
+   * - stt_flush_bound
+     - layout configuration, seven lines of one set. Before each UnitFlush
+       one more line refuses every write and its four entries are written.
+       Every step ends within 20,000 cycles with no line written more than
+       twice, the only error events are write errors of the refused lines,
+       every entry reads back as written or poisoned, and once DRAM takes
+       writes UnitFlush leaves every entry in DRAM
 
 .. list-table:: Cover points
    :header-rows: 1

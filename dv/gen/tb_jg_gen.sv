@@ -275,6 +275,56 @@ module tb;
         vic_need = 1'b0;
         check_idle();
       end
+      "gen_idle_sweep": begin
+        // a few unreferenced tags and a sweep due at the last lookup, so a sweep and a refill of
+        // the pool are still to come when the requests stop
+        int last_request;
+        int wait_cycles;
+        manual = 1'b1;
+        gen_period = 16'd4;
+        for (int i = 0; i < 8; i += 2) begin
+          @(posedge clk);
+          evt_valid <= 2'b11;
+          evt[0] <= '{alloc: 1'b1, idx: jg_tag_idx_t'(i * 37), default: 1'b0};
+          evt[1] <= '{alloc: 1'b1, idx: jg_tag_idx_t'((i + 1) * 37), default: 1'b0};
+          valid[i*37] = 1'b1;
+          valid[(i+1)*37] = 1'b1;
+        end
+        @(posedge clk);
+        evt_valid <= '0;
+        repeat (200) @(posedge clk);
+        for (int round = 0; round < 3; round++) begin
+          repeat (4) begin
+            @(posedge clk);
+            lookup <= 1'b1;
+          end
+          @(posedge clk);
+          lookup <= 1'b0;
+          last_request = cycle;
+          @(posedge clk);
+          if (!dut.sweep_pending && !dut.sweep_active) fail("no sweep due after the lookups");
+          // the enable is watched well past the budget, so a late rise is seen too
+          wait_cycles = 0;
+          for (int c = 1; c <= 10 * IdleBudget; c++) begin
+            if (clk_en) wait_cycles = c;
+            @(posedge clk);
+          end
+          $display("clock enable last high %0d cycles after the last request", wait_cycles);
+          if (wait_cycles >= IdleBudget)
+            fail($sformatf("clock enable high %0d cycles after the last request", wait_cycles));
+        end
+
+        // the sweep and the refill go on once a victim is wanted
+        start = cycle;
+        vic_need = 1'b1;
+        while (!vic_valid && cycle - start < StuckBudget) @(posedge clk);
+        $display("victim offered %0d cycles after the need", cycle - start);
+        if (!vic_valid) fail($sformatf("no victim within %0d cycles", StuckBudget));
+        if (sweeps == 0) fail("no sweep completed");
+        vic_need = 1'b0;
+        manual = 1'b0;
+        check_idle();
+      end
       "gen_idle": begin
         for (int round = 0; round < 20 && errors == 0; round++) begin
           random_on = 1'b1;

@@ -1842,9 +1842,16 @@ module tb;
     report("mem_limits", start_errors);
   endtask
 
-  // AXI valid and ready outputs and every valid toward a client low
-  int unsigned client_ready_in_reset;
+  // no port of the unit takes or offers a transfer while reset is low
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+    (arvalid == '0) && (awvalid == '0) && (wvalid == '0) && (rready == '0) && (bready == '0) &&
+    !stt_mr_valid && !stt_mb_valid && !lst_mr_valid && !lst_mb_valid && !gather_done_valid &&
+    !sba_gw_valid && !scatter_done_valid && !sba_sr_valid && !err_valid &&
+    !stt_mreq_ready && !stt_mw_ready && !lst_mreq_ready && !lst_mw_ready && !gather_ready &&
+    !scatter_ready);
 
+  // AXI valid and ready outputs and every valid and ready toward a client low
   task automatic check_quiet(string name);
     if ((arvalid != '0) || (awvalid != '0) || (wvalid != '0) || (rready != '0) || (bready != '0)) begin
       fail($sformatf("%s AXI handshake outputs active in reset", name));
@@ -1870,7 +1877,26 @@ module tb;
     end
     if (stt_mreq_ready || stt_mw_ready || lst_mreq_ready || lst_mw_ready || gather_ready ||
         scatter_ready) begin
-      client_ready_in_reset++;
+      fail($sformatf(
+           "%s client ready outputs active in reset: table %b%b, list %b%b, gather %b, scatter %b",
+           name, stt_mreq_ready, stt_mw_ready, lst_mreq_ready, lst_mw_ready, gather_ready,
+           scatter_ready));
+    end
+  endtask
+
+  // every client port takes a transfer in the first cycle after reset
+  task automatic check_first_cycle(string name);
+    @(negedge clk);
+    #1;
+    if (!(stt_mreq_ready && stt_mw_ready && lst_mreq_ready && lst_mw_ready && gather_ready &&
+          scatter_ready)) begin
+      fail($sformatf(
+           "%s client ready outputs low in the first cycle after reset: table %b%b, list %b%b, gather %b, scatter %b",
+           name, stt_mreq_ready, stt_mw_ready, lst_mreq_ready, lst_mw_ready, gather_ready,
+           scatter_ready));
+    end
+    if (!(stt_mreq_valid && lst_mreq_valid && gather_valid && scatter_valid)) begin
+      fail($sformatf("%s requests not offered in the first cycle after reset", name));
     end
   endtask
 
@@ -1954,6 +1980,7 @@ module tb;
 
     // one of each kind from the first cycle after reset, jobs split over the channels
     fork
+      check_first_cycle("mem_reset_traffic");
       begin
         jg_xfer_req_t x;
         x = make_split(gather_base, 9, 0, 1'b0);
@@ -1975,8 +2002,6 @@ module tb;
     join
     drain();
     check_stats("mem_reset_traffic");
-    $display("mem_reset_traffic: client ready outputs high in %0d of 4 reset samples",
-             client_ready_in_reset);
     report("mem_reset_traffic", start_errors);
   endtask
 
@@ -2006,8 +2031,7 @@ module tb;
     ar_both_cycles        = 0;
     w_split_cycles        = 0;
     holds_on              = 1'b0;
-    client_ready_in_reset = 0;
-    rst_n                 = 1'b0;
+    rst_n                 = 1'b1;
     stt_mreq_valid        = 1'b0;
     stt_mreq              = '0;
     lst_mreq_valid        = 1'b0;
@@ -2059,6 +2083,8 @@ module tb;
         fail($sformatf("tb_mem map of %h not inverted", a));
     end
 
+    // reset is asserted with an edge, as at power-up, so the outputs are defined from then on
+    #1 rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 

@@ -81,6 +81,15 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // no port takes or offers a transfer while reset is low
+  function automatic bit ports_quiet();
+    return !gw_ready && !iw_ready && !dr_ready && !sr_ready && !ret_ready && !free_valid &&
+           !dr_rsp_valid && !sr_rsp_valid;
+  endfunction
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> ports_quiet());
+
   task automatic fail(string msg);
     $display("FAIL %s", msg);
     $error("%s", msg);
@@ -268,7 +277,9 @@ module tb;
     fill_en         = 1'b0;
     pool_en         = 1'b0;
     pool_reset      = 1'b0;
-    rst_n           = 1'b0;
+    // reset is asserted with an edge, as at power-up, so the outputs are defined from then on
+    rst_n           = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -333,6 +344,68 @@ module tb;
     while (taken.size() < Cfg.SubBlocks) @(negedge clk);
     pool_en = 1'b0;
     report("sba_pool_reset", start_errors);
+
+    // reset under traffic, then a write and a read in the first cycle after reset
+    start_errors = errors;
+    traffic_en = 1'b1;
+    pool_en = 1'b1;
+    repeat (200) @(negedge clk);
+    rst_n = 1'b0;
+    traffic_en = 1'b0;
+    pool_en = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      #1;
+      if (!ports_quiet()) begin
+        fail($sformatf("sba_reset ports active in reset: ready %b%b%b%b%b, valid %b%b%b", gw_ready,
+                       iw_ready, dr_ready, sr_ready, ret_ready, free_valid, dr_rsp_valid,
+                       sr_rsp_valid));
+      end
+      @(negedge clk);
+    end
+    // reads in flight and sub-blocks taken are lost with the reset
+    dr_expect.delete();
+    sr_expect.delete();
+    dr_due.delete();
+    sr_due.delete();
+    dr_sent.delete();
+    sr_sent.delete();
+    taken.delete();
+    ret_list.delete();
+    begin
+      jg_sba_addr_t first_addr;
+      jg_data_t     first_data;
+      first_addr = random_addr();
+      first_data = random_data();
+      rst_n = 1'b1;
+      gw_valid = 1'b1;
+      gw.addr = first_addr;
+      gw.data = first_data;
+      dr_valid = 1'b1;
+      dr_addr = jg_sba_addr_t'(first_addr ^ 1);
+      #1;
+      if (!(gw_ready && iw_ready && dr_ready && sr_ready && ret_ready)) begin
+        fail($sformatf("sba_reset ready %b%b%b%b%b in the first cycle after reset", gw_ready,
+                       iw_ready, dr_ready, sr_ready, ret_ready));
+      end
+      @(negedge clk);
+      repeat (ReadLatencyMax) @(negedge clk);
+      if (dr_expect.size() != 0) fail("sba_reset read of the first cycle unanswered");
+      // the write of the first cycle is in the array
+      dr_valid = 1'b1;
+      dr_addr = first_addr;
+      @(negedge clk);
+      dr_valid = 1'b0;
+      repeat (ReadLatencyMax) begin
+        @(posedge clk);
+        #1;
+        if (dr_rsp_valid) break;
+      end
+      if (!dr_rsp_valid || (dr_rsp_data !== first_data)) begin
+        fail("sba_reset write of the first cycle after reset not in the array");
+      end
+    end
+    if (free_count != (SbPtrW + 1)'(Cfg.SubBlocks)) fail("sba_reset pool count after reset");
+    report("sba_reset", start_errors);
 
     if (errors == 0) begin
       $display("PASS tb_sba");

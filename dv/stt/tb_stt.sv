@@ -410,6 +410,276 @@ module tb;
     end
   endtask
 
+  // A second unit in the layout configuration, with a DRAM model that refuses every write of
+  // chosen lines, for the bound on UnitFlush.
+  localparam jg_cfg_t LayCfg = JgCfgLayout;
+  localparam int unsigned LaySets = LayCfg.SttSets;
+  localparam int unsigned LayFlushBudget = 20000;
+
+  logic         lay_req_valid;
+  logic         lay_req_ready;
+  jg_stt_req_t  lay_req;
+  logic         lay_rsp_valid;
+  jg_stt_rsp_t  lay_rsp;
+  logic         lay_mreq_valid;
+  logic         lay_mreq_ready;
+  jg_mreq_t     lay_mreq;
+  logic         lay_mw_valid;
+  logic         lay_mw_ready;
+  jg_mwdata_t   lay_mw;
+  logic         lay_mr_valid;
+  logic         lay_mr_ready;
+  jg_mrdata_t   lay_mr;
+  logic         lay_mb_valid;
+  logic         lay_mb_err;
+  logic         lay_mnt_valid;
+  logic         lay_mnt_ready;
+  jg_mnt_req_t  lay_mnt;
+  logic         lay_mnt_done;
+  logic         lay_busy;
+  jg_stat_evt_t lay_stat;
+  logic         lay_err_valid;
+  jg_err_t      lay_err;
+
+  jg_stt #(
+      .Cfg(LayCfg)
+  ) dut_layout (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .regs_i(regs),
+      .req_valid_i(lay_req_valid),
+      .req_ready_o(lay_req_ready),
+      .req_i(lay_req),
+      .rsp_valid_o(lay_rsp_valid),
+      .rsp_ready_i(1'b1),
+      .rsp_o(lay_rsp),
+      .mreq_valid_o(lay_mreq_valid),
+      .mreq_ready_i(lay_mreq_ready),
+      .mreq_o(lay_mreq),
+      .mw_valid_o(lay_mw_valid),
+      .mw_ready_i(lay_mw_ready),
+      .mw_o(lay_mw),
+      .mr_valid_i(lay_mr_valid),
+      .mr_ready_o(lay_mr_ready),
+      .mr_i(lay_mr),
+      .mb_valid_i(lay_mb_valid),
+      .mb_err_i(lay_mb_err),
+      .mnt_valid_i(lay_mnt_valid),
+      .mnt_ready_o(lay_mnt_ready),
+      .mnt_i(lay_mnt),
+      .mnt_done_o(lay_mnt_done),
+      .busy_o(lay_busy),
+      .stat_o(lay_stat),
+      .err_valid_o(lay_err_valid),
+      .err_o(lay_err)
+  );
+
+  // in-order DRAM model of the second unit
+  jg_data_t    lay_dram       [addr_t];
+  bit          lay_refused    [addr_t];
+  int          lay_writes     [addr_t];
+  dreq_t       lay_dreq_q     [$];
+  jg_mrdata_t  lay_rd_q       [$];
+  int unsigned lay_rd_due_q   [$];
+  int unsigned lay_b_due_q    [$];
+  bit          lay_b_err_q    [$];
+  int unsigned lay_err_events;
+  int unsigned lay_err_other;
+  bit          lay_rsp_seen;
+  jg_stt_rsp_t lay_rsp_q;
+
+  assign lay_mreq_ready = 1'b1;
+
+  always_comb begin
+    lay_mr_valid = (lay_rd_q.size() != 0) && (lay_rd_due_q[0] <= cycle);
+    lay_mr       = (lay_rd_q.size() != 0) ? lay_rd_q[0] : '0;
+    lay_mw_ready = (lay_dreq_q.size() != 0) && lay_dreq_q[0].we;
+    lay_mb_valid = (lay_b_due_q.size() != 0) && (lay_b_due_q[0] <= cycle);
+    lay_mb_err   = lay_mb_valid && lay_b_err_q[0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lay_dreq_q.delete();
+      lay_rd_q.delete();
+      lay_rd_due_q.delete();
+      lay_b_due_q.delete();
+      lay_b_err_q.delete();
+    end else begin
+      if (lay_mreq_valid && lay_mreq_ready) begin
+        lay_dreq_q.push_back('{we: lay_mreq.we, addr: lay_mreq.addr});
+      end
+      if (lay_dreq_q.size() != 0) begin
+        if (!lay_dreq_q[0].we) begin
+          jg_mrdata_t beat;
+          beat.data = lay_dram.exists(lay_dreq_q[0].addr) ? lay_dram[lay_dreq_q[0].addr] : '0;
+          beat.last = 1'b1;
+          beat.err  = 1'b0;
+          lay_rd_q.push_back(beat);
+          lay_rd_due_q.push_back(cycle + 20);
+          void'(lay_dreq_q.pop_front());
+        end else if (lay_mw_valid && lay_mw_ready) begin
+          if (lay_writes.exists(lay_dreq_q[0].addr)) lay_writes[lay_dreq_q[0].addr]++;
+          else lay_writes[lay_dreq_q[0].addr] = 1;
+          if (lay_refused.exists(lay_dreq_q[0].addr)) begin
+            lay_b_err_q.push_back(1'b1);
+          end else begin
+            lay_dram[lay_dreq_q[0].addr] = lay_mw.data;
+            lay_b_err_q.push_back(1'b0);
+          end
+          lay_b_due_q.push_back(cycle + 12);
+          void'(lay_dreq_q.pop_front());
+        end
+      end
+      if (lay_mr_valid && lay_mr_ready) begin
+        void'(lay_rd_q.pop_front());
+        void'(lay_rd_due_q.pop_front());
+      end
+      if (lay_mb_valid) begin
+        void'(lay_b_due_q.pop_front());
+        void'(lay_b_err_q.pop_front());
+      end
+      if (lay_rsp_valid) begin
+        lay_rsp_seen <= 1'b1;
+        lay_rsp_q    <= lay_rsp;
+      end
+      // only writes of the refused lines fail here
+      if (lay_err_valid) begin
+        lay_err_events++;
+        if ((lay_err.code != ErrDramWrite) ||
+            !lay_refused.exists(addr_t'(lay_err.addr))) begin
+          lay_err_other++;
+        end
+      end
+    end
+  end
+
+  // ready is sampled mid-cycle, as for the first unit
+  task automatic wait_ready(bit mnt_port);
+    bit taken;
+    do begin
+      #1;
+      taken = mnt_port ? lay_mnt_ready : lay_req_ready;
+      @(posedge clk);
+      #1;
+      if (!taken) @(negedge clk);
+    end while (!taken);
+  endtask
+
+  task automatic lay_send(jg_stt_op_e op, jg_granule_t g, jg_stt_entry_t e);
+    @(negedge clk);
+    lay_req_valid = 1'b1;
+    lay_req.op = op;
+    lay_req.id = '0;
+    lay_req.granule = g;
+    lay_req.entry = e;
+    lay_rsp_seen = 1'b0;
+    wait_ready(1'b0);
+    lay_req_valid = 1'b0;
+  endtask
+
+  // a maintenance step of the second unit, with a bound on its end
+  task automatic lay_step(jg_unit_op_e op, output bit done);
+    int unsigned start;
+    @(negedge clk);
+    lay_mnt_valid = 1'b1;
+    lay_mnt.op = op;
+    lay_mnt.granule = '0;
+    wait_ready(1'b1);
+    lay_mnt_valid = 1'b0;
+    start = cycle;
+    done = 1'b0;
+    while (!done && (cycle - start < LayFlushBudget)) begin
+      @(posedge clk);
+      done = lay_mnt_done;
+    end
+  endtask
+
+  function automatic addr_t lay_line_addr(int unsigned line);
+    return granule_line_addr(jg_granule_t'(4 * line));
+  endfunction
+
+  // UnitFlush ends after its second pass while writes keep failing, with each line written at
+  // most twice, and the refused updates stay in the unit until DRAM takes them
+  task automatic layout_flush_bound();
+    int unsigned   start_errors;
+    int unsigned   line;
+    bit            done;
+    jg_stt_entry_t written[7][4];
+    start_errors = errors;
+    lay_err_events = 0;
+    lay_err_other = 0;
+    while (!lay_mnt_ready) @(posedge clk);
+    for (int k = 0; k < 7; k++) begin
+      line = 5 + k * LaySets;
+      lay_refused[lay_line_addr(line)] = 1'b1;
+      for (int e = 0; e < 4; e++) begin
+        written[k][e] = random_entry();
+        lay_send(SttWrite, jg_granule_t'(4 * line + e), written[k][e]);
+      end
+      repeat (200) @(posedge clk);
+      lay_writes.delete();
+      lay_step(UnitFlush, done);
+      if (!done) begin
+        $display("FAIL stt_flush_bound UnitFlush with %0d refused lines gave no done in %0d cycles",
+                 k + 1, LayFlushBudget);
+        errors++;
+        break;
+      end
+      for (int j = 0; j <= k; j++) begin
+        addr_t a;
+        a = lay_line_addr(5 + j * LaySets);
+        if (lay_writes.exists(a) && (lay_writes[a] > 2)) begin
+          $display("FAIL stt_flush_bound line %0d written %0d times in one UnitFlush with %0d refused lines",
+                   j, lay_writes[a], k + 1);
+          errors++;
+        end
+      end
+    end
+    if (lay_err_other != 0) begin
+      $display("FAIL stt_flush_bound %0d error events other than refused line writes", lay_err_other);
+      errors++;
+    end
+
+    // every refused update is still held, and reaches DRAM once it takes writes
+    if (errors == start_errors) begin
+      for (int k = 0; k < 7; k++) begin
+        for (int e = 0; e < 4; e++) begin
+          line = 5 + k * LaySets;
+          lay_send(SttRead, jg_granule_t'(4 * line + e), '0);
+          while (!lay_rsp_seen) @(posedge clk);
+          if (lay_rsp_q.err || ((lay_rsp_q.entry !== written[k][e]) &&
+                                (lay_rsp_q.entry !== poisoned(written[k][e])))) begin
+            $display("FAIL stt_flush_bound granule %0d read %h err %0b, expected %h", 4 * line + e,
+                     lay_rsp_q.entry, lay_rsp_q.err, written[k][e]);
+            errors++;
+          end
+        end
+      end
+      lay_refused.delete();
+      lay_step(UnitFlush, done);
+      if (!done) begin
+        $display("FAIL stt_flush_bound UnitFlush with DRAM good gave no done");
+        errors++;
+      end
+      for (int k = 0; k < 7; k++) begin
+        jg_data_t data;
+        line = 5 + k * LaySets;
+        data = lay_dram.exists(lay_line_addr(line)) ? lay_dram[lay_line_addr(line)] : '0;
+        for (int e = 0; e < 4; e++) begin
+          if ((data[128*e+:128] !== written[k][e]) &&
+              (data[128*e+:128] !== poisoned(written[k][e]))) begin
+            $display("FAIL stt_flush_bound granule %0d holds %h in DRAM, expected %h", 4 * line + e,
+                     data[128*e+:128], written[k][e]);
+            errors++;
+          end
+        end
+      end
+    end
+    $display("stt_flush_bound: %0d error events", lay_err_events);
+    report("stt_flush_bound", start_errors);
+  endtask
+
   initial begin
     int unsigned   start_errors;
     jg_granule_t   g;
@@ -429,6 +699,10 @@ module tb;
     req           = '0;
     mnt_valid     = 1'b0;
     mnt           = '0;
+    lay_req_valid = 1'b0;
+    lay_req       = '0;
+    lay_mnt_valid = 1'b0;
+    lay_mnt       = '0;
     regs          = '0;
     regs.stt_base = SttBase;
 
@@ -1309,6 +1583,8 @@ module tb;
       errors++;
     end
     report("stt_reset_traffic", start_errors);
+
+    layout_flush_bound();
 
     if (errors == 0) begin
       $display("PASS tb_stt");

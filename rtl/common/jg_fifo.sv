@@ -27,8 +27,9 @@ module jg_fifo #(
   logic              push;
   logic              pop;
 
-  // flags and the head entry come straight from registers
-  assign push_ready_o = room_q;
+  // Flags and the head entry come straight from registers. Ready is also held low while rst_ni is
+  // low, and rises with its release so that a push in the first cycle after reset is taken.
+  assign push_ready_o = room_q && rst_ni;
   assign pop_valid_o  = filled_q;
   assign pop_data_o   = head_q;
   assign count_o      = count_q;

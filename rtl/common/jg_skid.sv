@@ -17,7 +17,10 @@ module jg_skid #(
   T     out_data_q;
   T     skid_data_q;
 
-  assign in_ready_o  = in_ready_q;
+  // Ready is held low while rst_ni is low, and rises with its release so that a transfer in the
+  // first cycle after reset is taken. Both sides are in reset while it is low, and the release is
+  // synchronous to clk_i, so the gate is timed as an ordinary input path.
+  assign in_ready_o  = in_ready_q && rst_ni;
   assign out_valid_o = out_valid_q;
   assign out_data_o  = out_data_q;
 

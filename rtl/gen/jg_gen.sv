@@ -31,15 +31,26 @@ module jg_gen
   localparam int unsigned ScanSteps = NumTags / ScanWidth;
   localparam int unsigned ScanPtrW = (ScanSteps > 1) ? $clog2(ScanSteps) : 1;
   localparam int unsigned PoolSize = Cfg.VictimPool;
+  // Sweeps and pool refills run only this many cycles past the last request of the tag unit, so
+  // the engine clock stops soon after the block's last host response. They resume with the next
+  // request, and a wanted victim keeps them running.
+  localparam int unsigned AwakeCycles = 16;
+  localparam int unsigned AwakeW = $clog2(AwakeCycles + 1);
 
   // clock gating
   logic gen_clk;
   logic engine_en;
   logic clk_en_q;
 
+  // requests of the tag unit
+  logic [AwakeW-1:0] awake_count_q;
+  logic awake;
+  logic request;
+
   // sweep
   logic sweep_pending;
   logic sweep_active;
+  logic sweep_run;
   logic [SweepPtrW-1:0] sweep_ptr;
   logic sweep_done;
   logic scan_stuck;
@@ -71,6 +82,20 @@ module jg_gen
     end
   end
 
+  assign request = (evt_valid_i != '0) || lookup_i || vic_need_i || offer_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_count_q <= '0;
+    end else if (request) begin
+      awake_count_q <= AwakeW'(AwakeCycles);
+    end else if (awake_count_q != '0) begin
+      awake_count_q <= awake_count_q - 1'b1;
+    end
+  end
+
+  assign awake = (awake_count_q != '0);
+
   jg_gen_state #(
       .evt_t(evt_t),
       .NumTags(NumTags),
@@ -81,7 +106,7 @@ module jg_gen
       .rst_ni(rst_ni),
       .evt_valid_i(evt_valid_i),
       .evt_i(evt_i),
-      .sweep_active_i(sweep_active),
+      .sweep_active_i(sweep_run),
       .sweep_ptr_i(sweep_ptr),
       .scan_push_i(scan_push),
       .cand_idx_i(cand_idx),
@@ -100,12 +125,13 @@ module jg_gen
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .gen_clk_i(gen_clk),
-      .engine_en_i(engine_en),
+      .awake_i(awake),
       .gen_period_i(gen_period_i),
       .lookup_i(lookup_i),
       .scan_stuck_i(scan_stuck),
       .sweep_pending_o(sweep_pending),
       .sweep_active_o(sweep_active),
+      .sweep_run_o(sweep_run),
       .sweep_ptr_o(sweep_ptr),
       .sweep_done_o(sweep_done)
   );
@@ -119,6 +145,7 @@ module jg_gen
       .rst_ni(rst_ni),
       .gen_clk_i(gen_clk),
       .engine_en_i(engine_en),
+      .awake_i(awake),
       .evt_valid_i(evt_valid_i),
       .evt_i(evt_i),
       .evt_leave_i(evt_leave),
@@ -159,8 +186,8 @@ module jg_gen
       .offer_taken_o(offer_taken)
   );
 
-  assign engine_en = cg_force_i || sweep_pending || sweep_active || cand_valid ||
-      (!pool_full && !scan_idle);
+  assign engine_en = cg_force_i || cand_valid ||
+      (awake && (sweep_pending || sweep_active || (!pool_full && !scan_idle)));
 
   jg_clk_gate u_clk_gate (
       .clk_i(clk_i),
@@ -196,6 +223,9 @@ module jg_gen
   ) == $countones(
       u_state.pooled_q
   ));
+
+  a_gated_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !engine_en |-> !sweep_run);
 
   a_push_new :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,6 +12,7 @@ module jg_gen_scan
     input  logic                        rst_ni,
     input  logic                        gen_clk_i,
     input  logic                        engine_en_i,
+    input  logic                        awake_i,
     // events from the tag unit
     input  logic        [          1:0] evt_valid_i,
     input  evt_t                        evt_i             [        2],
@@ -176,7 +177,7 @@ module jg_gen_scan
     cand_multi = multi_lvl[0];
   end
 
-  assign scanning = !sweep_active_i && !pool_full_i && !scan_idle_q;
+  assign scanning = awake_i && !sweep_active_i && !pool_full_i && !scan_idle_q;
   assign pick = scanning && pool_room_i && cand_any;
 
   // a window is left once it holds at most the candidate taken now
@@ -318,7 +319,7 @@ module jg_gen_scan
 
   a_gated_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !engine_en_i |-> !pick && !sweep_active_i);
+    !engine_en_i |-> !pick && !win_load);
 `endif
 
 endmodule

@@ -7,12 +7,13 @@ module jg_gen_sweep #(
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic                 gen_clk_i,
-    input  logic                 engine_en_i,
+    input  logic                 awake_i,
     input  logic [         15:0] gen_period_i,
     input  logic                 lookup_i,
     input  logic                 scan_stuck_i,
     output logic                 sweep_pending_o,
     output logic                 sweep_active_o,
+    output logic                 sweep_run_o,
     output logic [SweepPtrW-1:0] sweep_ptr_o,
     output logic                 sweep_done_o
 );
@@ -22,6 +23,7 @@ module jg_gen_sweep #(
   logic [16:0] period;
   logic sweep_pending_q;
   logic sweep_start;
+  logic sweep_run;
   logic sweep_done;
   logic period_hit;
 
@@ -51,8 +53,10 @@ module jg_gen_sweep #(
     end
   end
 
-  assign sweep_start = engine_en_i && sweep_pending_q && !sweep_active_q;
-  assign sweep_done  = sweep_active_q && (sweep_ptr_q == SweepPtrW'(SweepSteps - 1));
+  // a sweep holds its place while the tag unit is quiet
+  assign sweep_start = awake_i && sweep_pending_q && !sweep_active_q;
+  assign sweep_run   = awake_i && sweep_active_q;
+  assign sweep_done  = sweep_run && (sweep_ptr_q == SweepPtrW'(SweepSteps - 1));
 
   always_ff @(posedge gen_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,7 +68,7 @@ module jg_gen_sweep #(
         sweep_ptr_q    <= '0;
       end else if (sweep_done) begin
         sweep_active_q <= 1'b0;
-      end else if (sweep_active_q) begin
+      end else if (sweep_run) begin
         sweep_ptr_q <= sweep_ptr_q + 1'b1;
       end
     end
@@ -72,6 +76,7 @@ module jg_gen_sweep #(
 
   assign sweep_pending_o = sweep_pending_q;
   assign sweep_active_o  = sweep_active_q;
+  assign sweep_run_o     = sweep_run;
   assign sweep_ptr_o     = sweep_ptr_q;
   assign sweep_done_o    = sweep_done;
 
@@ -80,9 +85,17 @@ module jg_gen_sweep #(
   cp_sweep_on_empty_scan :
   cover property (@(posedge clk_i) disable iff (!rst_ni) scan_stuck_i && !sweep_pending_q);
 
-  a_sweep_bound :
+  a_sweep_begin :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sweep_start |=> sweep_active_q [* SweepSteps] ##1 !sweep_active_q);
+    sweep_start |=> sweep_active_q && (sweep_ptr_q == '0));
+  a_sweep_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sweep_run && !sweep_done |=> sweep_active_q && (sweep_ptr_q == $past(sweep_ptr_q) + 1'b1));
+  a_sweep_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sweep_active_q && !sweep_run |=> sweep_active_q && $stable(sweep_ptr_q));
+  a_sweep_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_done |=> !sweep_active_q);
 `endif
 
 endmodule

@@ -77,7 +77,7 @@ module jg_sba_pool
   logic       [        SbPtrW:0] free_count_q;
 
   // a return offered in the cycle of a pool reset is dropped with the rest
-  assign ret_ready_o = ret_room_q;
+  assign ret_ready_o = ret_room_q && rst_ni;
   assign ret_push = ret_valid_i && ret_ready_o && !pool_reset_i;
 
   // The RAM serves one read or one write a cycle, reads first. The choice is made a cycle

@@ -36,6 +36,8 @@ module jg_stt_decide
     input  logic          [          WayW-1:0] clean_way_i,
     input  logic                               clean_found_i,
     input  logic                               install_stuck_i,
+    output logic          [          Ways-1:0] flush_sent_ways_o,
+    output logic          [      SttSlots-1:0] flush_sent_slots_o,
     // spare line and refused-line slots
     input  spare_t                             spare_i,
     output spare_next_t                        spare_next_o,
@@ -110,7 +112,11 @@ module jg_stt_decide
   logic                               s3_bypass;
   logic                               fatal_q;
   logic                               spare_more;
+  logic                               spare_flush;
   logic                               slot_more;
+  logic          [          Ways-1:0] flush_sent_ways_q;
+  logic                               flush_sent_spare_q;
+  logic          [      SttSlots-1:0] flush_sent_slots_q;
   logic          [EntriesPerLine-1:0] bresp_mask;
   jg_stt_entry_t                      read_entry;
   logic          [EntriesPerLine-1:0] install_mask;
@@ -120,13 +126,44 @@ module jg_stt_decide
   assign s3_tag = s3_line[LineW-1:SetW];
   assign s3_idx = s3_op_i.granule[1:0];
 
-  assign spare_more = spare_i.in_set && ((spare_i.writing && (spare_i.dirty != '0)) ||
-                                         (spare_i.writable && (dirty_vec_i != '0)));
+  assign spare_flush = spare_i.in_set && spare_i.writable && !flush_sent_spare_q;
+  assign spare_more = spare_i.in_set && !flush_sent_spare_q &&
+                      ((spare_i.writing && (spare_i.dirty != '0)) ||
+                       (spare_i.writable && (dirty_vec_i != '0)));
 
   assign bresp_mask = s3_op_i.entry[EntriesPerLine-1:0];
   assign slot_more = slot_i.flush_more ||
-                     (slot_i.flush_found && ((dirty_vec_i != '0) ||
-                                             (spare_i.in_set && spare_i.writable)));
+                     (slot_i.flush_found && ((dirty_vec_i != '0) || spare_flush));
+
+  // A refused write makes its line dirty again at once, so a visit that wrote every dirty line
+  // until none was left could go on without end. Each visit writes a line at most once, and the
+  // second pass of the step writes the refused lines again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_sent_ways_q  <= '0;
+      flush_sent_spare_q <= 1'b0;
+      flush_sent_slots_q <= '0;
+    end else if (s3_valid_i && (s3_op_i.kind == OpFlush)) begin
+      if (s3_scan_done_o) begin
+        flush_sent_ways_q  <= '0;
+        flush_sent_spare_q <= 1'b0;
+        flush_sent_slots_q <= '0;
+      end else begin
+        if (dirty_vec_i != '0) begin
+          flush_sent_ways_q[dirty_way_i] <= 1'b1;
+        end
+        if ((dirty_vec_i == '0) && spare_flush) begin
+          flush_sent_spare_q <= 1'b1;
+        end
+        if (slot_act_o.flush_write) begin
+          flush_sent_slots_q[slot_i.flush_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign flush_sent_ways_o  = flush_sent_ways_q;
+  assign flush_sent_slots_o = flush_sent_slots_q;
 
   // only a FORMAT sends UnitZero, and it ends the fatal state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -407,7 +444,7 @@ module jg_stt_decide
           refill_post_o = refill_need_i && !refill_valid_i;
           s3_scan_done_o = !dirty_more_i && !spare_more && !slot_more &&
                            !(refill_need_i && refill_valid_i) && !(refill_post_o && refill_more_i);
-          if ((dirty_vec_i == '0) && spare_i.in_set && spare_i.writable) begin
+          if ((dirty_vec_i == '0) && spare_flush) begin
             spare_next_o.writing = 1'b1;
             spare_next_o.dirty   = '0;
             mq_push_o            = 1'b1;
@@ -419,7 +456,7 @@ module jg_stt_decide
             s4_next_o.spare      = 1'b1;
             s4_next_o.poison     = spare_i.lost & spare_i.dirty;
           end
-          if ((dirty_vec_i == '0) && !(spare_i.in_set && spare_i.writable) && slot_i.flush_found) begin
+          if ((dirty_vec_i == '0) && !spare_flush && slot_i.flush_found) begin
             slot_act_o.flush_write = 1'b1;
             mq_slot_o              = 1'b1;
             mq_push_o              = 1'b1;

@@ -182,6 +182,7 @@ module jg_stt_lookup
   logic                               clean_found;
   logic                               install_stuck;
   logic          [          Ways-1:0] way_skip;
+  logic          [          Ways-1:0] way_sent;
 
   // spare line and refused-line slots
   spare_t                             spare;
@@ -191,6 +192,7 @@ module jg_stt_lookup
   slot_t                              slot;
   slot_act_t                          slot_act;
   logic          [      SttSlots-1:0] slot_skip;
+  logic          [      SttSlots-1:0] slot_sent;
   jg_data_t                           merged_line;
 
   // bypass, refill and install state
@@ -305,6 +307,7 @@ module jg_stt_lookup
       .idx_i(s3_idx),
       .pin_ways_i(pin_ways_i),
       .refill_skip_i(way_skip),
+      .flush_sent_i(way_sent),
       .advance_i(s3_valid_q && (s3_op_q.kind == OpInstall)),
       .hit_o(hit),
       .hit_vec_o(hit_vec),
@@ -341,6 +344,7 @@ module jg_stt_lookup
       .line_i(s3_line),
       .idx_i(s3_idx),
       .refill_skip_i(slot_skip),
+      .flush_sent_i(slot_sent),
       .look_o(slot),
       .act_i(slot_act),
       .keep_entry_i(s3_op_q.entry),
@@ -401,6 +405,8 @@ module jg_stt_lookup
       .clean_way_i(clean_way),
       .clean_found_i(clean_found),
       .install_stuck_i(install_stuck),
+      .flush_sent_ways_o(way_sent),
+      .flush_sent_slots_o(slot_sent),
       .spare_i(spare),
       .spare_next_o(spare_next),
       .slot_i(slot),

@@ -17,6 +17,7 @@ module jg_stt_slots
     input  logic          [         LineW-1:0] line_i,
     input  logic          [               1:0] idx_i,
     input  logic          [      SttSlots-1:0] refill_skip_i,
+    input  logic          [      SttSlots-1:0] flush_sent_i,
     output slot_t                              look_o,
     // stage 3 actions
     input  slot_act_t                          act_i,
@@ -84,7 +85,7 @@ module jg_stt_slots
       match_vec[s] = used[s] && (line_q[s] == line_i);
       bypass_vec[s] = used[s] && (line_q[s] == bypass_line_i);
       flush_vec[s]  = (held_q[s] != '0) && (pend_q[s] == '0) && (known_q[s] == '1) &&
-                      (line_q[s][SetW-1:0] == line_i[SetW-1:0]);
+                      (line_q[s][SetW-1:0] == line_i[SetW-1:0]) && !flush_sent_i[s];
       refill_vec[s] = (held_q[s] != '0) && (pend_q[s] == '0) && (known_q[s] != '1) &&
                       (line_q[s][SetW-1:0] == line_i[SetW-1:0]) && !refill_skip_i[s];
       if (match_vec[s]) begin

@@ -14,6 +14,7 @@ module jg_stt_ways
     input  logic [               1:0] idx_i,
     input  logic [          Ways-1:0] pin_ways_i,
     input  logic [          Ways-1:0] refill_skip_i,
+    input  logic [          Ways-1:0] flush_sent_i,
     input  logic                      advance_i,
     // the way of the line
     output logic                      hit_o,
@@ -25,7 +26,7 @@ module jg_stt_ways
     output logic [               1:0] hit_fails_o,
     output logic [EntriesPerLine-1:0] hit_unknown_o,
     output logic                      entry_unknown_o,
-    // ways to write for a flush
+    // ways to write for a flush, leaving out those that the visit has written
     output logic [          Ways-1:0] dirty_vec_o,
     output logic [          WayW-1:0] dirty_way_o,
     output logic                      dirty_more_o,
@@ -50,7 +51,8 @@ module jg_stt_ways
   logic [Ways-1:0] wait_vec;
   logic [WayW-1:0] victim_ptr_q;
 
-  // a line with unknown entries and updates is written only once a fill has completed it
+  // A line with unknown entries and updates is written only once a fill has completed it. A flush
+  // visit writes each way at most once, because a refused write makes its way dirty again.
   always_comb begin
     hit_vec_o   = '0;
     hit_way_o   = '0;
@@ -64,8 +66,9 @@ module jg_stt_ways
     end
     for (int w = Ways - 1; w >= 0; w--) begin
       hit_vec_o[w]   = row_i[w].valid && (row_i[w].tag == tag_i);
-      dirty_vec_o[w] = writable[w];
-      wait_vec[w]    = row_i[w].valid && (row_i[w].dirty != '0) && row_i[w].writing;
+      dirty_vec_o[w] = writable[w] && !flush_sent_i[w];
+      wait_vec[w]    = row_i[w].valid && (row_i[w].dirty != '0) && row_i[w].writing &&
+                       !flush_sent_i[w];
       if (hit_vec_o[w]) begin
         hit_way_o = WayW'(w);
       end
