@@ -72,7 +72,9 @@ Entry state
    * - ``dirty``
      - the entry holds a claim and must be written back
    * - ``poison``
-     - a fill failed under host-written lines
+     - four fills in a row failed under host-written lines
+   * - ``fail_count``
+     - fills of the entry that failed in a row since its allocation
    * - ``fill_want``, ``fill_run``
      - a fill is wanted, or has been requested and not yet completed
    * - ``wb_want``, ``flight``
@@ -132,7 +134,9 @@ The first three pick the least recently used dirty entry that is not already wan
 Fills
 -----
 
-A fill request names the entry and the granule. The entry is picked without the ``fill_req_ready_i`` handshake, which only loads the request register, and a pick that is dropped in the same cycle sends no request. For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill and fails every parked read of the entry, with one ``err_o`` event two cycles later (ErrPoisonRead, the granule host address). If the entry has host-written lines it is poisoned and its other lines become invalid. Otherwise it is dropped. A held partial write to that entry is answered with an error. A read or partial write of an invalid line of a poisoned entry is answered with an error at once, and starts no fill. Poison is cleared when all 16 lines have been written by the host.
+A fill request names the entry and the granule. The entry is picked without the ``fill_req_ready_i`` handshake, which only loads the request register, and a pick that is dropped in the same cycle sends no request. For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill, fails every parked read of the entry and answers a held partial write to the entry with an error. An entry without host-written lines is dropped. An entry with host-written lines keeps them, its other lines become invalid, and it stays dirty and unpoisoned. A later read of an unwritten line, a partial write or the entry's write-back then fills it again, and a wanted write-back asks for the fill at once. The fourth failed fill of the entry in a row poisons it instead, so that a dirty entry whose fills keep failing is still written back. The count of failed fills is cleared only when the entry is allocated, because a successful fill leaves every line valid and no further fill follows it.
+
+A read or partial write of an invalid line of a poisoned entry is answered with an error at once and starts no fill. Such a read gives one ``err_o`` event two cycles after its lookup (ErrPoisonRead, the granule host address). A failed fill gives no event here, because the unit that answered it records its cause. Poison is cleared when all 16 lines have been written by the host.
 
 Maintenance
 -----------
@@ -152,7 +156,7 @@ Maintenance
    * - UnitSpill
      - done at once
 
-While UnitDrop or UnitZero waits, entry use is sampled in one cycle and acted on in the next. No new use can start in between, because the step blocks it, so a drop takes at least two cycles after acceptance (three for UnitZero, whose entry is looked up a cycle earlier still). UnitDrop releases claims for dirty entries in every case. After INVALIDATE no entry should be dirty. For FORMAT the releases reach ``jg_sec`` before its own reset of the claims, so they cancel exactly the claims held by the dropped entries. ``claim_rel_o`` carries one release per cycle from a counter.
+While UnitDrop or UnitZero waits, entry use is sampled in one cycle and acted on in the next. No new use can start in between, because the step stops lookups, allocations and commits, UnitDrop selects no write-back and UnitZero selects none of its entry. A drop therefore takes at least two cycles after acceptance (three for UnitZero, whose entry is looked up a cycle earlier still). A write-back of the zeroed entry selected before the step is seen as use, so the step waits for its ``ins_done`` and the insert lands before the tag unit zeroes the granule. UnitDrop releases claims for dirty entries in every case. After INVALIDATE no entry should be dirty. For FORMAT the releases reach ``jg_sec`` before its own reset of the claims, so they cancel exactly the claims held by the dropped entries. ``claim_rel_o`` carries one release per cycle from a counter.
 
 Status outputs
 --------------
@@ -190,13 +194,21 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
    * - ``gbuf_trivial_kinds``
      - ZERO, TRIVIAL with a tail, TRIVIAL of zeros with a nonzero tail, a granule broken at byte 1018 and a random one give the right job kinds, then read back through the expander and line port
    * - ``gbuf_fill_error``
-     - poisoned entry, error event, partial write error, dropped entry, reads of lines decoded before a failure, poison cleared by a full rewrite
+     - entry poisoned by four failed fills, error event of a read of it, partial write error, dropped entry, reads of lines decoded before a failure, poison cleared by a full rewrite
+   * - ``gbuf_fill_error_keeps_write``
+     - a fill fails under a full-strobe written line and a partial write is refused, then a read or the write-back fills the entry again and the stored granule holds the written line without poison
+   * - ``gbuf_fill_error_four``
+     - four failed fills in a row asked for by reads, and then by a write-back, poison the entry, which then asks for no fill
+   * - ``gbuf_error_codes``
+     - failed fills, with and without written lines, give no error event, and one read of a poisoned entry gives one event with code 3 and the granule address
    * - ``gbuf_write_during_write_back``
      - a write during a write-back takes a new claim, the writes past DIRTY_MAX are stored but not all answered while the insert of their write-back is open, UnitDrop waits for that insert, dropped dirty entries release their claims
    * - ``gbuf_write_while_job_waits``
      - a write to an entry whose ZERO job is waiting for the encoders is not lost
    * - ``gbuf_zero_passes_held_write``
      - UnitZero finishes while a write to the same granule waits for its claim, and the write lands after it
+   * - ``gbuf_zero_meets_write_back``
+     - UnitZero waits for the expanded fill of a dirty entry whose write-back wants it, then drops the entry with no job started, and UnitZero of an entry whose job was sent waits for its insert. The granules read zero and the claims balance.
    * - ``gbuf_select_meets_write``
      - a ZERO and a TRIVIAL entry are selected for write-back in the cycle a direct write to them enters the commit stage, at least once each over a sweep of six flush offsets, and the selection is dropped so that the write reaches the backing store
    * - ``gbuf_dirty_max``
@@ -229,7 +241,7 @@ Cover points are ``cover property`` statements in the modules that hold their si
    * - ``cp_fill_after_partial_write``
      - fill after partial granule write (``dr02``)
    * - ``cp_fill_error_poisons``, ``cp_fill_error_drops``
-     - SLVERR and DECERR, full and partial write (``err_gather``), poison from each source (``dr08``)
+     - a fill that fails under host-written lines or under none, with SLVERR and DECERR under full and partial writes (``err_gather``) and poison from each source (``dr08``)
 
 Synthesis
 ---------
@@ -243,13 +255,15 @@ Synthesis
    * - figure
      - value
    * - cells
-     - 95,047
+     - 96,257
    * - registers
-     - 20,563
+     - 21,142
    * - worst setup slack
-     - +165 ps
+     - +137 ps
+   * - worst setup slack by the estimate of the layout
+     - +64 ps
 
-The worst path runs from the ready flags of the parked reads through their round-robin pick and the entry multiplexer into the one-hot entry register of the read issue stage. The next runs from the maintenance state through the drop mask into the line flags. No CAM compare lies on a path into the allocation any more. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist. With the claim stop of the write path the unit synthesized at +137 ps (95,123 cells, 20,561 registers), with its worst path from the maintenance state through the drop mask into the line flags. The bank offset and the line passed to a parked read came later and have not been synthesized or laid out, so the figures of this section and the next are those of the earlier RTL.
+The worst path runs from the valid flag of the read lookup register through the allocation into the line flags of one entry. The next runs from the ready flags of the parked reads through their round-robin pick and the entry multiplexer into the one-hot entry register of the read issue stage. No CAM compare lies on a path into the allocation. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist. The layout figures below are those of an earlier RTL.
 
 Layout
 ------

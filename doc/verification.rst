@@ -195,7 +195,7 @@ A request whose table line misses must be answered within twice the sum of the c
      - disabled read and write
      - Reset and enable
    * - ``err_gather``
-     - gather SLVERR on a read miss (SLVERR, ``ERR_STATUS`` code 1 with the granule address, then a good retry), under a full write (poisoned), under a partial write (SLVERR, not merged), DECERR under both. Poison bit in the image, cleared by ZERO
+     - gather SLVERR on a read miss (SLVERR, ``ERR_STATUS`` code 1 with the granule address, then a good retry), under a full write (the entry keeps the written line and its write-back fills it again once DRAM answers), under a partial write (SLVERR, not merged), DECERR under both. Poison bit in the image, cleared by ZERO
      - SLVERR and DECERR, full and partial write
      - DR-08
    * - ``err_malformed``
@@ -279,7 +279,7 @@ A request whose table line misses must be answered within twice the sum of the c
      - write error during growth
      - second review 4
    * - ``rev2_6``
-     - poison from a failed fill under a host-written line survives the write-back, buffer eviction and INVALIDATE
+     - poison from four failed fills under a host-written line survives the write-back, buffer eviction and INVALIDATE
      - poison in each residency
      - second review 6
    * - ``cex_read_behind_held_write``
@@ -291,7 +291,7 @@ A request whose table line misses must be answered within twice the sum of the c
      - fill error with every line written
      - rule P-11
    * - ``cex_poison_then_full_write``
-     - a granule poisoned and written back to its tag gets a full-line write in a new entry. That line reads its data, other lines read SLVERR, a line written after the failure reads SLVERR once written back, and rewriting all 16 lines clears the poison
+     - a granule poisoned by four failed fills and written back to its tag gets a full-line write in a new entry. That line reads its data, other lines read SLVERR, a line written after the failure reads SLVERR once written back, and rewriting all 16 lines clears the poison
      - poison under a write-allocated entry
      - rule P-12
    * - ``cex_partial_merge_before_writeback``

@@ -1150,15 +1150,20 @@ module tb;
     int count_before;
     begin_test("gbuf_fill_error", 100000);
     fill_range(27'h3000, 27'h3004);
-    // full write, then a read of another line: the fill fails and the entry is poisoned
+    // full write, then reads of another line: four fills fail and the entry is poisoned
     g = 27'h3000;
     store_fail[g] = 1;
     full_write(g, 4'd3, random_line(2));
     wait_ops();
+    for (int n = 0; n < 4; n++) begin
+      read_line(g, 4'd5, 1);
+      wait_ops();
+    end
     count_before = err_events;
     read_line(g, 4'd5, 1);
     wait_ops();
-    if (err_events == count_before) fail("no error event for a read of a failed fill");
+    repeat (5) @(posedge clk);
+    if (err_events != count_before + 1) fail("no error event for a read of a poisoned entry");
     else if (last_err.code != ErrPoisonRead || last_err.addr != {g, 10'b0})
       fail("wrong error event");
     read_line(g, 4'd3);
@@ -1205,6 +1210,160 @@ module tb;
     wait_idle();
     if (store_poison[g]) fail("fully rewritten granule still poisoned");
     check_store(27'h3000, 27'h3000);
+    end_test();
+  endtask
+
+  // A failed fill under a written line leaves the entry dirty and unpoisoned, and a read or the
+  // write-back fills it again and keeps the line.
+  task automatic t_fill_error_keeps_write();
+    jg_granule_t g;
+    int count_before;
+    begin_test("gbuf_fill_error_keeps_write", 100000);
+    g = 27'h3100;
+    fill_range(g, g + 1);
+    store[g]       = random_granule(2);
+    ref_mem[g]     = store[g];
+    store[g + 1]   = random_granule(2);
+    ref_mem[g + 1] = store[g + 1];
+
+    // refilled by a read
+    full_write(g, 4'd0, random_line(2));
+    wait_ops();
+    store_fail[g] = 1;
+    read_line(g, 4'd5, 1);
+    wait_ops();
+    store_fail[g] = 0;
+    count_before = fill_count;
+    read_line(g, 4'd5);
+    read_line(g, 4'd0);
+    wait_ops();
+    if (fill_count != count_before + 1) fail("a read after the failed fill did not fill again");
+    mnt_step(UnitFlush);
+    wait_idle();
+    if (store_poison[g]) fail("granule poisoned after one failed fill");
+    check_store(g, g);
+
+    // refilled by the write-back, with a partial write refused on the failed fill
+    full_write(g + 1, 4'd0, random_line(2));
+    wait_ops();
+    store_fail[g + 1] = 1;
+    read_line(g + 1, 4'd9, 1);
+    wait_ops();
+    void'(push_op(1, g + 1, 4'd7, 64'h0f0f, random_line(2), 1));
+    wait_ops();
+    store_fail[g + 1] = 0;
+    mnt_step(UnitFlush);
+    wait_idle();
+    if (store_poison[g + 1]) fail("granule poisoned after two failed fills");
+    check_store(g + 1, g + 1);
+    mnt_step(UnitDrop);
+    read_line(g + 1, 4'd0);
+    read_line(g + 1, 4'd7);
+    wait_ops();
+    wait_idle();
+    check_claims();
+    end_test();
+  endtask
+
+  // Four failed fills of one entry in a row poison it, whether reads or its write-back asked for
+  // them, and the entry then starts no fill.
+  task automatic t_fill_error_four();
+    jg_granule_t g;
+    int count_before;
+    begin_test("gbuf_fill_error_four", 100000);
+    g = 27'h3200;
+    fill_range(g, g + 1);
+    store[g]       = random_granule(2);
+    ref_mem[g]     = store[g];
+    store[g + 1]   = random_granule(2);
+    ref_mem[g + 1] = store[g + 1];
+
+    // fills asked for by reads
+    full_write(g, 4'd2, random_line(2));
+    wait_ops();
+    store_fail[g] = 1;
+    for (int n = 1; n <= 4; n++) begin
+      count_before = fill_count;
+      read_line(g, 4'd5, 1);
+      wait_ops();
+      if (fill_count != count_before + 1)
+        fail($sformatf("read %0d of an unfilled line asked for %0d fills, expected 1", n,
+                       fill_count - count_before));
+    end
+    count_before = fill_count;
+    read_line(g, 4'd6, 1);
+    read_line(g, 4'd2);
+    wait_ops();
+    if (fill_count != count_before) fail("a poisoned entry asked for a fill");
+    mnt_step(UnitFlush);
+    wait_idle();
+    if (!store_poison[g]) fail("entry not poisoned after four failed fills");
+    store_fail[g] = 0;
+    ref_mem[g] = '0;
+
+    // fills asked for by the write-back, which ends with the poisoned job
+    full_write(g + 1, 4'd0, random_line(2));
+    wait_ops();
+    store_fail[g + 1] = 1;
+    count_before = fill_count;
+    mnt_step(UnitFlush);
+    wait_idle();
+    if (fill_count != count_before + 4)
+      fail($sformatf("write-back asked for %0d fills, expected 4", fill_count - count_before));
+    if (!store_poison[g + 1]) fail("written-back entry not poisoned after four failed fills");
+    store_fail[g + 1] = 0;
+    ref_mem[g + 1] = '0;
+    check_store(g, g + 1);
+    check_claims();
+    end_test();
+  endtask
+
+  // A failed fill records no error in the buffer, and a read refused by a poisoned entry records
+  // code 3 with the granule address.
+  task automatic t_error_codes();
+    jg_granule_t g;
+    int count_before;
+    begin_test("gbuf_error_codes", 100000);
+    g = 27'h3300;
+    fill_range(g, g + 1);
+    store[g]       = random_granule(2);
+    ref_mem[g]     = store[g];
+    store[g + 1]   = random_granule(2);
+    ref_mem[g + 1] = store[g + 1];
+    count_before = err_events;
+    store_fail[g] = 1;
+    read_line(g, 4'd3, 1);
+    read_line(g, 4'd4, 1);
+    wait_ops();
+    repeat (10) @(posedge clk);
+    if (err_events != count_before) fail("a failed fill recorded an error in the buffer");
+
+    full_write(g + 1, 4'd0, random_line(2));
+    wait_ops();
+    store_fail[g + 1] = 1;
+    for (int n = 0; n < 4; n++) begin
+      read_line(g + 1, 4'd4, 1);
+      wait_ops();
+    end
+    repeat (10) @(posedge clk);
+    if (err_events != count_before) fail("a failed fill under a written line recorded an error");
+    read_line(g + 1, 4'd8, 1);
+    wait_ops();
+    repeat (10) @(posedge clk);
+    if (err_events != count_before + 1) begin
+      fail($sformatf("%0d error events for one read of a poisoned entry",
+                     err_events - count_before));
+    end else if (last_err.code != ErrPoisonRead || last_err.addr != {g + 1, 10'b0}) begin
+      fail($sformatf("error code %0d address %h for a read of a poisoned entry", last_err.code,
+                     last_err.addr));
+    end
+    store_fail[g] = 0;
+    store_fail[g + 1] = 0;
+    mnt_step(UnitFlush);
+    wait_idle();
+    ref_mem[g + 1] = '0;
+    check_store(g, g + 1);
+    check_claims();
     end_test();
   endtask
 
@@ -1352,6 +1511,78 @@ module tb;
     check_claims();
     read_line(g + 1, 4'd6);
     wait_ops();
+    end_test();
+  endtask
+
+  // UnitZero of an entry whose write-back waits for its fill: the fill ends while the step waits,
+  // and the entry is dropped with no job of it started. An expanded fill makes the last line
+  // valid in the cycle the fill ends, so the job could be selected in the cycle the step samples
+  // the entry idle. Then UnitZero of an entry whose job has started waits for its insert.
+  task automatic t_zero_meets_write_back();
+    jg_granule_t g;
+    bit zero_done;
+    longint start;
+    begin_test("gbuf_zero_meets_write_back", 100000);
+    g = 27'h5400;
+    fill_range(g, g + 3);
+    store[g]   = random_granule(1);
+    ref_mem[g] = store[g];
+    full_write(g, 4'd0, random_line(2));
+    wait_ops();
+    wait_idle();
+
+    // a refused claim wants the write-back of g, and its fill request is held
+    fill_req_ready_pct = 0;
+    claim_block = 1;
+    full_write(g + 1, 4'd1, random_line(2));
+    start = cycle;
+    while (!(fill_req_valid && fill_req.granule == g) && cycle - start < 1000) @(posedge clk);
+    if (!(fill_req_valid && fill_req.granule == g)) fail("the write-back asked for no fill");
+    fork
+      zero_granule(g);
+    join_none
+    repeat (10) @(posedge clk);
+    fill_req_ready_pct = 100;
+    wait fork;
+    claim_block = 0;
+    wait_ops();
+    wait_idle();
+    for (int l = 0; l < Lines; l++) read_line(g, jg_line_idx_t'(l));
+    wait_ops();
+    mnt_step(UnitFlush);
+    wait_idle();
+    check_store(g, g + 1);
+    check_claims();
+
+    // the job has been sent and the insert is held
+    for (int l = 0; l < Lines; l++) full_write(g + 2, jg_line_idx_t'(l), random_line(2));
+    wait_ops();
+    ins_block = 1;
+    claim_block = 1;
+    full_write(g + 3, 4'd1, random_line(2));
+    start = cycle;
+    while (!insert_open.exists(g + 2) && cycle - start < 1000) @(posedge clk);
+    if (!insert_open.exists(g + 2)) fail("no write-back job sent");
+    zero_done = 0;
+    fork
+      begin
+        zero_granule(g + 2);
+        zero_done = 1;
+      end
+    join_none
+    repeat (200) @(posedge clk);
+    if (zero_done) fail("UnitZero finished while the insert was open");
+    ins_block = 0;
+    wait fork;
+    claim_block = 0;
+    wait_ops();
+    wait_idle();
+    for (int l = 0; l < Lines; l++) read_line(g + 2, jg_line_idx_t'(l));
+    wait_ops();
+    mnt_step(UnitFlush);
+    wait_idle();
+    check_store(g, g + 3);
+    check_claims();
     end_test();
   endtask
 
@@ -1544,9 +1775,13 @@ module tb;
     t_partial_granule();
     t_trivial_kinds();
     t_fill_error();
+    t_fill_error_keeps_write();
+    t_fill_error_four();
+    t_error_codes();
     t_write_during_write_back();
     t_write_while_job_waits();
     t_zero_passes_held_write();
+    t_zero_meets_write_back();
     t_select_meets_write();
     t_dirty_max();
     t_demand();

@@ -129,6 +129,8 @@ module tb;
   int stt_fail_reads;
   int zero_err_g;
   int zero_errs_seen;
+  int poison_errs_seen;
+  int poisoned_fills;
   int window_g;
   int window_start;
   int fill_accepted[int];
@@ -545,6 +547,7 @@ module tb;
         end else if (exp.poison) begin
           if (fill_rsp.kind != FillError)
             fail($sformatf("granule %0d is poisoned but filled as %0d", g, fill_rsp.kind));
+          poisoned_fills++;
         end else
           case (exp.fmt)
             FmtZero:
@@ -611,6 +614,11 @@ module tb;
           gather_errs_seen++;
         end else if ((err.code == ErrDramWrite || err.code == ErrFlushRetry) && inject_scatter_err) begin
           scatter_errs_seen++;
+        end else if (err.code == ErrPoisonRead) begin
+          // a fill that finds its granule poisoned records code 3 with the granule's address
+          if (!ref_db.exists(jg_granule_t'(err.addr >> 10)) || !ref_db[jg_granule_t'(err.addr >> 10)].poison)
+            fail($sformatf("code 3 for granule %h, which is not poisoned", err.addr >> 10));
+          poison_errs_seen++;
         end else if (err.code == jg_err_code_e'(4'd7) && zero_err_g >= 0) begin
           if (err.addr != {jg_granule_t'(zero_err_g), 10'b0})
             fail($sformatf("code 7 with address %h for granule %0d", err.addr, zero_err_g));
@@ -1313,8 +1321,12 @@ module tb;
       end
     endcase
 
-    $display("fills %0d inserts %0d zeros %0d hits %0d misses %0d scatters %0d", fills_done,
-             inserts_done, zeros_done, hits, misses, evictions);
+    $display("fills %0d inserts %0d zeros %0d hits %0d misses %0d scatters %0d poisoned %0d", fills_done,
+             inserts_done, zeros_done, hits, misses, evictions, poisoned_fills);
+    repeat (20) @(posedge clk);
+    if (poison_errs_seen != poisoned_fills)
+      fail($sformatf("%0d code 3 reports for %0d fills of poisoned granules", poison_errs_seen,
+                     poisoned_fills));
     if (errors == 0) begin
       $display("PASS %s", test_name);
     end else begin

@@ -630,10 +630,12 @@
     rd_line(28, 9);
     drain(50000, "read of poisoned entry");
 
-    // the poison survives the write-back
+    // the write-back fills the written granules again, so they are not poisoned
     u_dram.rd_err.delete();
+    poisoned.delete(20);
+    poisoned.delete(28);
     rd_granule(24);
-    flush_and_check("poisoned granules");
+    flush_and_check("refilled granules");
     rd_line(20, 7);
     rd_line(28, 11);
     drain();
@@ -1338,9 +1340,12 @@
     u_dram.rd_err[first_sector(60)] = RespSlverr;
     wr_line(60, 0, gen_line(3));
     drain();
+    // four failed fills in a row poison the entry
     poisoned[60] = 1;
-    rd_line(60, 5);
-    drain(50000, "read of poisoned entry");
+    for (int n = 0; n < 4; n++) begin
+      rd_line(60, 5 + n);
+      drain(50000, "read of a failing granule");
+    end
     u_dram.rd_err.delete();
     run_cmd(OpFlush);
     evict_buffer();
@@ -1447,13 +1452,15 @@
     setup(256);
     store_in_dram(grans, KindText);
 
-    // poison the granule and write it back into its tag
+    // four failed fills poison the granule, and the write-back takes the poison into its tag
     u_dram.rd_err[first_sector(90)] = RespSlverr;
     wr_line(90, 0, gen_line(3));
     drain();
     poisoned[90] = 1;
-    rd_line(90, 5);
-    drain(50000, "read of poisoned entry");
+    for (int n = 0; n < 4; n++) begin
+      rd_line(90, 5);
+      drain(50000, "read of a failing granule");
+    end
     if (u_dram.rd_errs_sent == 0) fail("gather of granule 90 never failed");
     u_dram.rd_err.delete();
     run_cmd(OpFlush);

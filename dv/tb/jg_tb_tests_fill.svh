@@ -298,17 +298,18 @@
         drain(50000, $sformatf("written line after %0d failed fills", fill_watch_reads));
       end
     end
-    poisoned[g] = 1;
+    // the poisoned entry still answers its written line until it is written back
     rd_line(g, 0);
     drain(50000, "written line after four failed fills");
-    wait_cycles(100);
-    check_err(4'd3, {g, 10'b0}, "read of the poisoned entry");
+    poisoned[g] = 1;
     u_dram.rd_err.delete();
     flush_and_check("after the failed fills");
     run_cmd(OpInvalidate);
     rd_granule(grans[0]);
     rd_line(g, 0);
     drain(50000, "reads after INVALIDATE");
+    wait_cycles(100);
+    check_err(4'd3, {g, 10'b0}, "read of the poisoned granule");
     pass();
   endtask
 

@@ -208,6 +208,7 @@ module jg_gbuf
   logic                                            mnt_drop_wait;
   logic                                            mnt_zero_wait;
   entry_vec_t                                      zero_hit_vec;
+  entry_vec_t                                      zero_hold;
   logic                                            mnt_drop_fire;
   entry_vec_t                                      drop_mask;
   logic         [      RelW:0]                     rel_pending;
@@ -447,6 +448,7 @@ module jg_gbuf
       .cm_valid_i(cm_valid),
       .cm_entry_i(cm_entry),
       .drop_wait_i(mnt_drop_wait),
+      .zero_hold_i(zero_hold),
       .wb_idle_i(wb_idle),
       .victim_found_o(victim_found),
       .victim_idx_o(victim_idx),
@@ -510,11 +512,13 @@ module jg_gbuf
 
   // maintenance and claim releases
   // an entry in use is neither dropped nor chosen as a victim
+  assign zero_hold = mnt_zero_wait ? zero_hit_vec : '0;
+
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       entry_idle[e] = !fill_busy[e] && !rdq_pending[e] && !flight_q[e] && !presenting[e] &&
                       !ri_vec[e] && !cm_vec[e] && !fs_vec[e] && !exp_use[e];
-      pinned[e] = !entry_idle[e] || (mnt_zero_wait && zero_hit_vec[e]);
+      pinned[e] = !entry_idle[e] || zero_hold[e];
     end
   end
 
@@ -611,8 +615,6 @@ module jg_gbuf
       .wr_hit_i(wq_done && wr_hit),
       .rd_err_i(rd_err),
       .rd_granule_i(rd_granule),
-      .fill_err_i(fill_err_fire && rdq_pending[fr_entry]),
-      .fill_granule_i(granule_q[fr_entry]),
       .wb_fire_i(wb_fire),
       .busy_i(busy_d),
       .dirty_count_i(dirty_count),

@@ -33,6 +33,7 @@ module jg_gbuf_pick
     input  logic                                  cm_valid_i,
     input  jg_gbuf_idx_t                          cm_entry_i,
     input  logic                                  drop_wait_i,
+    input  logic         [Entries-1:0]            zero_hold_i,
     input  logic                                  wb_idle_i,
     // choices
     output logic                                  victim_found_o,
@@ -127,10 +128,12 @@ module jg_gbuf_pick
     end
   end
 
+  // The entry that UnitZero waits for is not selected, because the step samples its use a cycle
+  // before the drop and a job started in between would leave after the drop.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       wb_cand[e] = wb_want_i[e] && dirty_i[e] && !flight_i[e] && lines_ready[e] &&
-                   !(cm_valid_i && cm_entry_i == jg_gbuf_idx_t'(e));
+                   !zero_hold_i[e] && !(cm_valid_i && cm_entry_i == jg_gbuf_idx_t'(e));
       wb_fill_need_o[e] = wb_want_i[e] && dirty_i[e] && !lines_ready[e] && !fill_busy_i[e];
     end
   end

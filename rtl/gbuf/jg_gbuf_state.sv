@@ -63,6 +63,7 @@ module jg_gbuf_state
   entry_vec_t                fired_mask;
   logic         [GbufIdxW:0] dirty_count;
   entry_vec_t                ins_mask;
+  logic         [       1:0] fail_count_q [Entries];
 
   // line flags one cycle behind their line
   logic                      fs_flag_q;
@@ -118,9 +119,11 @@ module jg_gbuf_state
           poison_o[e] <= 1'b0;
         end
       end
+      // A failed fill leaves the host-written lines, and only the fourth failure in a row
+      // poisons them, so that a dirty entry whose fills keep failing is still written back.
       for (int e = 0; e < Entries; e++) begin
         if (fill_err_i[e]) begin
-          poison_o[e]     <= (written_o[e] != '0);
+          poison_o[e]     <= (written_o[e] != '0) && (fail_count_q[e] == 2'd3);
           line_valid_o[e] <= written_o[e];
         end
       end
@@ -188,6 +191,24 @@ module jg_gbuf_state
           line_valid_o[e] <= '0;
           written_o[e]    <= '0;
           fill_want_o[e]  <= alloc_fill_i;
+        end
+      end
+    end
+  end
+
+  // Failed fills of an entry in a row. A successful fill leaves every line valid, so no further
+  // fill follows it until the entry is allocated again, which clears the count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < Entries; e++) begin
+        fail_count_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_i[e]) begin
+          fail_count_q[e] <= '0;
+        end else if (fill_err_i[e]) begin
+          fail_count_q[e] <= fail_count_q[e] + 2'd1;
         end
       end
     end

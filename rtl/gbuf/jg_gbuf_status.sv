@@ -7,8 +7,6 @@ module jg_gbuf_status
     input  logic                      wr_hit_i,
     input  logic                      rd_err_i,
     input  jg_granule_t               rd_granule_i,
-    input  logic                      fill_err_i,
-    input  jg_granule_t               fill_granule_i,
     input  logic                      wb_fire_i,
     input  logic                      busy_i,
     input  logic         [GbufIdxW:0] dirty_count_i,
@@ -25,9 +23,7 @@ module jg_gbuf_status
   logic        [HitPendW-1:0] hit_count_q;
   logic        [         1:0] hit_add;
   logic                       err_rd_q;
-  logic                       err_fill_q;
   jg_granule_t                err_rd_granule_q;
-  jg_granule_t                err_fill_granule_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,20 +49,18 @@ module jg_gbuf_status
     end
   end
 
-  // error candidates are captured as they are, and the event leaves a cycle later
+  // A read refused because its entry is poisoned is captured as it is, and the event leaves a
+  // cycle later. A failed fill is recorded by the unit that answered it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_rd_q   <= 1'b0;
-      err_fill_q <= 1'b0;
+      err_rd_q <= 1'b0;
     end else begin
-      err_rd_q   <= rd_err_i;
-      err_fill_q <= fill_err_i;
+      err_rd_q <= rd_err_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    err_rd_granule_q   <= rd_granule_i;
-    err_fill_granule_q <= fill_granule_i;
+    err_rd_granule_q <= rd_granule_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,10 +69,10 @@ module jg_gbuf_status
       err_o       <= '0;
       stat_o      <= '0;
     end else begin
-      err_valid_o <= err_rd_q || err_fill_q;
-      if (err_rd_q || err_fill_q) begin
+      err_valid_o <= err_rd_q;
+      if (err_rd_q) begin
         err_o.code <= ErrPoisonRead;
-        err_o.addr <= (DramAddrW + 1)'({err_rd_q ? err_rd_granule_q : err_fill_granule_q, 10'b0});
+        err_o.addr <= (DramAddrW + 1)'({err_rd_granule_q, 10'b0});
       end
       stat_o           <= '0;
       stat_o.gbuf_hit  <= hit_pending;

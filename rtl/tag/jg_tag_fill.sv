@@ -298,9 +298,13 @@ module jg_tag_fill
         StSttRsp: begin
           if (stt_rsp_valid_i) begin
             triv_q <= block_to_triv(stt_entry.body);
-            if (stt_err_i || stt_entry.poison) begin
+            if (stt_err_i) begin
               kind_q  <= FillError;
               state_q <= StAnswer;
+            end else if (stt_entry.poison) begin
+              kind_q     <= FillError;
+              err_code_q <= ErrPoisonRead;
+              state_q    <= StError;
             end else if (stt_malformed) begin
               kind_q     <= FillError;
               err_code_q <= ErrMalformed;
@@ -323,8 +327,9 @@ module jg_tag_fill
           if (pay_rvalid_i) begin
             triv_q <= jg_triv_t'(pay_rdata_i.body[$bits(jg_triv_t)-1:0]);
             if (pay_rdata_i.poison) begin
-              kind_q  <= FillError;
-              state_q <= StRelease;
+              kind_q     <= FillError;
+              err_code_q <= ErrPoisonRead;
+              state_q    <= StRelease;
             end else if (pay_rdata_i.fmt == FmtZero) begin
               kind_q  <= FillZero;
               state_q <= StRelease;

@@ -103,7 +103,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | CI held to two cores takes 83 minutes | The run held to two cores took 4,980 s against the aim of 70 minutes, every step passing (doc/verification.rst, Step times). The two-channel tests add about 800 s of processor time to each of `make test` and `make coverage`, and the larger DRAM master and its testbench model make every top-level run about a fifth slower. Leaving the one-channel top-level build out of `make coverage` saved about 700 s. On eight cores the run takes under 30 minutes. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
-| Poison is kept per granule | Host data written into a buffer entry after a failed fill reads SLVERR again once the entry is written back, because the table has one poison bit per granule (found by the protocol model). |
+| Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
