@@ -126,7 +126,7 @@ The top-level suites and the unit suites of the DRAM master build these configur
 Test list
 ~~~~~~~~~
 
-``dv/tests.list`` holds one run a line: the suite, the test and the seed, optionally followed by a mark and a comment after ``#``. ``make test`` runs every line in the simulator and ``make coverage`` runs the lines of its suites in Verilator. A run that fails in both is marked ``known``. A run that fails in one of them only is marked ``known-test`` (the simulator) or ``known-coverage`` (Verilator), and its line must give the reason after ``#``, or the list is refused. A failing run that is marked for its target is reported as ``KNOWN`` and does not fail the target, and a marked run that passes is reported as passing. ``make test`` closes with ``N passed, N failed``, with the known failures counted on the line before it. Every failing test stays in the list with its mark and is described under Known issues below.
+``dv/tests.list`` holds one run a line: the suite, the test and the seed, optionally followed by a mark and a comment after ``#``. ``make test`` runs every line not marked ``coverage-only`` in the simulator, and ``make coverage`` runs the lines of its suites not marked ``test-only`` in Verilator. A line may also carry ``seconds=N``, the processor seconds of its simulator run, which the runners use to start the longest runs first. A run that fails in both is marked ``known``. A run that fails in one of them only is marked ``known-test`` (the simulator) or ``known-coverage`` (Verilator), and its line must give the reason after ``#``, or the list is refused. A failing run that is marked for its target is reported as ``KNOWN`` and does not fail the target, and a marked run that passes is reported as passing. ``make test`` closes with ``N passed, N failed``, with the known failures counted on the line before it. Every failing test stays in the list with its mark and is described under Known issues below.
 
 Gate-level run
 ~~~~~~~~~~~~~~
@@ -1247,80 +1247,121 @@ The waived row cannot change any output under the unit contracts, but its proof 
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``) and then runs the six targets, each with the whole machine, and lets the kernel share the cores. ``make mutants`` starts first, in the background, because its proofs are the longest single jobs. ``make lint`` runs beside ``make elab``, then ``make formal`` runs, both beside the planted test bugs. Once lint is done, ``make coverage`` and ``make test`` start side by side at a lower priority (``nice -n 10``), so that they take only what the proofs leave idle. The proofs keep their wall-clock limits, and the simulations have limits far above their run times. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``. The run must end within 70 minutes on two cores and within 30 minutes on eight.
+CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``) and then runs the six targets, each with the whole machine, and lets the kernel share the cores. ``make mutants`` starts first, in the background, because its proofs are the longest single jobs. ``make lint`` runs beside ``make elab``, then ``make formal`` runs, both beside the planted test bugs. Once lint is done, ``make coverage`` and ``make test`` start side by side at a lower priority (``nice -n 10``), so that they take only what the proofs leave idle. The proofs keep their wall-clock limits, and the simulations have limits far above their run times. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``. On a machine with nothing else running, the run must end within 60 minutes on two cores and within 25 minutes on eight.
 
-``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded, and the simulator builds the design in the same thread as the run. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (about 200 s of processor time), so it ends only a run that the testbench's cycle watchdog did not.
+``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded, and the simulator builds the design in the same thread as the run. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (about 110 s of processor time on a quiet machine, 200 s on a busy one), so it ends only a run that the testbench's cycle watchdog did not.
+
+Both runners start the longest runs first. A line of the test list may carry ``seconds=N``, the processor time of its run in the simulator on a quiet machine, and the runners start those runs in falling order of ``N`` and then the rest in list order. Every top-level run of 10 s or more carries the figure. ``make test`` builds the DPI object of each suite once, in ``build/tests/dpi``, and links it into the folder of every run, where make finds it up to date.
+
+Seeds split between the targets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some seeds of the longer top-level tests that run several seeds run in one target only. They are marked ``test-only`` (``make test`` alone) or ``coverage-only`` (``make coverage`` alone) in the test list, so every seed still runs once in CI, and every test keeps at least one seed in each target. Each move takes one run of 15 to 75 s out of one target, and together they save about 600 s of processor time. The DR-19 pair keeps every seed in both, because ``make test`` gives its rates of ``top_full`` beside those of ``top_one`` for the comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - test
+     - seeds in ``make test``
+     - seeds in ``make coverage``
+   * - ``top_full``
+     - ``invalidate_traffic``
+     - 1
+     - 2
+   * - ``top_full``
+     - ``stt_err_random``
+     - 1, 2
+     - 3, 11
+   * - ``top_small``
+     - ``stt_err_random``
+     - 1
+     - 2, 3
+   * - ``top_full``
+     - ``bw_stream``
+     - 1, 2
+     - 3, 4
+   * - ``top_small``
+     - ``uc1_random``
+     - 1
+     - 2
+   * - ``top_full``
+     - ``held_write_progress``
+     - 1
+     - 2
+   * - ``top_small``
+     - ``held_write_progress``
+     - 1
+     - 2
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
 The simulator starts a build thread beside each run unless it is told not to. That thread kept a second core busy for the first seconds of every run, and on a machine with one run per core it competed with the runs themselves. Pinned to one core, ``dr01`` took 12.8 s of processor time with the build thread and 7.8 s without it, and ``uc4_watermarks`` took 20 to 21 s against 13 to 15 s, with the same results. ``dr04``, which runs far longer, gained about 6%. The runs now build in their own thread, and ``make test`` took 1,805 s of processor time with ``JOBS=6`` against 2,288 s before with ``JOBS=4``. The older CI figures of about 5,900 s for ``make test`` were measured with two runs per core (tests beside planted test bugs on every core), where the build threads of both took their share.
 
+The simulator keeps no compiled design from one run to the next, so every run elaborates its top level again, in about 1 s of processor time, or about 200 s of ``make test``. The testbench's setup is a small share of a run. FORMAT of 1,024 granules, the largest range that most tests format, takes about 11,700 cycles and under 1 s, against 10 to 110 s for the longer top-level runs, so the setup tasks are unchanged.
+
+Processor times measured with every core busy are inflated. ``make test`` took 3,966 s of processor time in the two-core CI run that shared the machine with a six-core run, and 2,456 s in a run of its own with ``JOBS=2`` while other work ran on the machine.
+
 Of the samples that the simulator's profile of ``dr04`` gives to source lines, about 20% fall in the replacement unit (18% in its per-tag update of 2,048 tags each cycle), 11% in the tracker, 9% in the encoder and under 3% in the four decoder engines. A profile of the Verilator coverage build of the same test spreads the time over the large blocks of logic that Verilator evaluates on every clock edge, and its largest single function (10%) holds the granule buffer's age matrix with other registered logic. Neither profile gives the decoder engines the share that an earlier profile of ``dr01`` in the coverage build gave them (about 45%), and no RTL was changed for simulation speed.
 
 Step times
 ~~~~~~~~~~
 
-The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Each run below started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder, on the machine of eight cores. The step times and results below were measured on the release tree, before the two-channel DRAM side and its added tests and planted test bugs.
+The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Every run below was made on the machine of eight cores.
 
-On the present tree, with the two-channel DRAM side, two runs were made at the same time from fresh clones with empty home folders: one held to two cores (``taskset -c 0,1``, ``JOBS=2``) and one on the other six (``taskset -c 2-7``, ``JOBS=6``). For its last 15 minutes the run on two cores had a synthesis and a layout beside it on the other six cores. Both passed every step, with 213 test runs and 33 planted test bugs.
+On the present tree, with the two-channel DRAM side, two runs were first made at the same time from fresh clones with empty home folders: one held to two cores (``taskset -c 0,1``, ``JOBS=2``) and one on the other six (``taskset -c 2-7``, ``JOBS=6``). They passed every step, with 213 test runs and 33 planted test bugs, and the run on two cores took 4,980 s (83 minutes) of wall time and 9,865 s of processor time. Every core was busy throughout, and that inflated the processor time of every step.
+
+The table gives the present run held to two cores, made in the working tree with an empty home folder while other work kept the machine about as busy as its eight cores. It passed every step, with 203 runs in ``make test`` and 204 in ``make coverage`` after the split of seeds above, 33 planted test bugs (28 killed, 4 proved equivalent, 1 waived), lines at 99.2% (3,363 of 3,390) and branches at 99.0% (2,263 of 2,286). The column before gives the steps of the same tree before the split, the longest-first order and the shared DPI objects. Its ``make test`` was measured alone with ``JOBS=2`` under the same load, and its ``make coverage`` is estimated from the run below, with the moved seeds at 0.81 times their simulator time, the ratio of the Verilator runs of the top-level tests to their simulator runs. Lint, elab, formal and the planted test bugs did not change.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 14 14 14 30
+   :widths: 16 18 16 16 34
 
    * - step
-     - wall, 2 cores
-     - processor, 2 cores
-     - wall, 6 cores
-     - processor, 6 cores
+     - processor before
+     - wall
+     - processor
      - notes
    * - lint
-     - 120 s
-     - 54 s
-     - 84 s
-     - 54 s
-     - both builds
+     - 38 s
+     - 144 s
+     - 38 s
+     - both builds, beside elab and the planted test bugs
    * - elab
-     - 23 s
-     - 11 s
-     - 15 s
-     - 11 s
+     - 7 s
+     - 21 s
+     - 7 s
      - both builds
    * - formal
-     - 747 s
-     - 960 s
-     - 211 s
-     - 602 s
+     - 366 s
+     - 388 s
+     - 366 s
      - every task passed
    * - mutants
-     - 664 s
-     - 436 s
-     - 786 s
-     - 427 s
+     - 248 s
+     - 349 s
+     - 248 s
      - 28 killed, 4 proved equivalent, 1 waived
    * - test
-     - 4,211 s
-     - 3,966 s
-     - 1,317 s
-     - 4,013 s
-     - 213 runs, 213 passed
+     - 2,456 s (measured)
+     - 2,282 s
+     - 2,093 s
+     - 203 runs, 203 passed
    * - coverage
-     - 4,166 s
-     - 4,438 s
-     - 1,456 s
-     - 4,393 s
-     - lines 99.2%, branches 99.0%, ``dr17_wready`` of the full configuration failing as listed
+     - 2,986 s (estimated)
+     - 2,426 s
+     - 2,752 s
+     - builds 1,065 s and runs 1,681 s of processor time, 204 runs, 204 passed, ``dr17_wready`` of the full configuration among them
    * - whole run
-     - 4,980 s
-     - 9,865 s
-     - 1,681 s
-     - 9,500 s
+     - 6,101 s
+     - 2,835 s
+     - 5,504 s
      -
 
-The run held to two cores takes 83 minutes, against the aim of 70. The added tests cost about 800 s of processor time in ``make test`` and about as much again in ``make coverage``, and the larger DRAM master and its testbench model make every top-level run about a fifth slower. Leaving the one-channel top-level build out of ``make coverage`` saved about 700 s of processor time.
+The run held to two cores took 47 minutes against the limit of 60, and on an idle machine it cannot take less than half its processor time, 46 minutes. The other 13 minutes hold about 1,500 s of processor time for added tests, or about eight runs of 100 s in the simulator that also run in Verilator. The run on eight cores was not repeated. The same work needs at least 690 s there, and the longest chain (formal, then the coverage build of ``top_full`` and its longest runs) is estimated at about ten minutes, so the run is expected to end within about 15 minutes.
 
-On eight cores with ``JOBS=8``, on the tree of this release with 173 test runs, ``.ci/run`` passed every step in 835 s (13.9 minutes) of wall time and 5,812 s of processor time, with nothing else running.
+The runs below were made on the release tree, before the two-channel DRAM side and its added tests and planted test bugs, and each started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder. On eight cores with ``JOBS=8``, on that tree with 173 test runs, ``.ci/run`` passed every step in 835 s (13.9 minutes) of wall time and 5,812 s of processor time, with nothing else running.
 
 .. list-table::
    :header-rows: 1

@@ -14,21 +14,32 @@ import time
 
 # known: fails in both targets; known-test or known-coverage: fails in that target's simulator only
 KNOWN = {"known": ("test", "coverage"), "known-test": ("test",), "known-coverage": ("coverage",)}
+# a seed that runs in one target alone
+ONLY = {"test-only": "test", "coverage-only": "coverage"}
 
 
 def parse_list(path, target):
+    """Runs of the list for target, the longest first by their seconds= figures."""
     tests = []
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         line, _, comment = raw.partition("#")
         line = line.split()
         if not line:
             continue
-        if len(line) < 3 or not line[2].isdigit() or any(w not in KNOWN for w in line[3:]):
+        words = [w for w in line[3:] if not re.fullmatch(r"seconds=\d+", w)]
+        seconds = [int(w[8:]) for w in line[3:] if w not in words]
+        if (len(line) < 3 or not line[2].isdigit() or len(seconds) > 1
+                or any(w not in KNOWN and w not in ONLY for w in words)
+                or sum(w in ONLY for w in words) > 1):
             sys.exit(f"{path}:{number}: cannot parse '{raw}'")
-        if any(w != "known" for w in line[3:]) and not comment.strip():
+        if any(w in KNOWN and w != "known" for w in words) and not comment.strip():
             sys.exit(f"{path}:{number}: a run known in one target needs its reason after '#'")
-        known = any(target in KNOWN[w] for w in line[3:])
-        tests.append({"suite": line[0], "test": line[1], "seed": line[2], "known": known})
+        if any(ONLY[w] != target for w in words if w in ONLY):
+            continue
+        known = any(target in KNOWN[w] for w in words if w in KNOWN)
+        tests.append({"suite": line[0], "test": line[1], "seed": line[2], "known": known,
+                      "seconds": seconds[0] if seconds else 0})
+    tests.sort(key=lambda t: -t["seconds"])
     return tests
 
 
@@ -57,9 +68,24 @@ def timed_run(cmd, log, timeout, cwd=None, header=""):
     return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
-def run(test, build, timeout):
+def shared_dpi(suites, build):
+    """Builds the DPI object of each suite once, for every run of the suite to link."""
+    folder = pathlib.Path(build) / "dpi"
+    targets = [str(folder / s / "dpi.so") for s in suites]
+    subprocess.run(["make", "-s", f"BUILD={folder}", *targets], check=True)
+    return {s: folder / s / "dpi.so" for s in suites}
+
+
+def run(test, build, timeout, dpi=None):
     name = f"{test['suite']}.{test['test']}.{test['seed']}"
     log = pathlib.Path(build) / f"{name}.log"
+    # a link to the shared object is newer than its sources, so make does not compile it again
+    if dpi:
+        local = pathlib.Path(build) / name / test["suite"] / "dpi.so"
+        local.parent.mkdir(parents=True, exist_ok=True)
+        if local.exists():
+            local.unlink()
+        os.link(dpi, local)
     cmd = ["make", "-s", "sim", f"SUITE={test['suite']}", f"TEST={test['test']}",
            f"SEED={test['seed']}", f"BUILD={pathlib.Path(build) / name}"]
     code, seconds, processor = timed_run(cmd, log, timeout)
@@ -86,8 +112,9 @@ def main():
     known = {f"{t['suite']}.{t['test']}.{t['seed']}": t["known"] for t in tests}
     counts = {"passed": 0, "failed": 0, "known": 0}
     start, processor_total = time.time(), 0.0
+    dpi = shared_dpi(sorted({t["suite"] for t in tests}), args.build)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run, t, args.build, args.timeout) for t in tests]
+        futures = [pool.submit(run, t, args.build, args.timeout, dpi[t["suite"]]) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             name, passed, detail, seconds, processor = future.result()
             processor_total += processor
