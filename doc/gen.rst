@@ -98,9 +98,10 @@ The scanner is a pipeline of three stages.
 The target level of the next pass is the lowest level at which the current
 pass saw an eligible tag, so the pool is filled from the lowest non-empty
 level. A pass that sees no eligible tag parks the scanner. A busy clear or a
-sweep wakes it. When the scanner is parked, or a pass comes up empty, while
-``vic_need_i`` is high, a sweep starts at once, which clears every reference
-bit and makes the next pass find candidates.
+sweep wakes it, and a scanner woken by a busy clear starts with the next
+request (see Clock gating). When the scanner is parked, or a pass comes up
+empty, while ``vic_need_i`` is high, a sweep starts at once, which clears every
+reference bit and makes the next pass find candidates.
 
 Lanes of the window that an event takes out, and the lane just picked, are
 cleared in the window register, so a window is never stale by more than the
@@ -125,13 +126,19 @@ Clock gating
 
 The sweep and scan pointers and the window run on a clock from
 ``jg_clk_gate``. Sweeps and pool refills run only while the tag unit is awake,
-that is within 16 cycles of its last request (an event, a lookup, a victim taken
-or ``vic_need_i``). A sweep of 32 cycles and a few passes of the scanner take
+that is within 16 cycles of its last request (a lookup, a victim taken or
+``vic_need_i``). A sweep of 32 cycles and a few passes of the scanner take
 longer than the 64 cycles that the interface specification allows after the
-last host response, so they pause when the requests stop. Nothing changes the
-tag state while no request comes, so the paused work gives the same result when
-it resumes. ``vic_need_i`` counts as a request, so a wanted victim is never held
-up.
+last host response, so they pause when the requests stop. Each request serves a
+host transfer that is not yet answered, so the enable falls in time.
+
+Events are not requests. An owner update (busy clear, dirty set or clear) can
+come after the host response, such as the busy clear at the end of a hit's
+decode, and work started by it could outlast the 64 cycles. Events that arrive
+while the work is paused still update the per-tag state, which is on the free
+clock, and the window is dropped at the pause, so the work gives a correct
+result when it resumes. ``vic_need_i`` counts as a request, so a wanted victim
+is never held up.
 
 The enable is high while a candidate is in the push stage, while ``cg_force_i``
 is high, and, while the tag unit is awake, while a sweep is pending or running
@@ -151,13 +158,13 @@ Synthesis
    * - figure
      - value
    * - worst setup slack, 2.5 ns clock
-     - +352 ps
+     - +398 ps
    * - cells
-     - 98,269
+     - 98,337
    * - registers
-     - 16,921
+     - 16,926
    * - area
-     - 14,244 um2
+     - 14,206 um2
 
 The worst path runs from ``cg_force_i`` into the enable of the clock gate.
 With the event index decoded in one piece, the paths from the event inputs into
@@ -219,7 +226,7 @@ Verification
    * - ``gen_stuck``
      - every tag referenced, ``GEN_PERIOD`` 0 and no lookups, then
        ``vic_need_i``: a victim must be offered within 300 cycles (measured:
-       102)
+       135)
    * - ``gen_idle``
      - 20 rounds of random traffic, after each the clock enable must be low
        within 64 cycles of the last event (measured: at most 6)
@@ -228,6 +235,13 @@ Verification
        times: the clock enable must stay low from 64 cycles after the last
        request on (measured: 17). Then ``vic_need_i``, and a victim must be
        offered within 300 cycles
+   * - ``gen_idle_update``
+     - two tags hit and made busy by lookups, and a sweep due at the last
+       lookup, three times. About 100 cycles after the last lookup, busy clears
+       and a dirty set of those tags: the clock enable must stay low from then
+       on, because such updates can come in the last of the 64 cycles after
+       the response (measured: 0 cycles high). Then ``vic_need_i``, and a
+       victim must be offered within 300 cycles
 
 Assertions in these modules check that an offered tag is valid, not busy and in
 the pool, that no tag is in the pool twice, that a running sweep takes one step

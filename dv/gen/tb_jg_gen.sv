@@ -325,6 +325,85 @@ module tb;
         manual = 1'b0;
         check_idle();
       end
+      "gen_idle_update": begin
+        // owner updates can trail the host response by up to the whole budget (the busy clear
+        // after a hit's decode), so one that comes after the requests have stopped must leave the
+        // enable low
+        int last_request;
+        int update_cycle;
+        int high_cycles;
+        manual = 1'b1;
+        gen_period = 16'd4;
+        for (int i = 0; i < 8; i += 2) begin
+          @(posedge clk);
+          evt_valid <= 2'b11;
+          evt[0] <= '{alloc: 1'b1, idx: jg_tag_idx_t'(i * 37), default: 1'b0};
+          evt[1] <= '{alloc: 1'b1, idx: jg_tag_idx_t'((i + 1) * 37), default: 1'b0};
+          valid[i*37] = 1'b1;
+          valid[(i+1)*37] = 1'b1;
+        end
+        @(posedge clk);
+        evt_valid <= '0;
+        repeat (200) @(posedge clk);
+        for (int round = 0; round < 3; round++) begin
+          // lookups that hit two tags and hold them busy, and a sweep due at the last lookup
+          for (int l = 0; l < 4; l++) begin
+            @(posedge clk);
+            lookup <= 1'b1;
+            evt_valid <= {1'b0, l < 2};
+            evt[0] <= '{
+                hit: 1'b1,
+                busy_set: 1'b1,
+                idx: jg_tag_idx_t'((2 * round + l) * 37),
+                default: 1'b0
+            };
+            if (l < 2) busy[(2*round+l)*37] = 1'b1;
+          end
+          @(posedge clk);
+          lookup <= 1'b0;
+          evt_valid <= '0;
+          last_request = cycle;
+          repeat (100) @(posedge clk);
+          if (clk_en)
+            fail($sformatf("round %0d: clock enable high 100 cycles after the last request", round));
+
+          // the busy clears and a dirty set, one cycle apart
+          for (int l = 0; l < 2; l++) begin
+            @(posedge clk);
+            evt_valid <= 2'b10;
+            evt[1] <= '{
+                busy_clr: 1'b1,
+                dirty_set: l == 1,
+                idx: jg_tag_idx_t'((2 * round + l) * 37),
+                default: 1'b0
+            };
+            busy[(2*round+l)*37] = 1'b0;
+          end
+          @(posedge clk);
+          evt_valid <= '0;
+          update_cycle = cycle;
+          high_cycles = 0;
+          for (int c = 0; c < 10 * IdleBudget; c++) begin
+            if (clk_en) high_cycles++;
+            @(posedge clk);
+          end
+          $display("round %0d: clock enable high %0d cycles after the owner updates", round,
+                   high_cycles);
+          if (high_cycles != 0)
+            fail($sformatf("round %0d: updates %0d cycles after the last request held the enable for %0d cycles",
+                           round, update_cycle - last_request, high_cycles));
+        end
+
+        // the refill goes on once a victim is wanted
+        start = cycle;
+        vic_need = 1'b1;
+        while (!vic_valid && cycle - start < StuckBudget) @(posedge clk);
+        $display("victim offered %0d cycles after the need", cycle - start);
+        if (!vic_valid) fail($sformatf("no victim within %0d cycles", StuckBudget));
+        vic_need = 1'b0;
+        manual = 1'b0;
+        check_idle();
+      end
       "gen_idle": begin
         for (int round = 0; round < 20 && errors == 0; round++) begin
           random_on = 1'b1;

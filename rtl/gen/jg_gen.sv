@@ -31,9 +31,9 @@ module jg_gen
   localparam int unsigned ScanSteps = NumTags / ScanWidth;
   localparam int unsigned ScanPtrW = (ScanSteps > 1) ? $clog2(ScanSteps) : 1;
   localparam int unsigned PoolSize = Cfg.VictimPool;
-  // Sweeps and pool refills run only this many cycles past the last request of the tag unit, so
-  // the engine clock stops soon after the block's last host response. They resume with the next
-  // request, and a wanted victim keeps them running.
+  // Sweeps and pool refills run only this many cycles past the last lookup, victim taken or
+  // vic_need_i, so the engine clock stops soon after the last host response. Events restart
+  // nothing, because an owner update (the busy clear of a decoded hit) can trail the response.
   localparam int unsigned AwakeCycles = 16;
   localparam int unsigned AwakeW = $clog2(AwakeCycles + 1);
 
@@ -82,7 +82,7 @@ module jg_gen
     end
   end
 
-  assign request = (evt_valid_i != '0) || lookup_i || vic_need_i || offer_taken;
+  assign request = lookup_i || vic_need_i || offer_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -76,6 +76,8 @@ module jg_gen_scan
   logic scan_wrap;
   logic scan_stuck;
   logic wake_scan;
+  logic after_sweep_q;
+  logic futile_q;
 
   // picked candidate, pushed into the pool one cycle later
   logic cand_valid_q;
@@ -186,9 +188,30 @@ module jg_gen_scan
   assign scan_wrap = (win_ptr_q == ScanPtrW'(ScanSteps - 1));
   assign pass_empty = advance && scan_wrap && !seen_any_q && !elig_any;
 
-  // a pass that saw no eligible tag parks the scanner, and a wanted victim then needs a sweep
-  assign scan_stuck = vic_need_i && !sweep_active_i && !pool_full_i &&
+  // A pass that saw no eligible tag parks the scanner, and a wanted victim then needs a sweep.
+  // When the pass after that sweep is empty as well, only a change of some tag can give a
+  // victim, so no further sweep starts until an event comes. Otherwise an empty cache with the
+  // free sub-blocks below SBA_LOW would sweep for ever with the engine clock on.
+  assign scan_stuck = vic_need_i && !sweep_active_i && !pool_full_i && !futile_q &&
       ((engine_en_i && pass_empty) || scan_idle_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_sweep_q <= 1'b0;
+      futile_q      <= 1'b0;
+    end else begin
+      if (sweep_done_i) begin
+        after_sweep_q <= 1'b1;
+      end else if (engine_en_i && advance && scan_wrap) begin
+        after_sweep_q <= 1'b0;
+      end
+      if (evt_valid_i != '0) begin
+        futile_q <= 1'b0;
+      end else if (engine_en_i && pass_empty && after_sweep_q) begin
+        futile_q <= 1'b1;
+      end
+    end
+  end
 
   assign wake_scan = (evt_valid_i[0] && evt_i[0].busy_clr) || (evt_valid_i[1] && evt_i[1].busy_clr);
 
