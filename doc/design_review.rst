@@ -251,3 +251,71 @@ Found by the protocol models and by simulation
      - high, lost sectors
      - The rewrite is not done in the cycle of a loss.
      - ``make formal`` (sector manager), ``sec_retry_patch``
+
+Found on reading the released RTL
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - A valid block whose length extension ran from line 0 into line 1 was refused as malformed when line 1 arrived late and the bank still held bytes of 255 of an earlier block there.
+     - high, data loss without a DRAM error
+     - An extension with no end among the four bytes looked at counts as four bytes long, so the scan waits for the line that holds its end.
+     - ``dcmp_ext_stale``, ``fill_ext_cross``, ``fill_ext_cross_cache``
+   * - RR-2
+     - ZERO dropped the tag before it read and wrote the table entry, and a fill of the granule that missed in between read the old entry and installed a tag with pre-ZERO data.
+     - high, stale data
+     - The tag unit holds the table reads of fills of the granule from the start of its UnitZero until the ZERO entry is written, and drops the tags that fills ahead of the hold install.
+     - ``tag_zero_fill``, ``tag_zero_insert``, ``zero_fill_race``, ``zero_race_random``
+   * - RR-3
+     - A buffer write-back was dispatched in the cycle between ZERO's sampling of the entry and its drop, and its insert landed as a dirty tag with pre-ZERO data.
+     - high, stale data
+     - An entry under UnitZero cannot be picked for write-back, and a job picked earlier holds the drop until its insert is done.
+     - ``gbuf_zero_meets_write_back``, ``zero_wb_race``
+   * - RR-4
+     - One failed fill under an entry with a line written in full poisoned the granule, so the written line read SLVERR after the write-back.
+     - high, data loss after one DRAM error
+     - The entry keeps its written lines and is filled again. Only four failed fills in a row poison it.
+     - ``gbuf_fill_error_keeps_write``, ``gbuf_fill_error_four``, ``fill_fail_keeps_line``
+   * - RR-5
+     - A table-cache flush whose line writes kept failing wrote the same lines again without limit and never ended.
+     - high, hang
+     - The lines written in the current visit are left out, so each line is written at most twice in the step.
+     - ``stt_flush_bound``
+   * - RR-6
+     - A failed free-list read or write lost the stack below it until FORMAT.
+     - high, lost sectors
+     - The list engine keeps the whole list sector and repeats the failed read or write, and the head stays until a read succeeds.
+     - ``sec_refill_retry``, ``sec_write_retry``, ``sec_retry_patch``, ``sec_list_err``, ``make formal`` (sector manager)
+   * - RR-7
+     - ZERO over a table line that kept failing wrote ZERO without returning the sectors and reported nothing.
+     - medium, lost sectors
+     - ZERO leaves that granule's entry and sectors alone, records code 7 and ends with MNT_ERR.
+     - ``tag_zero_read_err``, ``zero_err`` (control unit), ``zero_table_fail``
+   * - RR-8
+     - A failed fill recorded code 3 after the code of its cause, so ERR_STATUS showed MORE for a single error.
+     - low, misleading report
+     - Code 3 is recorded only where a fill finds poison.
+     - ``gbuf_error_codes``, ``fill_err_codes``, ``tag_random`` (one code 3 per poisoned fill)
+   * - RR-9
+     - With AVAILABLE one to three above WM_CRIT and nothing dirty, a write waited until software freed sectors.
+     - high, hang above the critical watermark
+     - A claim is granted when AVAILABLE > WM_CRIT and AVAILABLE >= 4.
+     - ``sec_claim_rule``, ``claim_crit_edge``, ``make formal`` (sector manager, ``a_claim_fits``)
+   * - RR-10
+     - Every unit input behind a skid buffer, a FIFO's push and the sub-block pool's return showed ready during reset.
+     - medium, transfer taken in reset
+     - Those readies are ANDed with ``rst_ni``.
+     - ``sba_reset``, ``tb_mem`` (``a_quiet_in_reset``)
+   * - RR-11
+     - The replacement engine's clock stayed enabled 65 to 81 cycles after the last response, while a sweep of 2,048 tags or a pool refill ran, also when a busy clear trailed the response or when a wanted victim could not be found.
+     - medium, power
+     - Background work runs only for 16 cycles after a lookup, a victim take or a wanted victim, pauses and resumes, and no sweep starts for a victim again until a tag event comes.
+     - ``gen_idle_sweep``, ``gen_idle_update``, ``idle_after_hits``, ``dr17_wready``

@@ -98,8 +98,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles and 1.16 to 1.18 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. Two attempts were made: gather and scatter job slots scale with the channel count (1.19 and 1.10 times), and a requester of sub-blocks or sectors keeps the tag unit's offer until it has all it needs, so a RAW fill takes its eight sub-blocks in eight cycles. The DRAM master is not the limit. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
-| DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. The table, list, gather and scatter readies of the unit are high during reset, which the unit's specification leaves open and the testbench only counts. |
-| Replacement engine clock after the last response while a channel is stalled | In the coverage build, `dr17_wready` (full configuration, seed 1) finds the replacement engine's clock enable still high 64 cycles after the last host response while one channel holds W low for 3,000 cycles, against the idle rule of the interface specification (Power). The run passes in the simulator. The cause is not traced: the victim scan that runs while free sub-blocks are low and a dirty victim's write to DRAM is stalled is the likely source. The run is listed as `known-coverage`. |
+| DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
 | CI held to two cores takes 83 minutes | The run held to two cores took 4,980 s against the aim of 70 minutes, every step passing (doc/verification.rst, Step times). The two-channel tests add about 800 s of processor time to each of `make test` and `make coverage`, and the larger DRAM master and its testbench model make every top-level run about a fifth slower. Leaving the one-channel top-level build out of `make coverage` saved about 700 s. On eight cores the run takes under 30 minutes. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
