@@ -28,6 +28,9 @@ Ports
    * - ``done_valid_o``, ``done_ready_i``, ``done_o``
      - out
      - job completion with ``err``, sent after the job's last line has been accepted
+   * - ``accept_valid_o[e]``, ``accept_entry_o[e]``
+     - out
+     - the block of engine ``e``'s job for buffer entry ``accept_entry_o[e]`` is accepted (see Block accept), one cycle per job, no backpressure
    * - ``cg_force_i``
      - in
      - enables every engine clock
@@ -97,7 +100,7 @@ A queued sequence holds absolute positions rather than lengths:
      - 1
      - last sequence of the block
 
-The queue is a ring of 32 sequences with head and tail pointers, so neither a push nor the copy stage's pop count moves data. The copy stage reads the five oldest entries from the head pointer. The scan stage runs only while the queue has room for the five sequences it may take and for those the check stage holds. The sequences of the next job follow the last sequence of the current one in the queue, and the copy stage ignores every entry behind a last sequence.
+The queue is a ring of 128 sequences with head and tail pointers, so neither a push nor the copy stage's pop count moves data. The copy stage reads the five oldest entries from the head pointer. The scan stage runs only while the queue has room for the five sequences it may take and for those the check stage holds. The sequences of the next job follow the last sequence of the current one in the queue, and the copy stage ignores every entry behind a last sequence.
 
 Copy stage
 ----------
@@ -121,6 +124,13 @@ Lines and completions
 ---------------------
 
 The line port is fed from a register slice, which takes the head of one engine's line queue per cycle, chosen round-robin. The slice records the engine of each line it holds. Completions pass through their own arbiter and register slice. An engine ends its older job when the port has accepted that job's line 15. Lines leave an engine in order, so the first line 15 accepted since the job became the older one is its own. The done is then held in the engine until the completion arbiter takes it.
+
+Block accept
+------------
+
+The engine writes the lines of an LZ4 job as it decodes them, before the check stage has seen the rest of the block, so a line written early may belong to a block that turns out malformed. The engine therefore tells the granule buffer when a job's block is accepted, and the buffer lets reads see the job's lines only from then on. An LZ4 block is accepted in the cycle after the check stage has passed its last sequence with every sequence before it. A RAW job, which is not parsed, is accepted three cycles after it is taken (counted as for the latency below), or four when an LZ4 job of the same engine is accepted in that cycle. A job refused at the start or failed in its parse is never accepted. Each engine drives its own ``accept_valid_o`` and ``accept_entry_o`` from flops, high for exactly one cycle per accepted job and always before the port takes the job's line 15.
+
+The parse runs ahead of the copy by up to the 128 entries of the sequence queue. The accept therefore waits for the block to arrive and for the scan, which takes up to five sequences per cycle, but not for the copy unless more than 128 of the block's sequences are still to be copied. Reads of a streamed granule wait for the accept, which is why the queue is this deep (see Synthesis for its cost). A block whose scan takes one sequence per cycle is accepted only a few lines before its copy ends.
 
 Pipeline
 --------
@@ -185,7 +195,7 @@ A block is malformed, and its job ends with ``err``, in each of these cases:
    * - length overflow
      - four extension bytes of 255 in one length
 
-Lines decoded before the error was found may already have been written. The engine stops reading and takes no further job. Once the failed job is the older one, the engine waits for the reads it has issued and for every line of the engine to leave the unit, sends done with ``err``, and clears its sequence queue and copy stage. It never writes a line index past 15 or a line of another entry.
+Lines decoded before the error was found may already have been written, but the job is not accepted. The engine stops reading and takes no further job. Once the failed job is the older one, the engine waits for the reads it has issued and for every line of the engine to leave the unit, sends done with ``err``, and clears its sequence queue and copy stage. It never writes a line index past 15 or a line of another entry.
 
 The lz4 library's ``LZ4_decompress_safe`` accepts an offset of 0. The unit rejects it.
 
@@ -318,7 +328,7 @@ The cover points below are SVA ``cover property`` statements at the end of the m
 Synthesis
 ---------
 
-The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay), from ``make synth SYN_TOP=jg_dcmp_layout`` for the unit with one engine and ``make synth SYN_TOP=jg_dcmp`` for the unit with four. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair. The previous column is the RTL before the window changes of this section, run once with the same command.
+The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay), from ``make synth SYN_TOP=jg_dcmp_layout`` for the unit with one engine and ``make synth SYN_TOP=jg_dcmp`` for the unit with four. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair. The one-engine column is the present RTL, with its 128-entry sequence queue. The previous column is the RTL before the window changes of this section, and the four-engine column the RTL with a 32-entry queue and no block accept, each run once with the same command.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +339,7 @@ The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns
      - one engine, previous
      - four engines
    * - worst path slack
-     - +20 ps
+     - +56 ps
      - -59 ps
      - -137 ps
    * - total negative slack
@@ -337,25 +347,25 @@ The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns
      - -4.3 ns
      - -3.1 ns
    * - layout estimate
-     - met with 20 ps to spare
+     - met with 6 ps to spare
      - met with 3 ps to spare
      - met with 2 ps to spare
    * - cells
-     - 281,235
+     - 314,499
      - 286,333
      - 1,135,372
    * - registers
-     - 40,952
+     - 46,255
      - 41,496
      - 160,442
    * - area
-     - 38,750 um2
+     - 42,928 um2
      - 38,928 um2
      - 154,647 um2
 
 The four-engine synthesis was run again on the RTL of release 1.0 and gave the same netlist size and slacks, in 8 minutes of processor time and 7.2 GB. Its estimate of the layout ends in the copy stage (``u_copy.c2_bank_q`` into ``u_line_fifo.head_q``).
 
-Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. In the previous RTL the window tables were loaded through the line select and its compare with the response count, and the first slot read the match extension at the offset it had just looked up, so both the table loads (-59 ps, -196 ps in an earlier run) and the scan position (-55 ps) missed the clock. The window now reads the input buffer only, through one line copy per 4 B, and the first slot reads a single table entry per loop. The check stage takes the first slot's end-of-block and split decisions from the scan stage. With one engine the worst paths now lie between +10 and +60 ps in the scan position loop, the table of the token three ahead and the copy stage's front step into its pointer doubling. This is short of the aim of +100 ps. With four engines, 144 endpoints miss the clock, at worst by 137 ps in the table of the token three ahead, loaded through the bank select copies, and by up to 60 ps in the scan stage's output-length sums into the check stage, the check stage's error flag, the first slot's next-token table and the scan position. The last four-engine run before this RTL, from the RTL before the output-length sums moved into the scan stage, missed by 294 ps (-55.1 ns total). The worst path before repair moves between units from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock: intermediate runs during these changes gave +70 ps and -29 ps, the latter in the copy stage's back step, whose logic had not changed. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. In the previous RTL the window tables were loaded through the line select and its compare with the response count, and the first slot read the match extension at the offset it had just looked up, so both the table loads (-59 ps, -196 ps in an earlier run) and the scan position (-55 ps) missed the clock. The window now reads the input buffer only, through one line copy per 4 B, and the first slot reads a single table entry per loop. The check stage takes the first slot's end-of-block and split decisions from the scan stage. With one engine the worst path before repair lies in the table of the token three ahead (+56 ps), and the layout estimate ends in the copy stage's front step, from the head index of the sequence queue into the first round of pointer doubling (``u_copy.c2_link_q``). Against the last run with a 32-entry queue (281,235 cells, 40,952 registers, 38,750 um2, +20 ps, 20 ps to spare in the layout estimate), the 128-entry queue adds about 5,300 flops and 4,200 um2 (11 %) to an engine, and the layout estimate's margin falls to 6 ps. This is short of the aim of +100 ps. With four engines, 144 endpoints miss the clock, at worst by 137 ps in the table of the token three ahead, loaded through the bank select copies, and by up to 60 ps in the scan stage's output-length sums into the check stage, the check stage's error flag, the first slot's next-token table and the scan position. The last four-engine run before this RTL, from the RTL before the output-length sums moved into the scan stage, missed by 294 ps (-55.1 ns total). The worst path before repair moves between units from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock: intermediate runs during these changes gave +70 ps and -29 ps, the latter in the copy stage's back step, whose logic had not changed. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Layout
 ------
@@ -390,6 +400,6 @@ Layout
 Limitations
 -----------
 
-* Before repair, synthesis of the unit with one engine meets the 2.5 ns clock by 20 ps (see Synthesis), short of the aim of +100 ps, and the worst path moves between the scan loop, the window tables and the copy stage from run to run. The unit with four engines misses it by 137 ps (see Synthesis). The full-size design was not synthesized on the present RTL. The unit is laid out with one engine only (see Layout), on the previous RTL, and four engines are not laid out. No routed netlist of the decoder has yet been proved equal to its RTL.
+* Before repair, synthesis of the unit with one engine meets the 2.5 ns clock by 56 ps, and its layout estimate by 6 ps (see Synthesis), short of the aim of +100 ps, and the worst path moves between the scan loop, the window tables and the copy stage from run to run. The unit with four engines misses it by 137 ps (see Synthesis). The full-size design was not synthesized on the present RTL. The unit is laid out with one engine only (see Layout), on the previous RTL, and four engines are not laid out. No routed netlist of the decoder has yet been proved equal to its RTL.
 * The single-job latency is 75 cycles, or 76 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. It grew by one cycle when the window stopped reading the response port. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
-* An engine holds two input buffer banks and registered scan tables, about 38,000 flops, and the check stage keeps its own copy of the scan window.
+* An engine holds two input buffer banks and registered scan tables, a 128-entry sequence queue, about 43,000 flops, and the check stage keeps its own copy of the scan window.

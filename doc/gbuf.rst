@@ -25,7 +25,7 @@ Structure
    * - ``jg_gbuf_commit``
      - host line writes and read-modify-write, write responses and the queue that holds them
    * - ``jg_gbuf_fill``
-     - line skid register, fill stage, fill response skid buffer, expander, fill requests, fills in progress
+     - line skid register, fill stage, fill response skid buffer, expander, fill requests, fills in progress, accepted fills
    * - ``jg_gbuf_pick``
      - victim choice, write-back selection and triggers, LRU
    * - ``jg_gbuf_wb``
@@ -39,7 +39,7 @@ Structure
    * - ``jg_gbuf_banks``
      - four banks of 128 lines of 64 B, one round-robin arbiter per bank over four ports
    * - ``jg_gbuf_rdq``
-     - looked-up reads, one per tracker slot, woken or passed the line when it is stored, and a count of parked reads per entry
+     - looked-up reads, one per tracker slot, woken or passed the line when it is stored, or held until the fill is accepted, and a count of parked reads per entry
    * - ``jg_gbuf_lru``
      - 32 by 32 age matrix, oldest entry of a set
    * - ``jg_gbuf_expand``
@@ -94,7 +94,7 @@ Read path
 
 A read is compared with the CAM as it arrives, registered together with its hit vector and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. The hit vectors of the lookup and skid registers are updated with every allocation and drop, so they always equal a compare of the request's granule with the CAM, and the lookup decisions start from flops. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked round-robin, reads its bank and is pushed into a four-entry response queue. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
 
-When the fill stage stores a line, the first read parked on that line takes the line's data from the fill stage in the same cycle and enters the last stage of the bank pipeline, without a bank read. This needs the stage to be free in the next cycle (no read was granted its bank in this cycle) and room in the queue for the line and for a read issued beside it. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
+When the fill stage stores a readable line (see Fills), the first read parked on that line takes the line's data from the fill stage in the same cycle and enters the last stage of the bank pipeline, without a bank read. This needs the stage to be free in the next cycle (no read was granted its bank in this cycle) and room in the queue for the line and for a read issued beside it. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
 
 A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
 
@@ -134,7 +134,11 @@ The first three pick the least recently used dirty entry that is not already wan
 Fills
 -----
 
-A fill request names the entry and the granule. The entry is picked without the ``fill_req_ready_i`` handshake, which only loads the request register, and a pick that is dropped in the same cycle sends no request. For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill, fails every parked read of the entry and answers a held partial write to the entry with an error. An entry without host-written lines is dropped. An entry with host-written lines keeps them, its other lines become invalid, and it stays dirty and unpoisoned. A later read of an unwritten line, a partial write or the entry's write-back then fills it again, and a wanted write-back asks for the fill at once. The fourth failed fill of the entry in a row poisons it instead, so that a dirty entry whose fills keep failing is still written back. The count of failed fills is cleared only when the entry is allocated, because a successful fill leaves every line valid and no further fill follows it.
+A fill request names the entry and the granule. The entry is picked without the ``fill_req_ready_i`` handshake, which only loads the request register, and a pick that is dropped in the same cycle sends no request.
+
+Decoded lines are stored as they arrive on ``line_i``, but a read sees them only once the decoder has accepted the fill's block on ``accept_valid_i`` and ``accept_entry_i`` (one pair per decoder engine), or at FillDecoded. The fill stage keeps one flag per entry for this, cleared when the entry's fill request is picked, so an accept from an earlier fill of the entry is never taken for the new one. Until the flag is set, a read of a line that the fill has stored is treated as a miss on the line and parked held, and is not woken by the store. Held reads of the entry are woken in the cycle of the accept and read their lines from the banks. On FillError they are answered with an error like every other parked read of the entry. Lines written by the host and lines written by the expander are readable at once. The accept ports have no backpressure and are used in the cycle they arrive.
+
+For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill, fails every parked read of the entry and answers a held partial write to the entry with an error. An entry without host-written lines is dropped. An entry with host-written lines keeps them, its other lines become invalid, and it stays dirty and unpoisoned. A later read of an unwritten line, a partial write or the entry's write-back then fills it again, and a wanted write-back asks for the fill at once. The fourth failed fill of the entry in a row poisons it instead, so that a dirty entry whose fills keep failing is still written back. The count of failed fills is cleared only when the entry is allocated, because a successful fill leaves every line valid and no further fill follows it.
 
 A read or partial write of an invalid line of a poisoned entry is answered with an error at once and starts no fill. Such a read gives one ``err_o`` event two cycles after its lookup (ErrPoisonRead, the granule host address). A failed fill gives no event here, because the unit that answered it records its cause. Poison is cleared when all 16 lines have been written by the host.
 
@@ -179,7 +183,7 @@ Status outputs
 Verification
 ------------
 
-The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). They also check that a granted claim is kept and that no claim is requested while ``wr_held_o`` is high, and the testbench checks the same from outside. A further assertion requires a held write that needs a claim to keep its request up until the grant, except while ``claim_stop_i`` withdraws it.
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, block accepts at random points of a valid fill's lines, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). They also check that a granted claim is kept and that no claim is requested while ``wr_held_o`` is high, and the testbench checks the same from outside. A further assertion requires a held write that needs a claim to keep its request up until the grant, except while ``claim_stop_i`` withdraws it.
 
 .. list-table::
    :header-rows: 1
@@ -194,13 +198,15 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
    * - ``gbuf_trivial_kinds``
      - ZERO, TRIVIAL with a tail, TRIVIAL of zeros with a nonzero tail, a granule broken at byte 1018 and a random one give the right job kinds, then read back through the expander and line port
    * - ``gbuf_fill_error``
-     - entry poisoned by four failed fills, error event of a read of it, partial write error, dropped entry, reads of lines decoded before a failure, poison cleared by a full rewrite
+     - entry poisoned by four failed fills, error event of a read of it, partial write error, dropped entry, reads of lines decoded before a failure refused, poison cleared by a full rewrite
    * - ``gbuf_fill_error_keeps_write``
      - a fill fails under a full-strobe written line and a partial write is refused, then a read or the write-back fills the entry again and the stored granule holds the written line without poison
    * - ``gbuf_fill_error_four``
      - four failed fills in a row asked for by reads, and then by a write-back, poison the entry, which then asks for no fill
    * - ``gbuf_error_codes``
      - failed fills, with and without written lines, give no error event, and one read of a poisoned entry gives one event with code 3 and the granule address
+   * - ``gbuf_fill_accept``
+     - with the accept held 40 cycles after the last decoded line, reads of lines 0, 15 and one other are answered only after the accept, and reads of a fill that stores all 16 lines and then fails are refused
    * - ``gbuf_write_during_write_back``
      - a write during a write-back takes a new claim, the writes past DIRTY_MAX are stored but not all answered while the insert of their write-back is open, UnitDrop waits for that insert, dropped dirty entries release their claims
    * - ``gbuf_write_while_job_waits``

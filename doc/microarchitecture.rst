@@ -128,7 +128,7 @@ Maintenance
 Read latency
 ------------
 
-A read that misses in the buffer and hits in the compressed cache passes every unit of the fill path once. The table gives the cycles of each step for the last read of ``lat_cache_hit``, of line 15 of a granule two hops down its set's chain, read from the unit ports in the simulator. The steps add up to 95 cycles from the AR handshake to the R handshake. Each chain hop adds 2 cycles in the tag unit, so the same read of a home hit takes 91 cycles, and ``lat_cache_hit`` reports 99 cycles for its worst set member. A read of line 0 skips the copy of the other 15 lines and takes 60 cycles less. The cycle counts of this section and the ``bw_stream`` rates below were measured before the DRAM side became two channels, and a compressed-cache hit does not reach the DRAM master.
+A read that misses in the buffer and hits in the compressed cache passes every unit of the fill path once. The table gives the cycles of each step for the last read of ``lat_cache_hit``, of line 15 of a granule two hops down its set's chain, read from the unit ports in the simulator. The steps add up to 95 cycles from the AR handshake to the R handshake. Each chain hop adds 2 cycles in the tag unit, so the same read of a home hit takes 91 cycles, and ``lat_cache_hit`` reports 99 cycles for its worst set member. A read of line 0 is answered only once the decoder has accepted the block, after the check of its last sequence, so it gains less than the copy of the other 15 lines. The cycle counts of this section and the ``bw_stream`` rates below were measured before the DRAM side became two channels, and a compressed-cache hit does not reach the DRAM master.
 
 .. list-table::
    :header-rows: 1

@@ -40,6 +40,8 @@ module tb_dcmp;
   logic done_ready;
   jg_dcmp_done_t done;
   logic [Engines-1:0] clk_en;
+  logic [Engines-1:0] accept_valid;
+  jg_gbuf_idx_t [Engines-1:0] accept_entry;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -64,6 +66,8 @@ module tb_dcmp;
       .done_valid_o(done_valid),
       .done_ready_i(done_ready),
       .done_o(done),
+      .accept_valid_o(accept_valid),
+      .accept_entry_o(accept_entry),
       .clk_en_o(clk_en)
   );
 
@@ -386,6 +390,9 @@ module tb_dcmp;
     longint       t_first_line;
     longint       t_last_line;
     longint       t_done;
+    longint       t_half[16];
+    longint       t_block_accept;
+    int           accepts;
   } rec_t;
 
   rec_t recs[$];
@@ -456,6 +463,12 @@ module tb_dcmp;
         if (ptr_owner[a.ptr] >= 0 && recs[ptr_owner[a.ptr]].t_first_data < 0) begin
           recs[ptr_owner[a.ptr]].t_first_data = cycle + 1;
         end
+        if (ptr_owner[a.ptr] >= 0) begin
+          automatic int r = ptr_owner[a.ptr];
+          for (int i = 0; i < 8; i++) begin
+            if (recs[r].job.ptr[i] == a.ptr) recs[r].t_half[2*i+int'(a.half)] = cycle + 1;
+          end
+        end
       end
       sba_rd_ready <= ($urandom_range(99) < sba_ready_pct);
     end
@@ -488,6 +501,87 @@ module tb_dcmp;
         end
       end
       line_ready <= ($urandom_range(99) < line_ready_pct);
+    end
+  end
+
+  // Block accepts. An LZ4 block is accepted only after the token of its last sequence, with its
+  // extension bytes, has arrived and been checked, and a RAW job within a few cycles of its
+  // start. Both come before the last line. The bytes of the last literals do not decide whether
+  // the block is valid, so they may still be on their way.
+  localparam int unsigned RawAcceptMax = 4;
+
+  // end of the token and literal-length bytes of a block's last sequence, from the block format
+  function automatic int last_header_end(bit [8191:0] block, int length);
+    int pos;
+    int token;
+    int lit;
+    int b;
+    int header_end;
+    pos = 0;
+    while (pos < length) begin
+      token = int'(block[8*pos+:8]);
+      pos++;
+      lit = token >> 4;
+      if (lit == 15) begin
+        do begin
+          if (pos >= length) return -1;
+          b = int'(block[8*pos+:8]);
+          pos++;
+          lit += b;
+        end while (b == 255);
+      end
+      header_end = pos;
+      pos += lit;
+      if (pos == length) return header_end;
+      if (pos + 2 > length) return -1;
+      pos += 2;
+      if ((token & 15) == 15) begin
+        do begin
+          if (pos >= length) return -1;
+          b = int'(block[8*pos+:8]);
+          pos++;
+        end while (b == 255);
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < Engines; e++) begin
+        if (accept_valid[e]) begin
+          automatic int r = entry_owner[accept_entry[e]];
+          if (r < 0) begin
+            fail(cur_test, $sformatf("accept for entry %0d with no job", accept_entry[e]));
+          end else begin
+            automatic int ci = recs[r].case_idx;
+            recs[r].accepts++;
+            recs[r].t_block_accept = cycle;
+            if (trace) $display("TRACE %0d block accept %s", cycle, cases[ci].name);
+            if (cases[ci].bad || cases[ci].no_reads) begin
+              fail(cur_test, $sformatf("%s malformed, accepted", cases[ci].name));
+            end
+            if (recs[r].accepts > 1) begin
+              fail(cur_test, $sformatf("%s accepted %0d times", cases[ci].name, recs[r].accepts));
+            end
+            if (cases[ci].raw) begin
+              if (cycle - recs[r].t_accept > longint'(RawAcceptMax)) begin
+                fail(cur_test, $sformatf("%s RAW accepted %0d cycles after its start",
+                                         cases[ci].name, cycle - recs[r].t_accept));
+              end
+            end else begin
+              automatic int header_end = last_header_end(cases[ci].block, cases[ci].length);
+              automatic int half = (header_end - 1) / 64;
+              if (header_end < 0) begin
+                fail(cur_test, $sformatf("%s accepted, no last sequence", cases[ci].name));
+              end else if (recs[r].t_half[half] < 0 || cycle <= recs[r].t_half[half]) begin
+                fail(cur_test, $sformatf("%s accepted before its last token was checked",
+                                         cases[ci].name));
+              end
+            end
+          end
+        end
+      end
     end
   end
 
@@ -527,6 +621,16 @@ module tb_dcmp;
             fail(cur_test, $sformatf("%s done after %0d lines", cases[ci].name, recs[r].lines_seen
                  ));
           end
+          if (done.err && recs[r].accepts != 0) begin
+            fail(cur_test, $sformatf("%s accepted, done with err", cases[ci].name));
+          end
+          if (!done.err && recs[r].accepts != 1) begin
+            fail(cur_test, $sformatf("%s done, accepted %0d times", cases[ci].name,
+                                     recs[r].accepts));
+          end
+          if (!done.err && recs[r].accepts == 1 && recs[r].t_block_accept >= recs[r].t_last_line) begin
+            fail(cur_test, $sformatf("%s accepted after its last line", cases[ci].name));
+          end
           recs[r].finished = 1'b1;
           if (trace) $display("TRACE %0d done %s err %0d", cycle, cases[ci].name, done.err);
           recs[r].t_done = cycle;
@@ -557,6 +661,9 @@ module tb_dcmp;
     rec = empty_rec;
     rec.case_idx = ci;
     rec.t_first_data = -1;
+    foreach (rec.t_half[h]) rec.t_half[h] = -1;
+    rec.t_block_accept = -1;
+    rec.accepts = 0;
     do begin
       entry = $urandom_range(31);
     end while (entry_owner[entry] >= 0 && in_flight < 32);
@@ -962,6 +1069,29 @@ module tb_dcmp;
         end
       end
       report("dcmp_ext_stale");
+    end
+
+    // Accepts of valid LZ4 and RAW jobs, refused jobs and blocks that fail after lines were
+    // written, with backpressure and late sub-blocks. The checks run on every job of every test.
+    if (selected("dcmp_accept")) begin
+      int list[$];
+      int written_bad;
+      clear_records();
+      set_knobs(70, 60, 70, 10, 2, 12);
+      for (int k = 0; k < 12; k++) list.push_back(list_granules[k]);
+      for (int k = 0; k < 6; k++) list.push_back(list_raw[k]);
+      foreach (list_bad[k]) list.push_back(list_bad[k]);
+      foreach (list_trailing[k]) list.push_back(list_trailing[k]);
+      foreach (list_trailing[k]) list.push_back(list_trailing[k]);
+      list.shuffle();
+      run_cases("dcmp_accept", list, 1'b0);
+      written_bad = 0;
+      foreach (recs[r]) begin
+        if (cases[recs[r].case_idx].bad && recs[r].lines_seen > 0) written_bad++;
+      end
+      if (written_bad == 0) fail("dcmp_accept", "no malformed block wrote a line before its error");
+      set_knobs(100, 100, 100, 0, 2, 2);
+      report("dcmp_accept");
     end
 
     if (selected("dcmp_trailing_bytes")) begin

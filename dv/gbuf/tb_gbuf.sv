@@ -32,6 +32,8 @@ module tb;
   logic                         line_valid;
   logic                         line_ready;
   jg_line_wr_t                  line;
+  logic         [Cfg.NumDcmp-1:0] accept_valid;
+  jg_gbuf_idx_t [Cfg.NumDcmp-1:0] accept_entry;
   logic                         wb_valid;
   logic                         wb_ready;
   jg_wb_job_t                   wb_job;
@@ -82,6 +84,8 @@ module tb;
       .line_valid_i(line_valid),
       .line_ready_o(line_ready),
       .line_i(line),
+      .accept_valid_i(accept_valid),
+      .accept_entry_i(accept_entry),
       .wb_valid_o(wb_valid),
       .wb_ready_i(wb_ready),
       .wb_o(wb_job),
@@ -178,6 +182,7 @@ module tb;
   int claim_ready_pct;
   int fill_delay_max;
   int fail_prefix_max;
+  int accept_hold;
   int ins_delay_max;
   bit claim_block;
   int claim_limit;
@@ -259,13 +264,13 @@ module tb;
     jg_data_t     expect_data;
     bit           expect_err;
     bit           check_data;
-    bit           may_pass;
     int           state;
     int           slot;
     int           dep_wr;
     int           dep_rd[$];
     longint       issue_cycle;
     longint       accept_cycle;
+    longint       rsp_cycle;
   } op_t;
 
   op_t     ops             [int];
@@ -305,7 +310,6 @@ module tb;
     op.data = data;
     op.expect_err = expect_err;
     op.check_data = check_data;
-    op.may_pass = 0;
     op.state = 0;
     op.slot = -1;
     op.dep_wr = last_wr.exists(key) ? last_wr[key] : -1;
@@ -440,12 +444,7 @@ module tb;
                 ));
           rd_slot_op.delete(slot);
           rd_free.push_back(slot);
-          if (ops[id].may_pass && !rd_rsp.err) begin
-            if (rd_rsp.data != read_store(ops[id].g) [512*ops[id].l+:512]) begin
-              fail($sformatf(
-                   "read g%0h l%0d of a failed fill returned wrong data", ops[id].g, ops[id].l));
-            end
-          end else if (rd_rsp.err != ops[id].expect_err) begin
+          if (rd_rsp.err != ops[id].expect_err) begin
             fail($sformatf(
                  "read g%0h l%0d err %0b expected %0b",
                  ops[id].g,
@@ -463,6 +462,7 @@ module tb;
             if (lat > hit_latency_max) hit_latency_max = lat;
           end
           ops[id].state = 2;
+          ops[id].rsp_cycle = cycle;
           op_done_count++;
         end
       end
@@ -519,9 +519,16 @@ module tb;
     granule_data_t data;
     int            kind;
     longint        last_line_cycle;
+    int            accept_at;
+    bit            accepted;
+    longint        accept_cycle;
   } fill_t;
 
+  // A decoder accepts a valid block at some point of its lines, before its response, and never
+  // a failing one. With accept_hold set, the accept and a failure wait that many cycles after
+  // the last line, and a response waits as long again after the accept.
   fill_t fills[$];
+  longint block_accept_cycle[jg_granule_t];
   bit    fill_open[jg_granule_t];
   bit    insert_open[jg_granule_t];
   int    fill_count;
@@ -531,6 +538,7 @@ module tb;
       fill_req_ready <= 1'b0;
       fill_rsp_valid <= 1'b0;
       line_valid     <= 1'b0;
+      accept_valid   <= '0;
       fills.delete();
       fill_open.delete();
     end else begin
@@ -541,10 +549,13 @@ module tb;
         f.delay = $urandom_range(fill_delay_max);
         f.next_line = 0;
         f.last_line_cycle = 0;
+        f.accept_at = (accept_hold > 0) ? Lines : $urandom_range(Lines);
+        f.accepted = 0;
+        f.accept_cycle = 0;
         f.data = read_store(f.g);
         if (store_fail.exists(f.g) && store_fail[f.g]) begin
           f.kind = 3;
-          f.bad_lines = $urandom_range(fail_prefix_max);
+          f.bad_lines = (accept_hold > 0) ? fail_prefix_max : $urandom_range(fail_prefix_max);
         end else if (store_poison.exists(f.g) && store_poison[f.g]) begin
           f.kind = 3;
           f.bad_lines = 0;
@@ -569,6 +580,25 @@ module tb;
       end
       foreach (fills[i]) begin
         if (fills[i].delay > 0) fills[i].delay--;
+      end
+      accept_valid <= '0;
+      begin
+        int k;
+        k = 0;
+        foreach (fills[i]) begin
+          if (k < Cfg.NumDcmp && fills[i].kind == 2 && !fills[i].accepted &&
+              fills[i].delay == 0 && fills[i].next_line >= fills[i].accept_at &&
+              (accept_hold == 0 || cycle - fills[i].last_line_cycle >= accept_hold) &&
+              chance(70)) begin
+            accept_valid[k] <= 1'b1;
+            accept_entry[k] <= fills[i].entry;
+            fills[i].accepted = 1;
+            fills[i].accept_cycle = cycle;
+            block_accept_cycle[fills[i].g] = cycle;
+            trace(fills[i].g, $sformatf("tb accept entry %0d", fills[i].entry));
+            k++;
+          end
+        end
       end
       // decoded lines of several fills interleave, as from several decoders
       if (!line_valid || line_ready) begin
@@ -603,8 +633,11 @@ module tb;
         foreach (fills[i]) begin
           if (pick < 0 && fills[i].delay == 0 && fills[i].last_line_cycle != cycle &&
               !(line_valid && line.entry == fills[i].entry) &&
-              ((fills[i].kind < 2) || (fills[i].kind == 2 && fills[i].next_line == Lines) ||
-               (fills[i].kind == 3 && fills[i].next_line == fills[i].bad_lines))) begin
+              ((fills[i].kind < 2) ||
+               (fills[i].kind == 2 && fills[i].next_line == Lines && fills[i].accepted &&
+                cycle - fills[i].accept_cycle >= accept_hold) ||
+               (fills[i].kind == 3 && fills[i].next_line == fills[i].bad_lines &&
+                cycle - fills[i].last_line_cycle >= accept_hold))) begin
             pick = i;
           end
         end
@@ -914,6 +947,7 @@ module tb;
     claim_ready_pct = 70;
     fill_delay_max = 20;
     fail_prefix_max = 0;
+    accept_hold = 0;
     ins_delay_max = 20;
     claim_block = 0;
     claim_limit = 0;
@@ -1185,16 +1219,12 @@ module tb;
     read_line(g, 4'd0, 1);
     read_line(g, 4'd9, 1);
     wait_ops();
-    // a malformed block can fail after some lines were decoded, and reads of those may pass
+    // a malformed block can fail after some lines were decoded, and reads of those are refused
     fail_prefix_max = 4;
     for (int n = 0; n < 8; n++) begin
       g = 27'h3003 + n[0];
       store_fail[g] = 1;
-      for (int l = 0; l < 6; l++) begin
-        int id;
-        id = push_op(0, g, jg_line_idx_t'(l), '0, '0, 1);
-        ops[id].may_pass = 1;
-      end
+      for (int l = 0; l < 6; l++) read_line(g, jg_line_idx_t'(l), 1);
       wait_ops();
     end
     fail_prefix_max = 0;
@@ -1363,6 +1393,54 @@ module tb;
     wait_idle();
     ref_mem[g + 1] = '0;
     check_store(g, g + 1);
+    check_claims();
+    end_test();
+  endtask
+
+  // Reads parked on lines that a fill has stored are answered only after the decoder accepts the
+  // block, and refused when the fill fails after storing every line.
+  task automatic t_fill_accept();
+    jg_granule_t good;
+    jg_granule_t bad;
+    int ids[$];
+    begin_test("gbuf_fill_accept", 100000);
+    fill_delay_max = 0;
+    rd_rsp_ready_pct = 100;
+    accept_hold = 40;
+    fail_prefix_max = Lines;
+    for (int n = 0; n < 4; n++) begin
+      good = 27'h3600 + jg_granule_t'(2 * n);
+      bad = good + 1;
+      fill_range(good, bad);
+      store[good] = random_granule(2);
+      ref_mem[good] = store[good];
+      store_fail[bad] = 1;
+      block_accept_cycle.delete(good);
+      ids = {};
+      ids.push_back(push_op(0, good, 4'd0, '0, '0));
+      ids.push_back(push_op(0, good, 4'd15, '0, '0));
+      ids.push_back(push_op(0, good, jg_line_idx_t'($urandom_range(1, 14)), '0, '0));
+      read_line(bad, 4'd0, 1);
+      read_line(bad, 4'd15, 1);
+      wait_ops();
+      wait_idle();
+      if (!block_accept_cycle.exists(good)) begin
+        fail("no accept for a valid block");
+      end else begin
+        foreach (ids[i]) begin
+          if (ops[ids[i]].rsp_cycle <= block_accept_cycle[good]) begin
+            fail($sformatf("read of line %0d answered %0d cycles before the accept", ops[ids[i]].l,
+                           block_accept_cycle[good] - ops[ids[i]].rsp_cycle));
+          end
+        end
+      end
+      // lines of an accepted fill are read at once
+      read_line(good, 4'd7);
+      wait_ops();
+    end
+    accept_hold = 0;
+    fail_prefix_max = 0;
+    wait_idle();
     check_claims();
     end_test();
   endtask
@@ -1778,6 +1856,7 @@ module tb;
     t_fill_error_keeps_write();
     t_fill_error_four();
     t_error_codes();
+    t_fill_accept();
     t_write_during_write_back();
     t_write_while_job_waits();
     t_zero_passes_held_write();

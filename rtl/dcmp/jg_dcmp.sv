@@ -26,6 +26,9 @@ module jg_dcmp #(
     output logic                               done_valid_o,
     input  logic                               done_ready_i,
     output done_t                              done_o,
+    // block of each engine's job accepted by its check stage
+    output logic             [Cfg.NumDcmp-1:0] accept_valid_o,
+    output jg_pkg::jg_gbuf_idx_t [Cfg.NumDcmp-1:0] accept_entry_o,
     output logic             [Cfg.NumDcmp-1:0] clk_en_o
 );
 
@@ -180,7 +183,9 @@ module jg_dcmp #(
         .line_take_i(line_take[e]),
         .done_valid_o(done_valid[e]),
         .done_o(done[e]),
-        .done_take_i(done_take[e])
+        .done_take_i(done_take[e]),
+        .accept_valid_o(accept_valid_o[e]),
+        .accept_entry_o(accept_entry_o[e])
     );
   end
 

@@ -24,7 +24,9 @@ module jg_dcmp_engine #(
     input  logic             line_take_i,
     output logic             done_valid_o,
     output done_t            done_o,
-    input  logic             done_take_i
+    input  logic             done_take_i,
+    output logic             accept_valid_o,
+    output jg_pkg::jg_gbuf_idx_t accept_entry_o
 );
 
   import jg_pkg::*;
@@ -78,6 +80,8 @@ module jg_dcmp_engine #(
   logic                                        parse_start;
   logic                                        parse_done;
   logic                                        parse_err;
+  logic                                        parse_last;
+  logic                                        parse_accept;
   logic                                        front_done;
   logic                                        front_err;
   logic                                        parse_bank_q;
@@ -355,7 +359,9 @@ module jg_dcmp_engine #(
       .push_o(push),
       .push_seq_o(push_seq),
       .done_o(parse_done),
-      .err_o(parse_err)
+      .err_o(parse_err),
+      .last_o(parse_last),
+      .accept_o(parse_accept)
   );
 
   jg_dcmp_seq_fifo #(
@@ -544,6 +550,40 @@ module jg_dcmp_engine #(
     end
   end
 
+  // Block accepted, from a flop. A RAW job is accepted once it has started, and waits a cycle
+  // when the last sequence of an LZ4 job is checked in the same cycle. The parse bank still
+  // holds the checked job, because the next parse only starts once the last one is done.
+  logic      raw_accept_q;
+  gbuf_idx_t raw_entry_q;
+  logic      accept_q;
+  gbuf_idx_t accept_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_accept_q   <= 1'b0;
+      raw_entry_q    <= '0;
+      accept_q       <= 1'b0;
+      accept_entry_q <= '0;
+    end else begin
+      accept_q <= parse_accept || (raw_accept_q && !parse_last);
+      if (parse_last) begin
+        accept_entry_q <= slot_q[parse_bank_q].entry;
+      end else if (raw_accept_q) begin
+        accept_entry_q <= raw_entry_q;
+      end
+      if (!parse_last) begin
+        raw_accept_q <= 1'b0;
+      end
+      if (start_i && !job_lz4 && !job_bad) begin
+        raw_accept_q <= 1'b1;
+        raw_entry_q  <= job_i.entry;
+      end
+    end
+  end
+
+  assign accept_valid_o = accept_q;
+  assign accept_entry_o = accept_entry_q;
+
   assign done_valid_o = done_valid_q;
   assign done_o       = done_q;
   assign busy_o       = (slot_busy_q != '0) || done_valid_q;
@@ -573,6 +613,12 @@ module jg_dcmp_engine #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     parse_count_q == rsp_count_q[parse_bank_q] && parse_length_q == slot_q[parse_bank_q].length &&
     parse_sel_q == {WinCopies{parse_bank_q}});
+  // the engine clock must run in the cycle after an accept, or the flop would stay set
+  a_accept_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_q |-> busy_o);
+  a_raw_accept_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i && !job_lz4 && !job_bad |-> !raw_accept_q || !parse_last);
   a_done_after_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> !done_valid_q);
 

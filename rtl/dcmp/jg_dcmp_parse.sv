@@ -10,7 +10,9 @@ module jg_dcmp_parse (
     output logic              [        jg_dcmp_pkg::ParseSlots-1:0]      push_o,
     output jg_dcmp_pkg::seq_t [        jg_dcmp_pkg::ParseSlots-1:0]      push_seq_o,
     output logic                                                         done_o,
-    output logic                                                         err_o
+    output logic                                                         err_o,
+    output logic                                                         last_o,
+    output logic                                                         accept_o
 );
 
   import jg_dcmp_pkg::*;
@@ -162,7 +164,9 @@ module jg_dcmp_parse (
       .push_o(push_o),
       .push_seq_o(push_seq_o),
       .done_o(done_o),
-      .err_o(err)
+      .err_o(err),
+      .last_o(last_o),
+      .accept_o(accept_o)
   );
 
   assign err_o = err;

@@ -26,7 +26,9 @@ module jg_dcmp_parse_check
     output logic [        ParseSlots-1:0]           push_o,
     output seq_t [        ParseSlots-1:0]           push_seq_o,
     output logic                                    done_o,
-    output logic                                    err_o
+    output logic                                    err_o,
+    output logic                                    last_o,
+    output logic                                    accept_o
 );
 
   localparam int unsigned FreeW = $clog2(SeqDepth + 1);
@@ -326,6 +328,19 @@ module jg_dcmp_parse_check
 
   assign done_o = done_q;
   assign err_o  = err_q;
+
+  // The block is accepted when its last sequence and every one before it pass the checks.
+  // accept_o is the next value of the engine's accept flop.
+  logic [ParseSlots-1:0] last_take;
+
+  always_comb begin
+    for (int k = 0; k < ParseSlots; k++) begin
+      last_take[k] = check_take_q[k] && slot[k].seq.last;
+    end
+  end
+
+  assign last_o   = check_valid_q && !err_q && (last_take != '0);
+  assign accept_o = last_o && (bad == '0);
 
 `ifndef SYNTHESIS
   a_out_bound :

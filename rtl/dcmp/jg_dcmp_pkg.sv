@@ -7,7 +7,7 @@ package jg_dcmp_pkg;
   localparam int unsigned WordIdxW = 6;
   localparam int unsigned ParseSlots = 5;
   localparam int unsigned CopySeqs = 5;
-  localparam int unsigned SeqDepth = 32;
+  localparam int unsigned SeqDepth = 128;
   localparam int unsigned ExtBytes = 4;
 
   // copies of the scan window's line and bank select, one for every 4 bytes of the window

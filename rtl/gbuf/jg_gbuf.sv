@@ -39,6 +39,8 @@ module jg_gbuf
     input  logic                      line_valid_i,
     output logic                      line_ready_o,
     input  line_t                     line_i,
+    input  logic         [Cfg.NumDcmp-1:0] accept_valid_i,
+    input  jg_gbuf_idx_t [Cfg.NumDcmp-1:0] accept_entry_i,
     // write-back
     output logic                      wb_valid_o,
     input  logic                      wb_ready_i,
@@ -135,6 +137,7 @@ module jg_gbuf
   logic                                            fill_done_fire;
   logic                                            err_arm_q;
   logic                                            fill_busy_any;
+  entry_vec_t                                      fill_show;
 
   // reads
   logic                                            rd_err;
@@ -263,6 +266,9 @@ module jg_gbuf
       .line_valid_i(line_valid_i),
       .line_ready_o(line_ready_o),
       .line_i(line_i),
+      .accept_valid_i(accept_valid_i),
+      .accept_entry_i(accept_entry_i),
+      .show_o(fill_show),
       .fill_req_valid_o(fill_req_valid_o),
       .fill_req_ready_i(fill_req_ready_i),
       .fill_req_o(fill_req_o),
@@ -322,6 +328,8 @@ module jg_gbuf
       .fs_entry_i(fs_entry_q),
       .fs_line_i(fs_line_q),
       .fs_data_i(port_wdata[PortFill]),
+      .show_i(fill_show),
+      .written_i(written_q),
       .fill_err_i(fill_err_fire),
       .fr_entry_i(fr_entry),
       .victim_found_i(victim_found),
@@ -374,6 +382,8 @@ module jg_gbuf
       .valid_i(valid_q),
       .granule_i(granule_q),
       .line_valid_i(line_valid_q),
+      .show_i(fill_show),
+      .written_i(written_q),
       .dirty_i(dirty_q),
       .poison_i(poison_q),
       .presenting_i(presenting),

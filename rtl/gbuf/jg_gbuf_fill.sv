@@ -15,6 +15,10 @@ module jg_gbuf_fill
     input  logic                                    line_valid_i,
     output logic                                    line_ready_o,
     input  line_t                                   line_i,
+    // blocks accepted by the decoders, and the entries whose fill lines may be read
+    input  logic         [Cfg.NumDcmp-1:0]          accept_valid_i,
+    input  jg_gbuf_idx_t [Cfg.NumDcmp-1:0]          accept_entry_i,
+    output logic         [  Entries-1:0]            show_o,
     // fill requests and responses
     output logic                                    fill_req_valid_o,
     input  logic                                    fill_req_ready_i,
@@ -310,6 +314,39 @@ module jg_gbuf_fill
     end
   end
 
+  // Lines of a decoded fill are stored as they arrive but may be read only once the decoder has
+  // accepted the whole block, or at FillDecoded. A malformed block can write lines before its
+  // error is found. Expanded lines may be read at once. The flag is cleared as the fill starts,
+  // so an accept of an earlier fill of the entry is never taken for this one.
+  entry_vec_t accept_vec;
+  entry_vec_t shown_q;
+
+  always_comb begin
+    accept_vec = '0;
+    for (int k = 0; k < Cfg.NumDcmp; k++) begin
+      if (accept_valid_i[k]) begin
+        accept_vec[accept_entry_i[k]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (fill_start_o[e]) begin
+          shown_q[e] <= 1'b0;
+        end else if (accept_vec[e] ||
+                     ((fill_done_o || exp_start) && fr_entry == jg_gbuf_idx_t'(e))) begin
+          shown_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign show_o = shown_q | accept_vec;
+
   assign fill_any = (fill_cand != '0);
   assign fill_pick = first_index(fill_cand);
   assign fill_start_o = ((!frq_valid_q || frq_fire) && fill_any) ? entry_vec_t'(1) << fill_pick : '0;
@@ -335,6 +372,9 @@ module jg_gbuf_fill
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_arm_q |-> !(fs_valid_q && fs_entry_q == fr.entry) && !(line_valid_i && line_i.entry == fr.entry) &&
     !(ln_skid_valid_q && ln_skid_q.entry == fr.entry) && !exp_busy);
+  a_accept_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (accept_vec & ~(fill_run_q | frq_vec_q)) == '0);
   a_err_after_arm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_err_o |-> $past(
       fr_valid && fr.kind == FillError

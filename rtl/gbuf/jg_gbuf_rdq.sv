@@ -15,7 +15,10 @@ module jg_gbuf_rdq
     input  jg_line_idx_t               park_line_i,
     input  logic                       park_ready_i,
     input  logic                       park_err_i,
-    // a line became valid, or a fill failed
+    input  logic                       park_held_i,
+    // entries whose fill lines may be read
+    input  logic         [Entries-1:0] show_i,
+    // a line was stored, or a fill failed
     input  logic                       wake_valid_i,
     input  jg_gbuf_idx_t               wake_entry_i,
     input  jg_line_idx_t               wake_line_i,
@@ -41,6 +44,7 @@ module jg_gbuf_rdq
   logic         [  Slots-1:0] used_q;
   logic         [  Slots-1:0] ready_q;
   logic         [  Slots-1:0] err_q;
+  logic         [  Slots-1:0] held_q;
   jg_gbuf_idx_t [  Slots-1:0] entry_q;
   jg_line_idx_t [  Slots-1:0] line_q;
   logic         [  Slots-1:0] pick;
@@ -50,6 +54,7 @@ module jg_gbuf_rdq
   logic         [Entries-1:0] park_vec_q;
   logic                       took_q;
   logic         [  Slots-1:0] waiting;
+  logic                       wake_show;
   logic                       fwd_take;
   logic         [Entries-1:0] fwd_vec_q;
 
@@ -87,7 +92,9 @@ module jg_gbuf_rdq
     end
   end
 
-  assign fwd_valid_o = wake_valid_i && !fail_valid_i && (waiting != '0);
+  // a read of a line stored before its block was accepted is held until the accept
+  assign wake_show   = show_i[wake_entry_i];
+  assign fwd_valid_o = wake_valid_i && wake_show && !fail_valid_i && (waiting != '0);
   assign fwd_take    = fwd_valid_o && fwd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -95,14 +102,20 @@ module jg_gbuf_rdq
       used_q  <= '0;
       ready_q <= '0;
       err_q   <= '0;
+      held_q  <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
         // a failed fill also fails reads of lines it had already written
         if (used_q[s] && fail_valid_i && entry_q[s] == fail_entry_i) begin
           ready_q[s] <= 1'b1;
           err_q[s]   <= 1'b1;
-        end else if (wake_valid_i && waiting[s]) begin
+          held_q[s]  <= 1'b0;
+        end else if (used_q[s] && held_q[s] && show_i[entry_q[s]]) begin
           ready_q[s] <= 1'b1;
+          held_q[s]  <= 1'b0;
+        end else if (wake_valid_i && waiting[s]) begin
+          ready_q[s] <= wake_show;
+          held_q[s]  <= !wake_show;
         end
       end
       if (fwd_take) begin
@@ -117,6 +130,7 @@ module jg_gbuf_rdq
         used_q[park_slot_i]  <= 1'b1;
         ready_q[park_slot_i] <= park_ready_i;
         err_q[park_slot_i]   <= park_err_i;
+        held_q[park_slot_i]  <= park_held_i;
       end
     end
   end
@@ -181,6 +195,8 @@ module jg_gbuf_rdq
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       count_q[e] + CountW'(park_vec_q[e]) == parked);
   end
+  a_held_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (held_q & (ready_q | ~used_q)) == '0);
   a_fwd_not_picked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fwd_take |-> !(take && pick_idx == fwd_slot_o));

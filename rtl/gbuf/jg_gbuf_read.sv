@@ -27,6 +27,8 @@ module jg_gbuf_read
     input  jg_gbuf_idx_t                            fs_entry_i,
     input  jg_line_idx_t                            fs_line_i,
     input  jg_data_t                                fs_data_i,
+    input  logic         [  Entries-1:0]            show_i,
+    input  logic         [  Entries-1:0][Lines-1:0] written_i,
     input  logic                                    fill_err_i,
     input  jg_gbuf_idx_t                            fr_entry_i,
     // allocation
@@ -81,7 +83,10 @@ module jg_gbuf_read
   entry_vec_t                 skid_hit_q;
   entry_vec_t                 rd_hit_vec;
   entry_vec_t                 rd_line_vec;
+  entry_vec_t                 rd_stored_vec;
   logic                       rd_line_now;
+  logic                       rd_line_stored;
+  logic                       rd_park_held;
   logic                       rd_poison;
   logic                       rd_park_ready;
   logic                       rd_park_err;
@@ -109,7 +114,8 @@ module jg_gbuf_read
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       req_hit_vec[e] = valid_i[e] && (granule_i[e] == rd_req_i.granule);
-      rd_line_vec[e] = line_valid_i[e][rd_q.line];
+      rd_stored_vec[e] = line_valid_i[e][rd_q.line];
+      rd_line_vec[e] = rd_stored_vec[e] && (show_i[e] || written_i[e][rd_q.line]);
     end
   end
 
@@ -165,9 +171,13 @@ module jg_gbuf_read
     end
   end
 
-  // a line stored by the fill stage this cycle counts as valid already
+  // A line stored by the fill stage this cycle counts as valid already. A line stored by a fill
+  // whose block is not yet accepted parks its read held.
   assign rd_line_now = ((rd_hit_vec & rd_line_vec) != '0) ||
-                       (fs_store_i && rd_hit_vec[fs_entry_i] && fs_line_i == rd_q.line);
+                       (fs_store_i && show_i[fs_entry_i] && rd_hit_vec[fs_entry_i] &&
+                        fs_line_i == rd_q.line);
+  assign rd_line_stored = ((rd_hit_vec & rd_stored_vec) != '0) ||
+                          (fs_store_i && rd_hit_vec[fs_entry_i] && fs_line_i == rd_q.line);
   assign rd_poison = ((rd_hit_vec & poison_i) != '0);
 
   // held writes take the allocation port first, and a read of the granule they allocate waits
@@ -178,6 +188,7 @@ module jg_gbuf_read
   assign park_entry_o = hit_o ? first_index(rd_hit_vec) : victim_idx_i;
   assign rd_park_ready = hit_o && (rd_line_now || rd_poison);
   assign rd_park_err = hit_o && !rd_line_now && rd_poison;
+  assign rd_park_held = hit_o && rd_line_stored && !rd_line_now && !rd_poison;
   assign err_o = done_o && rd_park_err;
   assign rd_wants_fill = rd_q_valid && !block_i && hit_o && !rd_line_now && !rd_poison &&
                          ((rd_hit_vec & fill_busy_i) == '0);
@@ -210,6 +221,8 @@ module jg_gbuf_read
       .park_line_i(rd_q.line),
       .park_ready_i(rd_park_ready),
       .park_err_i(rd_park_err),
+      .park_held_i(rd_park_held),
+      .show_i(show_i),
       .wake_valid_i(fs_store_i),
       .wake_entry_i(fs_entry_i),
       .wake_line_i(fs_line_i),

@@ -29,6 +29,8 @@ module jg_gbuf_write
     input  logic         [  Entries-1:0]            valid_i,
     input  jg_granule_t  [  Entries-1:0]            granule_i,
     input  logic         [  Entries-1:0][Lines-1:0] line_valid_i,
+    input  logic         [  Entries-1:0]            show_i,
+    input  logic         [  Entries-1:0][Lines-1:0] written_i,
     input  logic         [  Entries-1:0]            dirty_i,
     input  logic         [  Entries-1:0]            poison_i,
     input  logic         [  Entries-1:0]            presenting_i,
@@ -160,8 +162,10 @@ module jg_gbuf_write
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       wr_hit_vec[e]    = valid_i[e] && (granule_i[e] == wq.granule);
-      wr_line_vec[e]   = line_valid_i[e][wq.line];
-      held_line_vec[e] = line_valid_i[e][held_q.line];
+      // a line that a fill has stored counts only once its block is accepted, so a partial
+      // write never merges with bytes that the decoder may still refuse
+      wr_line_vec[e]   = line_valid_i[e][wq.line] && (show_i[e] || written_i[e][wq.line]);
+      held_line_vec[e] = line_valid_i[e][held_q.line] && (show_i[e] || written_i[e][held_q.line]);
     end
   end
 

@@ -18,6 +18,8 @@ module jg_dcmp_layout
     output logic            done_valid_o,
     input  logic            done_ready_i,
     output jg_dcmp_done_t   done_o,
+    output logic      [0:0] accept_valid_o,
+    output jg_gbuf_idx_t [0:0] accept_entry_o,
     output logic      [0:0] clk_en_o
 );
 
@@ -50,6 +52,8 @@ module jg_dcmp_layout
       .done_valid_o(done_valid_o),
       .done_ready_i(done_ready_i),
       .done_o(done_o),
+      .accept_valid_o(accept_valid_o),
+      .accept_entry_o(accept_entry_o),
       .clk_en_o(clk_en_o)
   );
 

@@ -274,6 +274,8 @@ module jg_top
   jg_stat_evt_t                      stat_mem;
   jg_stat_evt_t                      stat;
   logic            [Cfg.NumDcmp-1:0] dcmp_clk_en;
+  logic            [Cfg.NumDcmp-1:0] dcmp_accept_valid;
+  jg_gbuf_idx_t    [Cfg.NumDcmp-1:0] dcmp_accept_entry;
   logic            [ Cfg.NumCmp-1:0] cmp_clk_en;
   logic                              gen_clk_en;
   logic            [   NumClkEn-1:0] clk_en;
@@ -376,6 +378,8 @@ module jg_top
       .line_valid_i(line_valid),
       .line_ready_o(line_ready),
       .line_i(line),
+      .accept_valid_i(dcmp_accept_valid),
+      .accept_entry_i(dcmp_accept_entry),
       .wb_valid_o(wb_valid),
       .wb_ready_i(wb_ready),
       .wb_o(wb_job),
@@ -540,6 +544,8 @@ module jg_top
       .done_valid_o(dcmp_done_valid),
       .done_ready_i(dcmp_done_ready),
       .done_o(dcmp_done),
+      .accept_valid_o(dcmp_accept_valid),
+      .accept_entry_o(dcmp_accept_entry),
       .clk_en_o(dcmp_clk_en)
   );
 
