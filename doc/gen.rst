@@ -100,8 +100,14 @@ pass saw an eligible tag, so the pool is filled from the lowest non-empty
 level. A pass that sees no eligible tag parks the scanner. A busy clear or a
 sweep wakes it, and a scanner woken by a busy clear starts with the next
 request (see Clock gating). When the scanner is parked, or a pass comes up
-empty, while ``vic_need_i`` is high, a sweep starts at once, which clears every
-reference bit and makes the next pass find candidates.
+empty, while ``vic_need_i`` is high, a sweep starts at once if some valid tag
+that is neither busy nor in the pool is referenced or has been handed out. The
+sweep clears both flags, so the next pass finds that tag. Without such a tag no
+sweep starts. When the first pass after a sweep is empty as well, no sweep
+starts for ``vic_need_i`` until an alloc, hit or busy clear arrives, because
+only these events can give a sweep or a pass something to find. A wanted victim
+in an empty store, or in one whose valid tags are all busy, therefore leaves
+the clock enable low.
 
 Lanes of the window that an event takes out, and the lane just picked, are
 cleared in the window register, so a window is never stale by more than the
@@ -226,7 +232,7 @@ Verification
    * - ``gen_stuck``
      - every tag referenced, ``GEN_PERIOD`` 0 and no lookups, then
        ``vic_need_i``: a victim must be offered within 300 cycles (measured:
-       135)
+       102)
    * - ``gen_idle``
      - 20 rounds of random traffic, after each the clock enable must be low
        within 64 cycles of the last event (measured: at most 6)
@@ -242,6 +248,12 @@ Verification
        on, because such updates can come in the last of the 64 cycles after
        the response (measured: 0 cycles high). Then ``vic_need_i``, and a
        victim must be offered within 300 cycles
+   * - ``gen_need_busy``
+     - ``vic_need_i`` held high, first with no valid tag and then with eight
+       tags allocated and made busy: the clock enable must stay low from 64
+       cycles after the last event on (measured: 35 and 54), and no victim is
+       offered. Then a busy clear of one of them, and that tag must be offered
+       within 300 cycles (measured: 37)
 
 Assertions in these modules check that an offered tag is valid, not busy and in
 the pool, that no tag is in the pool twice, that a running sweep takes one step

@@ -404,6 +404,64 @@ module tb;
         manual = 1'b0;
         check_idle();
       end
+      "gen_need_busy": begin
+        // a victim wanted for good, first with no valid tag, then with every valid tag busy:
+        // nothing can change without an event, so the enable must stay low
+        int last_event_cycle;
+        int wait_cycles;
+        manual = 1'b1;
+        vic_need = 1'b1;
+        last_event_cycle = cycle;
+        wait_cycles = 0;
+        for (int c = 1; c <= 10 * IdleBudget; c++) begin
+          if (clk_en) wait_cycles = c;
+          @(posedge clk);
+        end
+        $display("empty store: clock enable last high %0d cycles after the need", wait_cycles);
+        if (wait_cycles >= IdleBudget)
+          fail($sformatf("empty store: clock enable high %0d cycles after the need", wait_cycles));
+
+        for (int i = 0; i < 8; i++) begin
+          @(posedge clk);
+          evt_valid <= 2'b01;
+          evt[0] <= '{alloc: 1'b1, idx: jg_tag_idx_t'(i * 37), default: 1'b0};
+          valid[i*37] = 1'b1;
+        end
+        for (int i = 0; i < 8; i++) begin
+          @(posedge clk);
+          evt_valid <= 2'b01;
+          evt[0] <= '{busy_set: 1'b1, idx: jg_tag_idx_t'(i * 37), default: 1'b0};
+          busy[i*37] = 1'b1;
+        end
+        @(posedge clk);
+        evt_valid <= '0;
+        last_event_cycle = cycle;
+        wait_cycles = 0;
+        for (int c = 1; c <= 10 * IdleBudget; c++) begin
+          if (clk_en) wait_cycles = c;
+          @(posedge clk);
+        end
+        $display("busy tags: clock enable last high %0d cycles after the last event", wait_cycles);
+        if (wait_cycles >= IdleBudget)
+          fail($sformatf("busy tags: clock enable high %0d cycles after the last event", wait_cycles));
+        if (vic_valid) fail("victim offered while every valid tag is busy");
+
+        // a referenced tag that turns idle needs a sweep, which the wanted victim must get
+        @(posedge clk);
+        evt_valid <= 2'b01;
+        evt[0] <= '{busy_clr: 1'b1, idx: jg_tag_idx_t'(3 * 37), default: 1'b0};
+        busy[3*37] = 1'b0;
+        @(posedge clk);
+        evt_valid <= '0;
+        start = cycle;
+        while (!vic_valid && cycle - start < StuckBudget) @(posedge clk);
+        $display("victim offered %0d cycles after the busy clear", cycle - start);
+        if (!vic_valid) fail($sformatf("no victim within %0d cycles of the busy clear", StuckBudget));
+        else if (vic_idx != jg_tag_idx_t'(3 * 37)) fail($sformatf("victim %0d offered, not the idle tag", vic_idx));
+        vic_need = 1'b0;
+        manual = 1'b0;
+        check_idle();
+      end
       "gen_idle": begin
         for (int round = 0; round < 20 && errors == 0; round++) begin
           random_on = 1'b1;

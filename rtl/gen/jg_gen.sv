@@ -53,6 +53,7 @@ module jg_gen
   logic sweep_run;
   logic [SweepPtrW-1:0] sweep_ptr;
   logic sweep_done;
+  logic sweep_useful;
   logic scan_stuck;
 
   // window load
@@ -115,7 +116,8 @@ module jg_gen
       .load_ptr_i(load_ptr),
       .load_elig_o(load_elig),
       .load_dirty_o(load_dirty),
-      .load_level_o(load_level)
+      .load_level_o(load_level),
+      .sweep_useful_o(sweep_useful)
   );
 
   jg_gen_sweep #(
@@ -151,6 +153,7 @@ module jg_gen
       .evt_leave_i(evt_leave),
       .sweep_active_i(sweep_active),
       .sweep_done_i(sweep_done),
+      .sweep_useful_i(sweep_useful),
       .vic_need_i(vic_need_i),
       .scan_stuck_o(scan_stuck),
       .load_ptr_o(load_ptr),

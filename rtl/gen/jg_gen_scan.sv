@@ -20,6 +20,7 @@ module jg_gen_scan
     // sweep
     input  logic                        sweep_active_i,
     input  logic                        sweep_done_i,
+    input  logic                        sweep_useful_i,
     input  logic                        vic_need_i,
     output logic                        scan_stuck_o,
     // window load from the per-tag state
@@ -78,6 +79,8 @@ module jg_gen_scan
   logic wake_scan;
   logic after_sweep_q;
   logic futile_q;
+  logic futile_pass;
+  logic tag_renewed;
 
   // picked candidate, pushed into the pool one cycle later
   logic cand_valid_q;
@@ -188,13 +191,25 @@ module jg_gen_scan
   assign scan_wrap = (win_ptr_q == ScanPtrW'(ScanSteps - 1));
   assign pass_empty = advance && scan_wrap && !seen_any_q && !elig_any;
 
-  // A pass that saw no eligible tag parks the scanner, and a wanted victim then needs a sweep.
-  // When the pass after that sweep is empty as well, only a change of some tag can give a
-  // victim, so no further sweep starts until an event comes. Otherwise an empty cache with the
-  // free sub-blocks below SBA_LOW would sweep for ever with the engine clock on.
-  assign scan_stuck = vic_need_i && !sweep_active_i && !pool_full_i && !futile_q &&
-      ((engine_en_i && pass_empty) || scan_idle_q);
+  // A pass that saw no eligible tag parks the scanner, and a wanted victim then needs a sweep,
+  // but only while some idle tag is referenced or handed out, which the sweep clears. When the
+  // first pass after a sweep is empty as well, no further sweep starts, from that pass on, until
+  // an alloc, hit or busy clear comes. Otherwise an empty or wholly busy cache with the free
+  // sub-blocks below SBA_LOW would sweep for ever with the engine clock on.
+  assign futile_pass = engine_en_i && pass_empty && after_sweep_q;
+  assign scan_stuck = vic_need_i && sweep_useful_i && !sweep_active_i && !pool_full_i &&
+      !futile_q && ((engine_en_i && pass_empty && !after_sweep_q) || scan_idle_q);
 
+  always_comb begin
+    tag_renewed = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      if (evt_valid_i[c] && (evt_i[c].alloc || evt_i[c].hit || evt_i[c].busy_clr)) begin
+        tag_renewed = 1'b1;
+      end
+    end
+  end
+
+  // a pass that sees such an event may have scanned its tag before it, so it proves nothing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       after_sweep_q <= 1'b0;
@@ -202,12 +217,12 @@ module jg_gen_scan
     end else begin
       if (sweep_done_i) begin
         after_sweep_q <= 1'b1;
-      end else if (engine_en_i && advance && scan_wrap) begin
+      end else if (tag_renewed || (engine_en_i && advance && scan_wrap)) begin
         after_sweep_q <= 1'b0;
       end
-      if (evt_valid_i != '0) begin
+      if (tag_renewed) begin
         futile_q <= 1'b0;
-      end else if (engine_en_i && pass_empty && after_sweep_q) begin
+      end else if (futile_pass) begin
         futile_q <= 1'b1;
       end
     end

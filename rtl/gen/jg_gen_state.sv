@@ -28,7 +28,8 @@ module jg_gen_state
     input  logic        [ ScanPtrW-1:0] load_ptr_i,
     output logic        [ScanWidth-1:0] load_elig_o,
     output logic        [ScanWidth-1:0] load_dirty_o,
-    output logic        [          1:0] load_level_o  [ScanWidth]
+    output logic        [          1:0] load_level_o  [ScanWidth],
+    output logic                        sweep_useful_o
 );
 
   localparam int unsigned EvtLowW = (IdxW > 6) ? 6 : IdxW;
@@ -170,6 +171,9 @@ module jg_gen_state
       end
     end
   end
+
+  // a sweep can make a victim only of an idle tag that is referenced or was handed out
+  assign sweep_useful_o = |(valid_q & ~busy_q & ~pooled_q & (refd_q | offered_q));
 
   // eligibility, dirty flag and level of the window being loaded
   always_comb begin

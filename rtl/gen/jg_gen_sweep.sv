@@ -45,7 +45,9 @@ module jg_gen_sweep #(
       end else if (lookup_i) begin
         lookup_count_q <= lookup_count_q + 17'd1;
       end
-      if (period_hit || scan_stuck_i) begin
+      // An empty scan seen in the cycle that the pending sweep starts asks for that same sweep,
+      // so it must not leave a second one pending.
+      if (period_hit || (scan_stuck_i && !sweep_pending_q)) begin
         sweep_pending_q <= 1'b1;
       end else if (sweep_start) begin
         sweep_pending_q <= 1'b0;
