@@ -319,3 +319,8 @@ Found on reading the released RTL
      - medium, power
      - Background work runs only for 16 cycles after a lookup, a victim take or a wanted victim, pauses and resumes, and no sweep starts for a victim again until a tag event comes.
      - ``gen_idle_sweep``, ``gen_idle_update``, ``idle_after_hits``, ``dr17_wready``
+   * - RR-12
+     - Between ZERO's buffer step and its tag step, a read of the granule allocated a buffer entry again and its fill hit the compressed cache's older copy, so the read returned a version older than the dirty buffer entry just dropped. The repeated buffer step removed the data only afterwards.
+     - high, stale data
+     - After the first buffer step the buffer requests no fill of the granule until the repeated step, which releases the fill once the tag step has written ZERO.
+     - ``gbuf_zero_read_before_tag``, ``zero_race_random``

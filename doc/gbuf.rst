@@ -156,11 +156,13 @@ Maintenance
    * - UnitDrop
      - stops lookups, allocations and commits, waits until no fill, parked read, commit or write-back is in progress, then drops every entry in one cycle and releases the claim of each dirty one
    * - UnitZero
-     - stops lookups, allocations and commits, waits until the granule's entry has no fill, parked read, commit or write-back in progress, then drops it and releases its claim if dirty. A write held on its claim does not delay it and completes afterwards.
+     - stops lookups, allocations and commits, waits until the granule's entry has no fill, parked read, commit or write-back in progress, then drops it and releases its claim if dirty. A write held on its claim does not delay it and completes afterwards. No fill of the granule is then requested until the next step is accepted (see below).
    * - UnitSpill
      - done at once
 
-While UnitDrop or UnitZero waits, entry use is sampled in one cycle and acted on in the next. No new use can start in between, because the step stops lookups, allocations and commits, UnitDrop selects no write-back and UnitZero selects none of its entry. A drop therefore takes at least two cycles after acceptance (three for UnitZero, whose entry is looked up a cycle earlier still). A write-back of the zeroed entry selected before the step is seen as use, so the step waits for its ``ins_done`` and the insert lands before the tag unit zeroes the granule. UnitDrop releases claims for dirty entries in every case. After INVALIDATE no entry should be dirty. For FORMAT the releases reach ``jg_sec`` before its own reset of the claims, so they cancel exactly the claims held by the dropped entries. ``claim_rel_o`` carries one release per cycle from a counter.
+While UnitDrop or UnitZero waits, entry use is sampled in one cycle and acted on in the next. No new use can start in between, because the step stops lookups, allocations and commits, UnitDrop selects no write-back and UnitZero selects none of its entry. A drop therefore takes at least two cycles after acceptance (three for UnitZero, whose entry is looked up a cycle earlier still). A write-back of the zeroed entry selected before the step is seen as use, so the step waits for its ``ins_done`` and the insert lands before the tag unit zeroes the granule. ZERO runs UnitZero of a granule twice, before and after the tag unit's own step. Between the two, the compressed cache may still hold an older copy of the granule than the dirty entry that the first step dropped. A read or partial write of the granule in that interval allocates an entry and waits with its fill wanted but not requested. The second UnitZero, recognized as a UnitZero of the same granule accepted while its fills are held, lets the fill go, waits for it and for the reads it answers, and drops the entry again without holding fills afterwards. Any other step also ends the hold when it is accepted.
+
+UnitDrop releases claims for dirty entries in every case. After INVALIDATE no entry should be dirty. For FORMAT the releases reach ``jg_sec`` before its own reset of the claims, so they cancel exactly the claims held by the dropped entries. ``claim_rel_o`` carries one release per cycle from a counter.
 
 Status outputs
 --------------
@@ -215,6 +217,8 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
      - UnitZero finishes while a write to the same granule waits for its claim, and the write lands after it
    * - ``gbuf_zero_meets_write_back``
      - UnitZero waits for the expanded fill of a dirty entry whose write-back wants it, then drops the entry with no job started, and UnitZero of an entry whose job was sent waits for its insert. The granules read zero and the claims balance.
+   * - ``gbuf_zero_read_before_tag``
+     - after the first UnitZero of a dirty granule, reads of a written and an unwritten line request no fill for 150 cycles while the backing store still holds the older granule, and both are answered with zero once the store is zeroed and the second UnitZero runs
    * - ``gbuf_select_meets_write``
      - a ZERO and a TRIVIAL entry are selected for write-back in the cycle a direct write to them enters the commit stage, at least once each over a sweep of six flush offsets, and the selection is dropped so that the write reaches the backing store
    * - ``gbuf_dirty_max``
@@ -296,8 +300,6 @@ Layout
 Limitations
 -----------
 
-The buffer does not know which command a maintenance step belongs to. A held write is kept from taking a claim between the FLUSH steps and UnitDrop of INVALIDATE only by ``claim_stop_i``, so a step sequence that ran UnitDrop without that hold could discard an acknowledged write.
-
-UnitZero drops the entry and finishes before the tag unit zeroes the granule. A read or held write that misses in that interval requests a fill, and a fill served before the tag step returns the old data, which then stays in the buffer after the command.
+The buffer does not know which command a maintenance step belongs to. A held write is kept from taking a claim between the FLUSH steps and UnitDrop of INVALIDATE only by ``claim_stop_i``, so a step sequence that ran UnitDrop without that hold could discard an acknowledged write. Likewise a UnitZero that no further step follows holds the fills of its granule, and reads of it wait, until the next step is accepted.
 
 A read-modify-write holds the commit stage for about five cycles, so partial-strobe writes are committed at about one every five cycles. Full-strobe writes are committed at one per cycle when their banks are free.

@@ -121,7 +121,7 @@ Maintenance
    * - INVALIDATE
      - hold the tracker, wait until every outstanding read is done or ordered behind a write that is still unanswered (such reads stay parked until the hold is released), and until every outstanding write is done or one write is held on sectors (the writes still unanswered then complete after the command), then the FLUSH steps, then buffer UnitDrop, tag UnitDrop, sub-block pool reset, table UnitDrop, release the hold
    * - ZERO
-     - for each granule: buffer UnitZero (wait for the entry's fill or write-back, drop it, release its claim if dirty), then tag UnitZero (wait until the tag is not busy, drop it, free its sub-blocks, release its claim if dirty, read the table entry, write it ZERO, return its sectors)
+     - for each granule: buffer UnitZero (wait for the entry's fill or write-back, drop it, release its claim if dirty), then tag UnitZero (hold the table reads of fills of the granule, wait until the tag is not busy, drop it, free its sub-blocks, release its claim if dirty, read the table entry, write it ZERO, return its sectors), then buffer UnitZero again. Between the two buffer steps the buffer requests no fill of the granule
    * - FORMAT
      - hold and drain as for INVALIDATE, buffer UnitDrop, tag UnitDrop, sub-block pool reset, table UnitDrop, sectors UnitDrop (reset the allocator and the claims), then table UnitZero for each table line of the range, release the hold
 

@@ -863,11 +863,14 @@ module tb;
     end
   endtask
 
-  // the tag side of a zero: the stored granule becomes zero and loses its poison
-  task automatic zero_granule(jg_granule_t g);
-    mnt_step(UnitZero, g);
+  // ZERO of one granule as the command runs it: buffer step, the tag side (the stored granule
+  // becomes zero and loses its poison), buffer step again
+  task automatic zero_granule(jg_granule_t g, int tag_cycles = 0, int limit = 20000);
+    mnt_step(UnitZero, g, limit);
+    repeat (tag_cycles) @(posedge clk);
     store[g] = '0;
     store_poison[g] = 0;
+    mnt_step(UnitZero, g, limit);
     ref_mem[g] = '0;
   endtask
 
@@ -1567,10 +1570,7 @@ module tb;
     while (!claim_valid && cycle - start < 1000) @(posedge clk);
     if (!claim_valid) fail("write not held on its claim");
     // the zero completes while the write still waits, and the write lands after it
-    mnt_step(UnitZero, g, 2000);
-    store[g] = '0;
-    store_poison[g] = 0;
-    ref_mem[g] = '0;
+    zero_granule(g, 0, 2000);
     ref_mem[g][512*4+:512] = d;
     if (!claim_valid) fail("held write finished before the zero");
     claim_block = 0;
@@ -1660,6 +1660,42 @@ module tb;
     mnt_step(UnitFlush);
     wait_idle();
     check_store(g, g + 3);
+    check_claims();
+    end_test();
+  endtask
+
+  // Reads that miss between the buffer step of a ZERO and the tag side must not be filled from
+  // the older stored copy, because the buffer step has dropped the newer dirty lines. Both
+  // reads are answered with zero.
+  task automatic t_zero_read_before_tag();
+    jg_granule_t g;
+    int fills_between;
+    begin_test("gbuf_zero_read_before_tag", 100000);
+    g = 27'h5600;
+    fill_range(g, g);
+    store[g] = random_granule(2);
+    ref_mem[g] = store[g];
+    full_write(g, 4'd3, random_line(2));
+    wait_ops();
+    wait_idle();
+    mnt_step(UnitZero, g);
+    ref_mem[g] = '0;
+    read_line(g, 4'd3);
+    read_line(g, 4'd9);
+    fills_between = 0;
+    repeat (150) begin
+      @(posedge clk);
+      if (fill_req_valid && fill_req_ready && fill_req.granule == g) fills_between++;
+    end
+    if (fills_between != 0) fail("granule filled from its older copy before the tag side of the ZERO");
+    store[g] = '0;
+    store_poison[g] = 0;
+    mnt_step(UnitZero, g);
+    wait_ops();
+    wait_idle();
+    mnt_step(UnitFlush);
+    wait_idle();
+    check_store(g, g);
     check_claims();
     end_test();
   endtask
@@ -1861,6 +1897,7 @@ module tb;
     t_write_while_job_waits();
     t_zero_passes_held_write();
     t_zero_meets_write_back();
+    t_zero_read_before_tag();
     t_select_meets_write();
     t_dirty_max();
     t_demand();

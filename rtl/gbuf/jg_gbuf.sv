@@ -138,6 +138,7 @@ module jg_gbuf
   logic                                            err_arm_q;
   logic                                            fill_busy_any;
   entry_vec_t                                      fill_show;
+  logic                                            fs_show;
 
   // reads
   logic                                            rd_err;
@@ -212,6 +213,7 @@ module jg_gbuf
   logic                                            mnt_zero_wait;
   entry_vec_t                                      zero_hit_vec;
   entry_vec_t                                      zero_hold;
+  entry_vec_t                                      zero_fence;
   logic                                            mnt_drop_fire;
   entry_vec_t                                      drop_mask;
   logic         [      RelW:0]                     rel_pending;
@@ -269,6 +271,7 @@ module jg_gbuf
       .accept_valid_i(accept_valid_i),
       .accept_entry_i(accept_entry_i),
       .show_o(fill_show),
+      .fs_show_o(fs_show),
       .fill_req_valid_o(fill_req_valid_o),
       .fill_req_ready_i(fill_req_ready_i),
       .fill_req_o(fill_req_o),
@@ -280,6 +283,7 @@ module jg_gbuf
       .fill_want_i(fill_want_q),
       .written_i(written_q),
       .drop_i(drop_mask),
+      .fence_i(zero_fence),
       .cm_store_i(cm_store),
       .cm_entry_i(cm_entry),
       .cm_line_i(cm_line),
@@ -329,6 +333,7 @@ module jg_gbuf
       .fs_line_i(fs_line_q),
       .fs_data_i(port_wdata[PortFill]),
       .show_i(fill_show),
+      .fs_show_i(fs_show),
       .written_i(written_q),
       .fill_err_i(fill_err_fire),
       .fr_entry_i(fr_entry),
@@ -552,6 +557,7 @@ module jg_gbuf
       .drop_wait_o(mnt_drop_wait),
       .zero_wait_o(mnt_zero_wait),
       .zero_hit_o(zero_hit_vec),
+      .fence_o(zero_fence),
       .drop_fire_o(mnt_drop_fire),
       .drop_mask_o(drop_mask),
       .release_i(claim_return),

@@ -19,6 +19,7 @@ module jg_gbuf_fill
     input  logic         [Cfg.NumDcmp-1:0]          accept_valid_i,
     input  jg_gbuf_idx_t [Cfg.NumDcmp-1:0]          accept_entry_i,
     output logic         [  Entries-1:0]            show_o,
+    output logic                                    fs_show_o,
     // fill requests and responses
     output logic                                    fill_req_valid_o,
     input  logic                                    fill_req_ready_i,
@@ -32,6 +33,7 @@ module jg_gbuf_fill
     input  logic         [  Entries-1:0]            fill_want_i,
     input  logic         [  Entries-1:0][Lines-1:0] written_i,
     input  logic         [  Entries-1:0]            drop_i,
+    input  logic         [  Entries-1:0]            fence_i,
     input  logic                                    cm_store_i,
     input  jg_gbuf_idx_t                            cm_entry_i,
     input  jg_line_idx_t                            cm_line_i,
@@ -285,7 +287,7 @@ module jg_gbuf_fill
   always_comb begin
     fill_cand = '0;
     for (int e = 0; e < Entries; e++) begin
-      fill_cand[e] = fill_want_i[e] && valid_i[e] && !(&written_i[e]);
+      fill_cand[e] = fill_want_i[e] && valid_i[e] && !(&written_i[e]) && !fence_i[e];
     end
   end  // fills in progress, from the request to the response or the last expanded line
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,6 +349,15 @@ module jg_gbuf_fill
 
   assign show_o = shown_q | accept_vec;
 
+  // The same flag for the entry of the fill stage, from compares with the accept ports rather than
+  // through the decoded vector, because it gates the forwarding of a stored line to every slot.
+  always_comb begin
+    fs_show_o = shown_q[fs_entry_q];
+    for (int k = 0; k < Cfg.NumDcmp; k++) begin
+      fs_show_o |= accept_valid_i[k] && (accept_entry_i[k] == fs_entry_q);
+    end
+  end
+
   assign fill_any = (fill_cand != '0);
   assign fill_pick = first_index(fill_cand);
   assign fill_start_o = ((!frq_valid_q || frq_fire) && fill_any) ? entry_vec_t'(1) << fill_pick : '0;
@@ -375,6 +386,8 @@ module jg_gbuf_fill
   a_accept_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (accept_vec & ~(fill_run_q | frq_vec_q)) == '0);
+  a_fs_show :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fs_show_o == show_o[fs_entry_q]);
   a_err_after_arm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_err_o |-> $past(
       fr_valid && fr.kind == FillError

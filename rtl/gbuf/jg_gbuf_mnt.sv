@@ -24,6 +24,7 @@ module jg_gbuf_mnt
     output logic                      drop_wait_o,
     output logic                      zero_wait_o,
     output logic        [Entries-1:0] zero_hit_o,
+    output logic        [Entries-1:0] fence_o,
     output logic                      drop_fire_o,
     output logic        [Entries-1:0] drop_mask_o,
     // claim releases
@@ -62,6 +63,8 @@ module jg_gbuf_mnt
   logic        [Entries-1:0] zero_hit;
   logic        [Entries-1:0] zero_hit_q;
   logic                      zero_fresh_q;
+  logic                      fence_q;
+  logic                      rezero_q;
   logic        [   RelW-1:0] rel_add;
   logic        [   RelW-1:0] rel_in_q;
   logic        [   RelW-1:0] rel_q;
@@ -101,6 +104,24 @@ module jg_gbuf_mnt
   end
 
   assign zero_hit_o = zero_hit_q;
+
+  // The tag unit may still hold an older copy of a zeroed granule until its own step has dropped
+  // it, so no fill of the granule is requested from the drop until the next step is accepted.
+  // The command follows the tag step with a second UnitZero of the granule, which lets the fill
+  // go and sets no fence of its own.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q  <= 1'b0;
+      rezero_q <= 1'b0;
+    end else if (mnt_accept) begin
+      fence_q  <= 1'b0;
+      rezero_q <= fence_q && (mnt_i.granule == mnt_granule_q);
+    end else if (zero_wait_o && mnt_done_d) begin
+      fence_q  <= !rezero_q;
+    end
+  end
+
+  assign fence_o = fence_q ? zero_hit : '0;
 
   always_comb begin
     drop_fire_o = 1'b0;

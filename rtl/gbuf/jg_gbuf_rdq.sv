@@ -18,6 +18,7 @@ module jg_gbuf_rdq
     input  logic                       park_held_i,
     // entries whose fill lines may be read
     input  logic         [Entries-1:0] show_i,
+    input  logic                       wake_show_i,
     // a line was stored, or a fill failed
     input  logic                       wake_valid_i,
     input  jg_gbuf_idx_t               wake_entry_i,
@@ -54,7 +55,6 @@ module jg_gbuf_rdq
   logic         [Entries-1:0] park_vec_q;
   logic                       took_q;
   logic         [  Slots-1:0] waiting;
-  logic                       wake_show;
   logic                       fwd_take;
   logic         [Entries-1:0] fwd_vec_q;
 
@@ -93,8 +93,7 @@ module jg_gbuf_rdq
   end
 
   // a read of a line stored before its block was accepted is held until the accept
-  assign wake_show   = show_i[wake_entry_i];
-  assign fwd_valid_o = wake_valid_i && wake_show && !fail_valid_i && (waiting != '0);
+  assign fwd_valid_o = wake_valid_i && wake_show_i && !fail_valid_i && (waiting != '0);
   assign fwd_take    = fwd_valid_o && fwd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,8 +113,8 @@ module jg_gbuf_rdq
           ready_q[s] <= 1'b1;
           held_q[s]  <= 1'b0;
         end else if (wake_valid_i && waiting[s]) begin
-          ready_q[s] <= wake_show;
-          held_q[s]  <= !wake_show;
+          ready_q[s] <= wake_show_i;
+          held_q[s]  <= !wake_show_i;
         end
       end
       if (fwd_take) begin

@@ -28,6 +28,7 @@ module jg_gbuf_read
     input  jg_line_idx_t                            fs_line_i,
     input  jg_data_t                                fs_data_i,
     input  logic         [  Entries-1:0]            show_i,
+    input  logic                                    fs_show_i,
     input  logic         [  Entries-1:0][Lines-1:0] written_i,
     input  logic                                    fill_err_i,
     input  jg_gbuf_idx_t                            fr_entry_i,
@@ -174,7 +175,7 @@ module jg_gbuf_read
   // A line stored by the fill stage this cycle counts as valid already. A line stored by a fill
   // whose block is not yet accepted parks its read held.
   assign rd_line_now = ((rd_hit_vec & rd_line_vec) != '0) ||
-                       (fs_store_i && show_i[fs_entry_i] && rd_hit_vec[fs_entry_i] &&
+                       (fs_store_i && fs_show_i && rd_hit_vec[fs_entry_i] &&
                         fs_line_i == rd_q.line);
   assign rd_line_stored = ((rd_hit_vec & rd_stored_vec) != '0) ||
                           (fs_store_i && rd_hit_vec[fs_entry_i] && fs_line_i == rd_q.line);
@@ -223,6 +224,7 @@ module jg_gbuf_read
       .park_err_i(rd_park_err),
       .park_held_i(rd_park_held),
       .show_i(show_i),
+      .wake_show_i(fs_show_i),
       .wake_valid_i(fs_store_i),
       .wake_entry_i(fs_entry_i),
       .wake_line_i(fs_line_i),

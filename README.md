@@ -105,7 +105,6 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. |
 | Replacement engine clock after an eviction for SBA_LOW | With SBA_LOW above the sub-block count of the small build, the tag unit takes a dirty victim and writes it to DRAM after the last host response, and the replacement engine serves the clean victim that results 65 to 73 cycles after that response, against the 64 cycles of the interface specification (Power). `zero_wb_race` in `top_small`, seeds 1 and 2, fails on this and is listed as known. The shipped build passes the same test. |
-| A read during ZERO can return an older version of its line | In the small build, `zero_race_random` (seed 2 in the simulator, seed 1 in the Verilator build) sees a read of a zeroed granule during the command return neither the line's newest contents nor zero but an older version, answered OKAY. It appeared with the decoder's block accept, which changed the timing of fills beside the command. The cause is not yet traced. Both runs are listed as known. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
 
