@@ -669,6 +669,134 @@ The decoder's layout of release 1.0 was synthesized, laid out, signed off and ch
 
 To confirm that the cut checks can fail, one AND gate in front of a register of the part ``scan`` was changed into an OR gate in a copy of an earlier routed netlist, and the check of that part against the synthesized netlist reported the two not equal. In the same way, the AND gate ``_438418_`` (``AND2x2_ASAP7_75t_R``), which drives the data pin of ``u_engine.raw_count_q[4]`` in the part ``engine``, was changed into ``OR2x2_ASAP7_75t_R`` in a copy of the synthesized netlist. The check of that part against the RTL reported the two not equal (exit 1) after 10 s, with the first difference at the output port of ``raw_count_q[4]``.
 
+Repaired RTL
+------------
+
+The faults listed under "Found on reading the released RTL" in doc/design_review.rst changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``459f5df``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
+
+.. list-table:: Unit layouts (``make pnr``), repaired RTL
+   :header-rows: 1
+
+   * - unit
+     - commit
+     - cells after synthesis
+     - estimate of the layout in synthesis
+     - setup WC / BC
+     - hold WC / BC
+     - recovery / removal
+     - run time (min)
+   * - ``jg_ctl``
+     - ``4b50ea0``
+     - 4,131
+     - +524
+     - 720.1 / 836.6
+     - 20.2 / 20.4
+     - 1,372.0 / 53.2
+     - 0.5
+   * - ``jg_sec``
+     - ``4b50ea0``
+     - 27,074
+     - +183
+     - 631.0 / 1,263.4
+     - 31.6 / 19.8
+     - 1,321.0 / 77.7
+     - 1.0
+   * - ``jg_host_trk``
+     - ``4b50ea0``
+     - 68,380
+     - +154
+     - 259.5 / 629.6
+     - 29.6 / 19.1
+     - 813.2 / 175.5
+     - 1.8
+   * - ``jg_mem``
+     - ``4b50ea0``
+     - 182,788
+     - +143
+     - 241.0 / 618.7
+     - 31.5 / 17.1
+     - 1,128.0 / 153.7
+     - 3.9
+   * - ``jg_gbuf``
+     - ``459f5df``
+     - 99,658
+     - +124
+     - 351.8 / 643.0
+     - 22.0 / 18.3
+     - 939.0 / 144.9
+     - 2.9
+   * - ``jg_gen``
+     - ``fcdf144``
+     - 103,729
+     - +174
+     - 628.1 / 558.5
+     - 50.9 / 19.7
+     - 628.1 / 109.5
+     - 3.7
+   * - ``jg_tag_layout``
+     - ``53533e4``
+     - 126,381
+     - +63
+     - 675.5 / 1,242.7
+     - 28.0 / 10.2
+     - 968.3 / 152.1
+     - 3.6
+   * - ``jg_stt_layout``
+     - ``4b50ea0``
+     - 60,767
+     - +211
+     - 364.8 / 667.7
+     - 30.0 / 16.7
+     - 1,200.0 / 90.9
+     - 1.8
+   * - ``jg_sba_layout``
+     - ``4b50ea0``
+     - 30,742
+     - +588
+     - 278.5 / 610.6
+     - 34.1 / 15.2
+     - 1,028.0 / 139.3
+     - 1.6
+   * - ``jg_dcmp_layout``
+     - ``0e93c16``
+     - 314,499
+     - +6
+     - 271.9 / 573.3
+     - 31.2 / 18.8
+     - 271.9 / 207.6
+     - 38.9
+   * - ``jg_cmp_layout``
+     - ``4b50ea0``
+     - 233,718
+     - +103
+     - 0.0 / 229.2
+     - 22.0 / 16.0
+     - 303.6 / 208.0
+     - 9.6
+
+The encoder's layout meets setup at the slow corner with no slack to spare, after repair. Its RTL did not change apart from the skid buffer and FIFO readies.
+
+.. list-table:: Full-size build, repaired RTL (``make synth`` at ``459f5df``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - figure
+     - value
+   * - cells, macros included
+     - 2,534,572
+   * - registers
+     - 407,802
+   * - area
+     - 827,812 um²
+   * - setup slack by the synthesis estimate of the layout
+     - +8 ps
+   * - worst setup slack, before repair
+     - −135 ps
+   * - total negative slack, before repair
+     - −3,869 ps
+
+The run took 18 minutes of processor time, 6.8 minutes of wall time with ``JOBS=6`` and 16.7 GB of memory. The latest path of the estimate runs in the tag store's eviction control (``u_evict_ctl.flush_ptr_q`` into ``u_evict_ctl.op_q``). Before repair the worst paths are the decoder's window table of the token three ahead, as in earlier runs. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
+
 Not run
 -------
 

@@ -57,19 +57,18 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | --- | --- | --- | --- |
 | first R beat, buffer hit | 12 cycles | 9 | lat_gbuf_hit |
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
-| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.972, 0.972, 0.954, 0.958 | bw_stream |
-| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.790, 0.798, 0.794, 0.798 | bw_stream |
-| read streaming in the coverage build, seeds 1 to 4 | 0.75 beats per cycle | 0.972/0.790, 0.957/0.797, 0.953/0.799, 0.958/0.795 (many IDs/one ID) | bw_stream in `make coverage` |
+| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.928, 0.929, 0.911, 0.915 | bw_stream |
+| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.765, 0.736, 0.755, 0.764 (seed 2 a known issue) | bw_stream |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
-| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 313 (small configuration), 161 (full) | held_write_progress |
-| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +88 ps | `make synth` |
-| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −197 ps (−11.9 ns total) | `make synth` |
+| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 313 (small configuration), 150 (full) | held_write_progress |
+| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +8 ps | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −135 ps (−3.9 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +2 ps (−137 ps before repair), unchanged since release 1.0 | `make synth SYN_TOP=jg_dcmp` |
-| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS`, the encoder and the decoder with one engine each, the DRAM master with two channels; the DRAM master, the control unit and the tag store laid out again on the present RTL, the others unchanged since release 1.0 | `make pnr` |
+| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS` on the present RTL, the encoder and the decoder with one engine each, the DRAM master with two channels (doc/implementation.rst, Repaired RTL) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
@@ -82,7 +81,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 
 ## Release 1.0
 
-Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release check of the requirements passed on that RTL: lint, elab, test, coverage, formal and mutants in CI (`.ci/run`, 13.9 minutes on eight cores and 42.9 held to two), and outside CI `make synth` (+35 ps by the synthesis estimate of the layout, −140 ps before repair), `make synth SYN_TOP=jg_dcmp` (+2 ps by the estimate), `make pnr` of every unit with every routed netlist proved equal to its RTL, and `make gatesim`. doc/implementation.rst gives every synthesis and layout figure of the release. The two-channel DRAM side was built after the release, and the figures of Measured results are of the present two-channel build. The known issues below are open in the present build, and those that do not concern the two-channel DRAM side were open in release 1.0 as well. None of them corrupts data or hangs.
+Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release check of the requirements passed on that RTL: lint, elab, test, coverage, formal and mutants in CI (`.ci/run`, 13.9 minutes on eight cores and 42.9 held to two), and outside CI `make synth` (+35 ps by the synthesis estimate of the layout, −140 ps before repair), `make synth SYN_TOP=jg_dcmp` (+2 ps by the estimate), `make pnr` of every unit with every routed netlist proved equal to its RTL, and `make gatesim`. doc/implementation.rst gives every synthesis and layout figure of the release. The two-channel DRAM side was built after the release, and the faults found on reading the released RTL were then repaired (doc/design_review.rst, Found on reading the released RTL). Release 1.0 is not declared on the present RTL. The figures of Measured results, and `make synth`, `make gatesim` and the layout of every unit in `make pnr`, are of the present RTL (doc/implementation.rst, Repaired RTL). The known issues below are open in the present build. None of them returns wrong data with OKAY or hangs. One loses host-written lines, with the errors recorded, when a granule's fill fails four times in a row.
 
 ## Known issues
 
@@ -96,6 +95,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | The encoder's packer split is checked by simulation only | The packer was split into three modules with the same registers. A register-matched induction against the single module proved 2,150 of 3,305 points and did not finish within 45 minutes. Every encoder unit test and the top-level corpus pass on it. |
 | Offer bound at the shipped size | The sector manager now offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
 | Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles and 1.16 to 1.18 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. Two attempts were made: gather and scatter job slots scale with the channel count (1.19 and 1.10 times), and a requester of sub-blocks or sectors keeps the tag unit's offer until it has all it needs, so a RAW fill takes its eight sub-blocks in eight cycles. The DRAM master is not the limit. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
+| Read streaming on one ID, seed 2 | A line that a fill stores becomes readable only once the decoder has accepted the whole block, so that no read of a malformed block is answered OKAY. With one ID, whose R beats leave in AR order, `bw_stream` seed 2 then gives 0.736 beats per cycle against 0.75 (seeds 1, 3 and 4 give 0.765, 0.755 and 0.764, and many IDs 0.911 to 0.929). The run is marked `known-test`. Two attempts were made: holding the lines in the decoder until the accept, with a one-granule history, which kept streaming on many IDs at 0.775 but took the decoder to 68 cycles per granule against 64, and the present accept to the buffer with a sequence queue of 128 entries, which a queue of 256 did not improve. Holding the lines in a decoder history of two granules met every figure but grew the decoder by about a quarter, and was not taken. |
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
@@ -103,6 +103,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
+| A fill error answers reads of written lines with SLVERR | When a fill fails, every read parked on the entry gets SLVERR, also a read of a host-written line that was only waiting to be issued in that cycle. The data stays in place and a later read returns it. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. |
 | Replacement engine clock after an eviction for SBA_LOW | With SBA_LOW above the sub-block count of the small build, the tag unit takes a dirty victim and writes it to DRAM after the last host response, and the replacement engine serves the clean victim that results 65 to 73 cycles after that response, against the 64 cycles of the interface specification (Power). `zero_wb_race` in `top_small`, seeds 1 and 2, fails on this and is listed as known. The shipped build passes the same test. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
@@ -110,4 +111,4 @@ These are open. Each failing test stays in the test list, marked as a known issu
 
 ## Layout
 
-The full block is far past the size that one layout takes (about 2.3 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master (with two channels), the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder and the encoder are laid out with one engine each through `jg_dcmp_layout` and `jg_cmp_layout`. doc/implementation.rst gives what was run and the results.
+The full block is far past the size that one layout takes (about 2.5 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master (with two channels), the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder and the encoder are laid out with one engine each through `jg_dcmp_layout` and `jg_cmp_layout`. doc/implementation.rst gives what was run and the results.
