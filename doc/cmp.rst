@@ -293,11 +293,13 @@ At the top level the corpus alone is stored at 1.023 times the library's
 (``make sim SUITE=top_full TEST=uc2_corpus``).
 
 Synthesis of the unit with two engines at the slow corner, before repair
-(``make synth SYN_TOP=jg_cmp``), on the RTL whose select stage registers its
-choice before the sequence lengths and fetches the bytes at the open match's
-offset through a one-hot word register. The second column is the same run with
-the clock period set to 2,400 ps in a copy of the constraints, which shows the
-margin that the unit has at 2.5 ns.
+(``make synth SYN_TOP=jg_cmp``). The select stage registers its choice before
+the sequence lengths and fetches the bytes at the open match's offset through a
+one-hot word register. The second column is the same run with the clock period
+set to 2,400 ps in a copy of the constraints, which shows the margin that the
+unit has at 2.5 ns. Both runs were made before the shared skid buffer and FIFO
+took their present ready logic, which is the only part of the encoder's RTL
+that differs.
 
 .. list-table::
    :header-rows: 1
@@ -326,8 +328,10 @@ its own register) has 283 ps to spare, and the packer's 329 ps. At 2,400 ps the
 select stage's paths are no longer among the 200 worst endpoints. The worst
 paths there are the byte sums of the count stage (+101 ps) and the packer's
 staging register (+111 ps). Every path of the unit therefore meets 2.5 ns with
-about 200 ps to spare. The whole design's synthesis (``make synth``) has not
-been run on this RTL.
+about 200 ps to spare. In the full-size build (``make synth``), which holds
+the present RTL with two engines, the encoder's worst path before repair has
++75 ps, from the packer's sequence index into the piece plan register
+(``u_pack.u_piece.plan_q``).
 
 Synthesis trades the time that a path has to spare for area until its own
 estimate of the layout just meets the clock, so the slack before repair at the
@@ -336,8 +340,10 @@ target period does not show the depth of the logic, and it moves by up to about
 
 The unit is laid out with one engine through the wrapper ``jg_cmp_layout``
 (``make pnr-jg_cmp_layout``), from the same layout settings and constraints as
-the other units. The figures below are of the RTL before the split of the match
-selection. The layout has not been run on the split RTL.
+the other units. Slacks are taken on the extracted parasitics of the final
+layout. In the synthesis step of the layout the worst path before repair runs
+from the piece length into the packer's staging register, with +181 ps, and the
+estimate of the layout meets the clock with 103 ps to spare.
 
 .. list-table::
    :header-rows: 1
@@ -345,19 +351,25 @@ selection. The layout has not been run on the split RTL.
    * - Figure
      - Value
    * - Cells after synthesis
-     - 230,287
+     - 233,718
+   * - Hold buffers
+     - 5,444
    * - Design area, utilization
-     - 50,360 µm², 51 %
+     - 44,924 µm², 45 %
    * - Worst setup slack, slow and fast corner
-     - 114.1 ps (enable of the engine clock gate, from ``obuf_rd_valid_i``) and 317.1 ps
-   * - Worst setup slack between registers, slow corner
-     - 220.6 ps
+     - 0.0 ps (enable latch of the engine clock gate, from ``rst_ni``) and 229.2 ps
    * - Worst hold slack, slow and fast corner
-     - 35.4 ps and 14.5 ps
+     - 22.0 ps and 16.0 ps
+   * - Reset recovery and removal
+     - 303.6 ps and 208.0 ps
    * - Nets without wires, router DRC violations
      - 0, 0
    * - Routed netlist equal to the RTL
      - yes
+
+The path into the enable latch of the clock gate meets setup at the slow
+corner by borrowing 106 ps from the latch's transparent phase, so its slack is
+reported as zero.
 
 Known limitations
 -----------------
@@ -372,6 +384,6 @@ Known limitations
   packer finished early.
 * The input buffers are flops (16,384 per engine) because the hash, walk, select
   and pack stages read them at unaligned offsets in the same cycle.
-* The layout with one engine meets the clock with 220.6 ps between registers
-  on the RTL before the split of the match selection, and has not been run on
-  the split RTL. Two engines are not laid out.
+* The layout with one engine meets setup at the slow corner with no slack to
+  spare on the path into the enable latch of the engine clock gate (see
+  Measured results). Two engines are not laid out.

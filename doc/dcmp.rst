@@ -328,49 +328,44 @@ The cover points below are SVA ``cover property`` statements at the end of the m
 Synthesis
 ---------
 
-The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay), from ``make synth SYN_TOP=jg_dcmp_layout`` for the unit with one engine and ``make synth SYN_TOP=jg_dcmp`` for the unit with four. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair. The one-engine column is the present RTL, with its 128-entry sequence queue. The previous column is the RTL before the window changes of this section, and the four-engine column the RTL with a 32-entry queue and no block accept, each run once with the same command.
+The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns of input and output delay), from the synthesis step of ``make pnr-jg_dcmp_layout`` (the same as ``make synth SYN_TOP=jg_dcmp_layout``) for the unit with one engine and ``make synth SYN_TOP=jg_dcmp`` for the unit with four. The path slack assumes ideal clocks and wires estimated from fan-out, before any repair. The layout estimate adds wires, the clock tree and port buffers after repair.
 
 .. list-table::
    :header-rows: 1
-   :widths: 31 23 23 23
+   :widths: 40 30 30
 
    * - figure
      - one engine
-     - one engine, previous
      - four engines
    * - worst path slack
      - +56 ps
-     - -59 ps
-     - -137 ps
+     - -339 ps
    * - total negative slack
      - 0
-     - -4.3 ns
-     - -3.1 ns
+     - -10.9 ns
    * - layout estimate
      - met with 6 ps to spare
      - met with 3 ps to spare
-     - met with 2 ps to spare
    * - cells
      - 314,499
-     - 286,333
-     - 1,135,372
+     - 1,254,256
    * - registers
      - 46,255
-     - 41,496
-     - 160,442
+     - 181,659
    * - area
      - 42,928 um2
-     - 38,928 um2
-     - 154,647 um2
+     - 170,899 um2
 
-The four-engine synthesis was run again on the RTL of release 1.0 and gave the same netlist size and slacks, in 8 minutes of processor time and 7.2 GB. Its estimate of the layout ends in the copy stage (``u_copy.c2_bank_q`` into ``u_line_fifo.head_q``).
+The four-engine synthesis takes about 8.5 minutes of processor time and 8.4 GB.
 
-Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. In the previous RTL the window tables were loaded through the line select and its compare with the response count, and the first slot read the match extension at the offset it had just looked up, so both the table loads (-59 ps, -196 ps in an earlier run) and the scan position (-55 ps) missed the clock. The window now reads the input buffer only, through one line copy per 4 B, and the first slot reads a single table entry per loop. The check stage takes the first slot's end-of-block and split decisions from the scan stage. With one engine the worst path before repair lies in the table of the token three ahead (+56 ps), and the layout estimate ends in the copy stage's front step, from the head index of the sequence queue into the first round of pointer doubling (``u_copy.c2_link_q``). Against the last run with a 32-entry queue (281,235 cells, 40,952 registers, 38,750 um2, +20 ps, 20 ps to spare in the layout estimate), the 128-entry queue adds about 5,300 flops and 4,200 um2 (11 %) to an engine, and the layout estimate's margin falls to 6 ps. This is short of the aim of +100 ps. With four engines, 144 endpoints miss the clock, at worst by 137 ps in the table of the token three ahead, loaded through the bank select copies, and by up to 60 ps in the scan stage's output-length sums into the check stage, the check stage's error flag, the first slot's next-token table and the scan position. The last four-engine run before this RTL, from the RTL before the output-length sums moved into the scan stage, missed by 294 ps (-55.1 ns total). The worst path before repair moves between units from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock: intermediate runs during these changes gave +70 ps and -29 ps, the latter in the copy stage's back step, whose logic had not changed. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
+Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The window reads the input buffer only, through one line copy per 4 B, and the first slot reads a single table entry per loop. The check stage takes the first slot's end-of-block and split decisions from the scan stage. The 128-entry sequence queue costs about 5,300 flops and 4,200 um2 (11 %) of an engine against a 32-entry queue.
+
+With one engine the worst path before repair lies in the table of the token three ahead (+56 ps), and the layout estimate ends in the copy stage's front step, from the head index of the sequence queue into the first round of pointer doubling (``u_copy.c2_link_q``). The estimate's margin of 6 ps is short of the aim of +100 ps. With four engines the worst paths before repair start at the row register of the copy stage's back step (``u_copy.c2_row1_q``) and end in the line FIFO (-339 ps) and the copy history (-169 ps). The table of the token three ahead, loaded through the bank select copies, misses by up to 121 ps. The estimate of the layout ends in the read pointer of the sequence queue. In the full-size build (``make synth``) the decoder's worst path is -135 ps, in the table of the token three ahead. The worst path before repair moves between units and stages from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Layout
 ------
 
-``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL. The equivalence check runs in two parts, the RTL against the synthesized netlist and the synthesized netlist against the routed one with registers paired by name, each with a budget of 3,600 s. Hold repair inserted 47,050 buffers after the clock tree and 9,106 after global routing, and the routed netlist holds 47,036 of them. The first part of the equivalence check had run for 10 minutes without an answer, and the second had not started, when the figures were taken. The figures below are of the RTL before the window changes described under Synthesis, and the layout was not run on the present RTL.
+``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL. The equivalence check is cut at registers into ten parts (input buffer, engine control, scan, tables, check, history, copy, FIFOs, ports and the rest). Each part is checked twice, the RTL against the synthesized netlist and the synthesized netlist against the routed one, and every check is proved.
 
 .. list-table::
    :header-rows: 1
@@ -379,27 +374,29 @@ Layout
    * - figure
      - one engine
    * - cells after synthesis
-     - 284,501
+     - 314,499
+   * - hold buffers
+     - 3,849
    * - design area
-     - 46,010 um2
+     - 47,368 um2
    * - utilization
-     - 48 %
+     - 44 %
    * - setup slack, WC / BC
-     - 125.0 ps / 339.9 ps
+     - 271.9 ps / 573.3 ps
    * - hold slack, WC / BC
-     - 55.8 ps / 18.2 ps
+     - 31.2 ps / 18.8 ps
    * - recovery / removal slack of the reset
-     - 485.9 ps / 125.2 ps
+     - 271.9 ps / 207.6 ps
    * - nets without wires
      - 0
    * - router DRC violations
      - 0
    * - routed netlist equal to RTL
-     - not proved (see Limitations)
+     - proved
 
 Limitations
 -----------
 
-* Before repair, synthesis of the unit with one engine meets the 2.5 ns clock by 56 ps, and its layout estimate by 6 ps (see Synthesis), short of the aim of +100 ps, and the worst path moves between the scan loop, the window tables and the copy stage from run to run. The unit with four engines misses it by 137 ps (see Synthesis). The full-size design was not synthesized on the present RTL. The unit is laid out with one engine only (see Layout), on the previous RTL, and four engines are not laid out. No routed netlist of the decoder has yet been proved equal to its RTL.
+* Before repair, synthesis of the unit with one engine meets the 2.5 ns clock by 56 ps, and its layout estimate by 6 ps (see Synthesis), short of the aim of +100 ps, and the worst path moves between the scan loop, the window tables and the copy stage from run to run. The unit with four engines misses the clock by 339 ps before repair (see Synthesis). The unit is laid out with one engine only (see Layout), and four engines are not laid out.
 * The single-job latency is 75 cycles, or 76 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. It grew by one cycle when the window stopped reading the response port. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, a 128-entry sequence queue, about 43,000 flops, and the check stage keeps its own copy of the scan window.

@@ -265,15 +265,15 @@ Synthesis
    * - figure
      - value
    * - cells
-     - 96,257
+     - 99,658
    * - registers
-     - 21,142
+     - 21,240
    * - worst setup slack
-     - +137 ps
+     - +196 ps
    * - worst setup slack by the estimate of the layout
-     - +64 ps
+     - +124 ps
 
-The worst path runs from the valid flag of the read lookup register through the allocation into the line flags of one entry. The next runs from the ready flags of the parked reads through their round-robin pick and the entry multiplexer into the one-hot entry register of the read issue stage. No CAM compare lies on a path into the allocation. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist. The layout figures below are those of an earlier RTL.
+The latest path of the layout estimate runs from the write queue into the commit stage's data register. No CAM compare lies on a path into the allocation. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist. The figures above are from the synthesis step of ``make pnr-jg_gbuf``.
 
 Layout
 ------
@@ -287,11 +287,11 @@ Layout
    * - figure
      - value
    * - design area
-     - 43,040 um², 44% utilization
+     - 41,307 um², 42% utilization
    * - worst setup slack, slow and fast corner
-     - +431 ps, +1,143 ps
+     - +352 ps, +643 ps
    * - worst hold slack, slow and fast corner
-     - +61 ps, +18 ps
+     - +22 ps, +18 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - equivalence of the routed netlist

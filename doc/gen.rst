@@ -156,31 +156,37 @@ free clock, because events arrive at any time.
 Synthesis
 ---------
 
-``make synth SYN_TOP=jg_gen`` at the slow corner (full build, 2,048 tags):
+The synthesis step of ``make pnr-jg_gen``, the same as ``make synth
+SYN_TOP=jg_gen``, at the slow corner (full build, 2,048 tags):
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - value
-   * - worst setup slack, 2.5 ns clock
-     - +398 ps
+   * - worst setup slack, 2.5 ns clock, before repair
+     - +403 ps
+   * - worst setup slack by the estimate of the layout
+     - +174 ps
    * - cells
-     - 98,337
+     - 103,729
    * - registers
-     - 16,926
+     - 16,928
    * - area
-     - 14,206 um2
+     - 14,607 um2
 
-The worst path runs from ``cg_force_i`` into the enable of the clock gate.
+The worst path before repair runs from ``cg_force_i`` into the enable of the
+clock gate. The latest path of the layout estimate runs from the event inputs
+(``evt_i``) into the eligibility flags of the scan window
+(``u_scan.win_elig_q``).
 With the event index decoded in one piece, the paths from the event inputs into
 the per-tag dirty flags had +58 ps.
 
 Layout
 ------
 
-``make pnr-jg_gen`` lays the unit out at the full build. Cells exclude fill and
-tap cells, and slacks are taken on the extracted parasitics of the final layout.
+``make pnr-jg_gen`` lays the unit out at the full build. Slacks are taken on the
+extracted parasitics of the final layout.
 
 .. list-table::
    :header-rows: 1
@@ -188,27 +194,23 @@ tap cells, and slacks are taken on the extracted parasitics of the final layout.
    * - figure
      - value
    * - cells after synthesis
-     - 98,269
-   * - cells after layout
-     - 108,780
-   * - timing repair buffers and inverters
-     - 7,753
+     - 103,729
    * - hold buffers
-     - 213
+     - 77
    * - design area
-     - 15,150 um2
+     - 15,566 um2
    * - utilization
      - 43 %
    * - setup slack, WC
-     - 577.2 ps
+     - 628.1 ps
    * - hold slack, WC
-     - 42.1 ps
+     - 50.9 ps
    * - setup slack, BC
-     - 525.8 ps
+     - 558.5 ps
    * - hold slack, BC
-     - 19.5 ps
-   * - reset recovery and removal, WC
-     - 663.9 ps, 122.9 ps
+     - 19.7 ps
+   * - reset recovery and removal
+     - 628.1 ps, 109.5 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - routed netlist against the RTL

@@ -203,59 +203,54 @@ Synthesis
 
 The unit is synthesized alone at the slow corner with 750 ps of input and
 output delay, by the synthesis step of ``make pnr-jg_mem``, which runs the same
-synthesis as ``make synth SYN_TOP=jg_mem``. The one-channel column is the unit
-of release 1.0.
+synthesis as ``make synth SYN_TOP=jg_mem``. The figures are of the unit with
+two channels.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 60
 
    * - figure
-     - two channels
-     - one channel
+     - value
    * - cells
-     - 181,052
-     - 92,780
+     - 182,788
    * - registers
      - 49,570
-     - 25,809
    * - worst setup slack, before repair
-     - +278 ps
-     - +376 ps
+     - +216 ps
+   * - worst setup slack by the estimate of the layout
+     - +143 ps
+
+Before repair and in the layout estimate alike, the worst path runs from the
+head of the table-cache client's request queue (``u_stt.u_req.head_q``) into
+the valid flags of the scatter tracker of channel 0.
 
 Layout
 ------
 
 ``make pnr-jg_mem`` lays out the unit alone, checks it at both corners and
-proves the routed netlist equal to the RTL.
+proves the routed netlist equal to the RTL. Slacks are taken on the extracted
+parasitics of the final layout.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 60
 
    * - figure
-     - two channels
-     - one channel
+     - value
    * - design area
-     - 29,493 um², 43% utilization
-     - 15,164 um², 44% utilization
+     - 29,772 um², 43% utilization
    * - hold buffers
-     - 1,964
-     - 2,569
+     - 1,499
    * - worst setup slack, slow and fast corner
-     - +807 ps, +1,214 ps
-     - +971 ps, +1,317 ps
+     - +241.0 ps, +618.7 ps
    * - worst hold slack, slow and fast corner
-     - +31 ps, +17 ps
-     - +33 ps, +19 ps
+     - +31.5 ps, +17.1 ps
    * - reset recovery and removal
-     - +842 ps, +196 ps
-     - +1,216 ps, +133 ps
+     - +1,128.0 ps, +153.7 ps
    * - unrouted nets, router DRC violations
      - 0, 0
-     - 0, 0
    * - equivalence of the routed netlist
-     - proved
      - proved
 
 Verification

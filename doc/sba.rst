@@ -92,26 +92,18 @@ and flags a pointer that is allocated while not free or returned while free.
 Synthesis
 ---------
 
-``make synth SYN_TOP=jg_sba`` synthesizes the full-size unit (128 array macros
-and 32 list macros) at the slow corner with 750 ps of input and output delay.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - figure
-     - value
-   * - cells
-     - 44,010
-   * - registers
-     - 7,663
-   * - worst setup slack
-     - +312 ps
+In the full-size build (``make synth``) the unit, with 128 array macros and 32
+list macros, meets 2.5 ns at the slow corner with +334 ps of worst setup slack
+before repair. The path runs from the registered write choice of the list RAM
+(``ram_write_q``) into its write data register (``ram_wdata_q``). The unit
+alone at full size (``make synth SYN_TOP=jg_sba``) was not synthesized on this
+RTL.
 
 The unit is laid out at the layout size (``JgCfgLayout``, 16 array macros and 4
 list macros) through the wrapper ``jg_sba_layout``, with ``make
 pnr-jg_sba_layout`` and the wrapper added to the synthesis sources. The routed
 netlist is proved equal to the RTL with the macros compared at their pins.
+Slacks are taken on the extracted parasitics of the final layout.
 
 .. list-table::
    :header-rows: 1
@@ -119,14 +111,18 @@ netlist is proved equal to the RTL with the macros compared at their pins.
 
    * - figure
      - value
-   * - synthesis of the wrapper, worst setup slack
-     - +401 ps (30,702 cells, 7,605 registers)
+   * - synthesis of the wrapper, worst setup slack before repair
+     - +363 ps (30,742 cells, 7,605 registers)
+   * - synthesis of the wrapper, worst setup slack by the estimate of the layout
+     - +588 ps
    * - design area
-     - 53,911 um², 43% utilization, 20 macros
+     - 52,158 um², 41% utilization, 20 macros
    * - worst setup slack, slow and fast corner
-     - +411 ps, +1,133 ps
+     - +278.5 ps, +610.6 ps
    * - worst hold slack, slow and fast corner
-     - +66 ps, +13 ps
+     - +34.1 ps, +15.2 ps
+   * - reset recovery and removal
+     - +1,028.0 ps, +139.3 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - equivalence of the routed netlist

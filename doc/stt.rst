@@ -392,33 +392,37 @@ Limits
 Timing and layout
 -----------------
 
-The full build is synthesized alone at the slow corner. The layout runs
-``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout`` (64 sets), through
-the same flow and constraints as the other units. Cells after layout exclude
-fill and tap cells, and slacks are taken on the extracted parasitics.
+The layout runs ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout``
+(64 sets), through the same flow and constraints as the other units. Slacks are
+taken on the extracted parasitics of the final layout.
 
-The synthesis figures were measured on the RTL of this release. The worst path
+A fill of the spare line and the completion of a slot are written in the cycle
+after their install, because written in stage 3 they put the install decisions
+on the enables of 512 entry flops, with a worst setup slack of −15.5 ps and
+−6.9 ps. In the full-size build (``make synth``) the worst path of the unit
 runs from the stage 3 operation through the install decisions into the failure
-count of the spare line. A fill of the spare line and the completion of a slot
-are written in the cycle after their install, because written in stage 3 they
-put the install decisions on the enables of 512 entry flops, with a worst setup
-slack of −15.5 ps and −6.9 ps. The layout figures were measured on the RTL of
-the previous release, before the slots kept their known entries and the stage 3
-decisions moved into ``jg_stt_decide``. The layout has not been run on this
-RTL.
+count of the spare line, at −80.8 ps before repair. The unit alone at full size
+(``make synth SYN_TOP=jg_stt``) was not synthesized on this RTL.
 
-.. list-table:: Synthesis (``make synth SYN_TOP=jg_stt``)
+.. list-table:: Synthesis of the layout configuration (synthesis step of ``make pnr-jg_stt_layout``)
    :header-rows: 1
    :widths: 50 50
 
    * - figure
      - value
-   * - worst setup slack
-     - +221.1 ps
+   * - worst setup slack, before repair
+     - +224.3 ps
+   * - worst setup slack by the estimate of the layout
+     - +211 ps
    * - cells, macros included
-     - 62,302
+     - 60,767
    * - registers
-     - 16,604
+     - 16,635
+
+Before repair the worst path runs from the active flags of the MSHRs
+(``u_mshr.active_q``) into the set counter of the maintenance scan. The latest
+path of the layout estimate runs from the stage 3 operation into an entry of
+the refused-line slots (``u_slots.entry_q``).
 
 .. list-table:: Layout (``make pnr-jg_stt_layout``)
    :header-rows: 1
@@ -426,30 +430,24 @@ RTL.
 
    * - figure
      - value
-   * - cells after synthesis
-     - 58,891
-   * - cells after layout
-     - 67,343
-   * - timing repair buffers
-     - 6,225
    * - hold buffers
-     - 2,511
+     - 1,530
    * - macros
      - 18
    * - design area
-     - 15,923 um²
+     - 16,110 um²
    * - utilization
      - 42 %
    * - setup slack, WC
-     - 1,001.0 ps
+     - 364.8 ps
    * - hold slack, WC
-     - 25.8 ps
+     - 30.0 ps
    * - setup slack, BC
-     - 1,399.5 ps
+     - 667.7 ps
    * - hold slack, BC
-     - 17.1 ps
+     - 16.7 ps
    * - reset recovery / removal slack
-     - 1,089.0 / 115.7 ps
+     - 1,200.0 / 90.9 ps
    * - nets without wires
      - 0
    * - router DRC violations

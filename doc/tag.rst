@@ -438,8 +438,7 @@ Layout
 
 The unit is laid out at the layout configuration (``JgCfgLayout``: 64 sets, 256
 tags) through the wrapper ``jg_tag_layout``, with ``make pnr-jg_tag_layout``.
-The figures below are of the last layout, made before fills were held during
-``UnitZero``, which added 423 cells after synthesis. Slacks are taken on the
+The figures below are of the layout of the present RTL. Slacks are taken on the
 extracted parasitics of the final layout.
 
 .. list-table::
@@ -448,19 +447,17 @@ extracted parasitics of the final layout.
    * - figure
      - value
    * - cells after synthesis
-     - 126,766
+     - 126,381
    * - design area
-     - 21,017 um2
+     - 21,056 um2
    * - utilization
      - 43 %
-   * - hold buffers
-     - 1,992
    * - setup slack, WC and BC
-     - 791.2 ps, 1,292.7 ps
+     - 675.5 ps, 1,242.7 ps
    * - hold slack, WC and BC
-     - 28.1 ps, 11.3 ps
+     - 28.0 ps, 10.2 ps
    * - reset recovery and removal
-     - 810.0 ps, 171.4 ps
+     - 968.3 ps, 152.1 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - routed netlist against the RTL

@@ -67,7 +67,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 313 (small configuration), 150 (full) | held_write_progress |
 | setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +8 ps | `make synth` |
 | worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −135 ps (−3.9 ns total) | `make synth` |
-| setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +2 ps (−137 ps before repair), unchanged since release 1.0 | `make synth SYN_TOP=jg_dcmp` |
+| setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +3 ps (−339 ps before repair, in the copy stage) | `make synth SYN_TOP=jg_dcmp` |
 | unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS` on the present RTL, the encoder and the decoder with one engine each, the DRAM master with two channels (doc/implementation.rst, Repaired RTL) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
