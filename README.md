@@ -47,7 +47,7 @@ make mutants  # planted test bugs, each applied to a copy and run against its te
 make coverage # line and branch coverage in Verilator
 ```
 
-CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 70 minutes on two cores and 30 minutes on eight, and it takes 83 minutes held to two cores (Known issues). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
+CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 60 minutes on two cores, and held to two cores it took 57.9 minutes (Measured results). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
 
 ## Measured results
 
@@ -72,12 +72,11 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
-| line coverage of the RTL | 90% | 99.2% (3,363 of 3,390) | `make coverage` |
-| branch coverage of the RTL | 90% | 99.0% (2,263 of 2,286) | `make coverage` |
+| line coverage of the RTL | 90% | 99.2% (3,441 of 3,468) | `make coverage` |
+| branch coverage of the RTL | 90% | 99.0% (2,316 of 2,340) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`) | 70 minutes | 83.0 minutes (4,980 s wall, 9,865 s processor), every step passed, 213 test runs (known issue) | `.ci/run` |
-| CI, `.ci/run` on 6 cores (`taskset -c 2-7`, `JOBS=6`), beside the run held to 2 cores | 30 minutes on 8 cores | 28.0 minutes (1,681 s wall, 9,500 s processor), every step passed, 213 test runs | `.ci/run` |
+| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 57.9 minutes (3,474 s wall, 6,905 s processor), every step passed, 245 runs in `make test` and 237 in `make coverage`; for its first 15 minutes synthesis and layout ran on the other six cores | `.ci/run` |
 
 ## Release 1.0
 
@@ -99,13 +98,13 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
-| CI held to two cores takes 83 minutes | The run held to two cores took 4,980 s against the aim of 70 minutes, every step passing (doc/verification.rst, Step times). The two-channel tests add about 800 s of processor time to each of `make test` and `make coverage`, and the larger DRAM master and its testbench model make every top-level run about a fifth slower. Leaving the one-channel top-level build out of `make coverage` saved about 700 s. On eight cores the run takes under 30 minutes. |
+| CI held to two cores has little margin | The run held to two cores took 57.9 minutes against 60, with 6,905 s of processor time, so a quiet two-core machine needs about as long. The tests of the repairs added about 1,300 s of processor time, of which half was taken back by running their seeds in one target each. A run on eight cores was not made on this tree. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.1 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
 | A fill error answers reads of written lines with SLVERR | When a fill fails, every read parked on the entry gets SLVERR, also a read of a host-written line that was only waiting to be issued in that cycle. The data stays in place and a later read returns it. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. |
-| Replacement engine clock after an eviction for SBA_LOW | With SBA_LOW above the sub-block count of the small build, the tag unit takes a dirty victim and writes it to DRAM after the last host response, and the replacement engine serves the clean victim that results 65 to 73 cycles after that response, against the 64 cycles of the interface specification (Power). `zero_wb_race` in `top_small`, seeds 1 and 2, fails on this and is listed as known. The shipped build passes the same test. |
+| Replacement engine clock after an eviction for SBA_LOW | With SBA_LOW above the sub-block count of the small build, the tag unit takes a dirty victim and writes it to DRAM after the last host response, and the replacement engine serves the clean victim that results 71 to 91 cycles after that response, against the 64 cycles of the interface specification (Power). `zero_wb_race` in `top_small`, seeds 1 and 2, fails on this and is listed as known. The shipped build passes the same test. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
 
