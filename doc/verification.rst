@@ -1363,7 +1363,7 @@ The table gives the present run held to two cores, made in the working tree with
 
 The run held to two cores took 47 minutes against the limit of 60, and on an idle machine it cannot take less than half its processor time, 46 minutes. The other 13 minutes hold about 1,500 s of processor time for added tests, or about eight runs of 100 s in the simulator that also run in Verilator. The run on eight cores was not repeated. The same work needs at least 690 s there, and the longest chain (formal, then the coverage build of ``top_full`` and its longest runs) is estimated at about ten minutes, so the run is expected to end within about 15 minutes.
 
-After the repairs of the released RTL and their tests, ``.ci/run`` was run held to two cores (``taskset -c 0,1``, ``JOBS=2``) from a fresh clone with an empty home folder. For its first 15 minutes a synthesis and a layout ran on the other six cores. It passed every step in 3,474 s (57.9 minutes) of wall time and 6,905 s of processor time: lint 37 s, elab 6 s, formal 445 s, planted test bugs 275 s, ``make test`` 2,648 s (245 runs, 242 passed and 3 known failures) and ``make coverage`` 3,494 s (237 runs, lines 99.2% and branches 99.0%). The new tests took about 690 s of processor time in each target before their seeds were divided between the targets.
+After the repairs of the released RTL and their tests, ``.ci/run`` was run held to two cores (``taskset -c 0,1``, ``JOBS=2``) from a fresh clone with an empty home folder. For its first 15 minutes a synthesis and a layout ran on the other six cores. It passed every step in 3,474 s (57.9 minutes) of wall time and 6,905 s of processor time: lint 37 s, elab 6 s, formal 445 s, planted test bugs 275 s, ``make test`` 2,648 s (245 runs, 242 passed and 3 known failures) and ``make coverage`` 3,494 s (237 runs, lines 99.2% and branches 99.0%). The new tests took about 690 s of processor time in each target before their seeds were divided between the targets. On eight cores (``JOBS=8``), from a fresh clone with an empty home folder on a quiet machine, the same tree with later changes to documents only passed every step in 992 s (16.5 minutes) of wall time and 7,480 s of processor time.
 
 The runs below were made on the release tree, before the two-channel DRAM side and its added tests and planted test bugs, and each started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder. On eight cores with ``JOBS=8``, on that tree with 173 test runs, ``.ci/run`` passed every step in 835 s (13.9 minutes) of wall time and 5,812 s of processor time, with nothing else running.
 

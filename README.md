@@ -77,6 +77,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 57.9 minutes (3,474 s wall, 6,905 s processor), every step passed, 245 runs in `make test` and 237 in `make coverage`; for its first 15 minutes synthesis and layout ran on the other six cores | `.ci/run` |
+| CI, `.ci/run` on 8 cores (`JOBS=8`), fresh clone, empty home folder, quiet machine | none of its own | 16.5 minutes (992 s wall, 7,480 s processor), every step passed, on the tree of this README | `.ci/run` |
 
 ## Release 1.0
 
@@ -98,7 +99,7 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
-| CI held to two cores has little margin | The run held to two cores took 57.9 minutes against 60, with 6,905 s of processor time, so a quiet two-core machine needs about as long. The tests of the repairs added about 1,300 s of processor time, of which half was taken back by running their seeds in one target each. A run on eight cores was not made on this tree. |
+| CI held to two cores has little margin | The run held to two cores took 57.9 minutes against 60, with 6,905 s of processor time, so a quiet two-core machine needs about as long. The tests of the repairs added about 1,300 s of processor time, of which half was taken back by running their seeds in one target each. On eight cores the run took 16.5 minutes. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
