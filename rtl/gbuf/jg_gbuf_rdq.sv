@@ -104,8 +104,9 @@ module jg_gbuf_rdq
       held_q  <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        // a failed fill also fails reads of lines it had already written
-        if (used_q[s] && fail_valid_i && entry_q[s] == fail_entry_i) begin
+        // A failed fill answers the reads still waiting on it, held ones included. A ready read
+        // is of a line that the host wrote or an accepted block stored, which the failure keeps.
+        if (used_q[s] && !ready_q[s] && fail_valid_i && entry_q[s] == fail_entry_i) begin
           ready_q[s] <= 1'b1;
           err_q[s]   <= 1'b1;
           held_q[s]  <= 1'b0;
