@@ -12,7 +12,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 
 # test suites: file list, top, design under test, parameters, plusargs, extra DPI sources
 CASES := $(abspath dv/tests/cases)
-SUITES := top_full top_small top_one host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem mem_one tag gen gbuf sba_props sec_props trk_props
+SUITES := top_full top_small top_one top_layout host_trk ctl dcmp_e4 dcmp_e1 cmp_e2 cmp_e1 stt sba sec mem mem_one tag gen gbuf sba_props sec_props trk_props
 
 top_full_FILES := -F $(abspath rtl/jg_top.f) -F $(abspath dv/models/models.f) -F $(abspath dv/tb/tb.f)
 top_full_TOP := jg_tb
@@ -30,6 +30,12 @@ top_one_TOP := jg_tb
 top_one_DUT := jg_top
 top_one_PLUS := $(top_full_PLUS)
 top_one_DPI := $(top_full_DPI)
+# the layout configuration, for the figures that the layouts of the smaller units stand for
+top_layout_FILES := $(top_full_FILES) +define+JG_CFG_LAYOUT
+top_layout_TOP := jg_tb
+top_layout_DUT := jg_top
+top_layout_PLUS := $(top_full_PLUS)
+top_layout_DPI := $(top_full_DPI)
 
 host_trk_FILES := -F $(abspath dv/host_trk/host_trk.f)
 host_trk_TOP := jg_host_trk_tb
@@ -158,7 +164,9 @@ COV_FIRST := top_full top_small dcmp_e4 gbuf dcmp_e1 cmp_e2 stt
 # The one-channel build of full size differs from the shipped build only in the DRAM master's
 # one-channel branches and the control unit's channel count, which the suites mem_one and ctl
 # measure, and its own top-level build would cost about ten minutes of processor time in CI.
-COV_SUITES ?= $(COV_FIRST) $(filter-out trk_props top_one $(COV_FIRST),$(SUITES))
+# The layout build runs in the simulator only, for the figures of the configuration that the
+# layouts of the tag store, the table cache and the sub-block array stand for.
+COV_SUITES ?= $(COV_FIRST) $(filter-out trk_props top_one top_layout $(COV_FIRST),$(SUITES))
 # suites whose runs outweigh their compile, built with the design code optimised
 COV_OPTIMISE ?= top_full top_small dcmp_e4 dcmp_e1 tag gen
 # the two top-level builds compile side by side, so each takes half the jobs

@@ -8,6 +8,9 @@ module jg_tb;
 `elsif JG_CFG_ONE_CHANNEL
   localparam jg_cfg_t Cfg = JgCfgFullOneChannel;
   localparam string CfgName = "full, one channel";
+`elsif JG_CFG_LAYOUT
+  localparam jg_cfg_t Cfg = JgCfgLayout;
+  localparam string CfgName = "layout";
 `else
   localparam jg_cfg_t Cfg = JgCfgFull;
   localparam string CfgName = "full";
