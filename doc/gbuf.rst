@@ -136,9 +136,9 @@ Fills
 
 A fill request names the entry and the granule. The entry is picked without the ``fill_req_ready_i`` handshake, which only loads the request register, and a pick that is dropped in the same cycle sends no request.
 
-Decoded lines are stored as they arrive on ``line_i``, but a read sees them only once the decoder has accepted the fill's block on ``accept_valid_i`` and ``accept_entry_i`` (one pair per decoder engine), or at FillDecoded. The fill stage keeps one flag per entry for this, cleared when the entry's fill request is picked, so an accept from an earlier fill of the entry is never taken for the new one. Until the flag is set, a read of a line that the fill has stored is treated as a miss on the line and parked held, and is not woken by the store. Held reads of the entry are woken in the cycle of the accept and read their lines from the banks. On FillError they are answered with an error like every other parked read of the entry. Lines written by the host and lines written by the expander are readable at once. The accept ports have no backpressure and are used in the cycle they arrive.
+Decoded lines are stored as they arrive on ``line_i``, but a read sees them only once the decoder has accepted the fill's block on ``accept_valid_i`` and ``accept_entry_i`` (one pair per decoder engine), or at FillDecoded. The fill stage keeps one flag per entry for this, cleared when the entry's fill request is picked, so an accept from an earlier fill of the entry is never taken for the new one. Until the flag is set, a read of a line that the fill has stored is treated as a miss on the line and parked held, and is not woken by the store. Held reads of the entry are woken in the cycle of the accept and read their lines from the banks. On FillError they are answered with an error like every other read that waits on the fill. Lines written by the host and lines written by the expander are readable at once. The accept ports have no backpressure and are used in the cycle they arrive.
 
-For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill, fails every parked read of the entry and answers a held partial write to the entry with an error. An entry without host-written lines is dropped. An entry with host-written lines keeps them, its other lines become invalid, and it stays dirty and unpoisoned. A later read of an unwritten line, a partial write or the entry's write-back then fills it again, and a wanted write-back asks for the fill at once. The fourth failed fill of the entry in a row poisons it instead, so that a dirty entry whose fills keep failing is still written back. The count of failed fills is cleared only when the entry is allocated, because a successful fill leaves every line valid and no further fill follows it.
+For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill, fails every parked read of the entry that is not yet ready and answers a held partial write to the entry with an error. A read that is already ready reads a line that the host wrote, which the entry keeps, and is answered with its data. An entry without host-written lines is dropped. An entry with host-written lines keeps them, its other lines become invalid, and it stays dirty and unpoisoned. A later read of an unwritten line, a partial write or the entry's write-back then fills it again, and a wanted write-back asks for the fill at once. The fourth failed fill of the entry in a row poisons it instead, so that a dirty entry whose fills keep failing is still written back. The count of failed fills is cleared only when the entry is allocated, because a successful fill leaves every line valid and no further fill follows it.
 
 A read or partial write of an invalid line of a poisoned entry is answered with an error at once and starts no fill. Such a read gives one ``err_o`` event two cycles after its lookup (ErrPoisonRead, the granule host address). A failed fill gives no event here, because the unit that answered it records its cause. Poison is cleared when all 16 lines have been written by the host.
 

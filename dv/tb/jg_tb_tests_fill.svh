@@ -406,6 +406,157 @@
     pass();
   endtask
 
+  // a text-like granule as a block of the lz4 library, under its own sectors past the data region
+  function automatic void lz4_place(bit [26:0] g);
+    granule_t value;
+    granule_t block;
+    int length;
+    value = gen_granule(KindText);
+    length = jg_lz4_compress(value, block);
+    if (length < 1 || length > 1024) fail($sformatf("library block of granule %h has %0d bytes", g, length));
+    if (fill_spare < cfg_data_last + 1) fill_spare = cfg_data_last + 1;
+    place_block(fill_spare, block, length);
+    write_entry(g, make_entry(2'd2, length, fill_spare));
+    fill_spare += 4;
+    model_set_granule(g, value);
+  endfunction
+
+  // answers to reads of the watched granule, checked here because line 5 fails and lines 3 and 4 must not
+  bit written_watch = 0;
+  bit [26:0] written_g = '0;
+  int unsigned written_seen = 0;
+  int unsigned written_refused = 0;
+  int unsigned written_wrong = 0;
+  int unsigned failed_seen = 0;
+  int unsigned failed_wrong = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && written_watch && s_rvalid && s_rready) begin
+      foreach (rd_out[i]) begin
+        if (rd_out[i].id == s_rid) begin
+          if (rd_out[i].addr[36:10] == written_g) begin
+            if (rd_out[i].addr[9:6] == 4'd5) begin
+              failed_seen++;
+              if (s_rresp != RespSlverr || s_rdata != '0) failed_wrong++;
+            end else begin
+              written_seen++;
+              if (s_rresp != RespOkay) written_refused++;
+              else if (s_rdata != rd_out[i].snap) written_wrong++;
+            end
+          end
+          break;
+        end
+      end
+    end
+  end
+
+  // releases s_rready once its hold is over
+  longint rready_hold_until = 0;
+
+  task automatic written_cycle();
+    @(posedge clk);
+    if (rready_hold_until != 0 && cycle >= rready_hold_until) begin
+      rready_pct = 100;
+      rready_hold_until = 0;
+    end
+  endtask
+
+  // queues one read as soon as fewer than 64 are outstanding or waiting
+  task automatic written_read(bit [26:0] g, int l);
+    while (rd_out.size() + ar_todo.size() + (ar_cur != null) >= 64) written_cycle();
+    rd_line(g, l, 8'(rnd() % 16));
+  endtask
+
+  // full-strobe writes of lines 3 and 4 of a granule whose fill fails, then reads of them queued
+  // behind the read that starts that fill
+  task automatic test_fill_fail_written_reads();
+    localparam int Rounds = 24;
+    localparam bit [26:0] Base = 27'h3_0000;
+    string counts;
+    int unsigned refused_total;
+    int unsigned wrong_total;
+    int unsigned written_total;
+    setup(64);
+    watchdog = 4000000;
+
+    // every block is placed before any read brings a table line of these granules on chip
+    for (int i = 0; i < 4 * Rounds; i++) lz4_place(Base + 27'(i));
+
+    counts = "";
+    refused_total = 0;
+    wrong_total = 0;
+    written_total = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      bit [26:0] g;
+      int hold;
+      int gap;
+      int count;
+      int first_line;
+      int unsigned handshakes;
+      g = Base + 27'(4 * round);
+      hold = round % 2 == 1 ? rnd_range(400, 600) : 0;
+      gap = rnd_range(0, 160);
+      count = rnd_range(250, 350);
+      first_line = rnd_range(3, 4);
+
+      // written lines under a failing gather
+      u_dram.rd_err[first_sector(g)] = RespSlverr;
+      wr_line(g, 3, gen_line(3), '1, 8'(rnd() % 16));
+      wr_line(g, 4, gen_line(3), '1, 8'(rnd() % 16));
+      drain(50000, $sformatf("round %0d: writes of lines 3 and 4", round));
+
+      written_g = g;
+      written_watch = 1;
+      written_seen = 0;
+      written_refused = 0;
+      written_wrong = 0;
+      failed_seen = 0;
+      failed_wrong = 0;
+      unknown_g[g] = 1;
+      if (hold != 0) begin
+        rready_pct = 0;
+        rready_hold_until = cycle + longint'(hold);
+      end
+
+      // every line of the other three granules
+      handshakes = ar_handshakes;
+      for (int k = 1; k < 4; k++)
+        for (int l = 0; l < 16; l++) written_read(g + 27'(k), l);
+      while (ar_handshakes - handshakes < 48) written_cycle();
+
+      // the read that starts the failing fill, then the written lines
+      repeat (gap) written_cycle();
+      written_read(g, 5);
+      for (int i = 0; i < count; i++) written_read(g, (first_line - 3 + i) % 2 == 0 ? 3 : 4);
+      while (rready_hold_until != 0) written_cycle();
+      drain(200000, $sformatf("round %0d: reads", round));
+      written_watch = 0;
+      unknown_g.delete(g);
+
+      if (failed_seen != 1 || failed_wrong != 0)
+        fail($sformatf("round %0d: %0d answers to the read of line 5, %0d of them not SLVERR with zero data",
+                       round, failed_seen, failed_wrong));
+      if (written_seen != count)
+        fail($sformatf("round %0d: %0d answers to %0d reads of lines 3 and 4", round, written_seen, count));
+      counts = {counts, $sformatf(" %0d", written_refused)};
+      refused_total += written_refused;
+      wrong_total += written_wrong;
+      written_total += count;
+      fill_err_expect(32'h0000_0001, {g, 10'b0}, $sformatf("round %0d: failed fill", round));
+
+      // with DRAM good again a read of the granule fills it around the written lines
+      u_dram.rd_err.delete();
+      rd_granule(g, 8'(rnd() % 16));
+      drain(50000, $sformatf("round %0d: reads after the error", round));
+      fill_err_expect(0, 0, $sformatf("round %0d: fill after the error", round));
+    end
+    if (refused_total != 0 || wrong_total != 0)
+      fail($sformatf("%0d of %0d reads of written lines refused (by round:%s), %0d with other data",
+                     refused_total, written_total, counts, wrong_total));
+    pass($sformatf("%0d rounds, %0d reads of written lines, at most %0d reads in flight", Rounds,
+                   written_total, rd_out_max));
+  endtask
+
   task automatic run_fill_test(string bare, output bit found);
     found = 1'b1;
     case (bare)
@@ -428,6 +579,10 @@
       "fill_err_codes": begin
         do_reset();
         fork test_fill_err_codes(); join
+      end
+      "fill_fail_written_reads": begin
+        do_reset();
+        fork test_fill_fail_written_reads(); join
       end
       default: found = 1'b0;
     endcase
