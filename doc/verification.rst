@@ -40,7 +40,7 @@ Structure
 Host master
 ~~~~~~~~~~~
 
-Tests queue single-line reads and writes, and illegal requests with any ``len`` and ``size``. The master keeps presenting requests as long as the block accepts them, so all 64 reads and 32 writes can be in flight. Knobs set the gap probability on AR, AW and W, a lag of W behind its AW, and the probability of ``s_rready`` and ``s_bready`` in each cycle. W data is shown as soon as its AW is shown, never after waiting for ``s_awready``. ``s_awburst`` and ``s_arburst`` are random, and address bits 5 to 0 are random because the block ignores them.
+Tests queue single-line reads and writes, and illegal requests with any ``len`` and ``size``. The master keeps presenting requests as long as the block accepts them, so all 64 reads and 32 writes can be in flight. Knobs set the gap probability on AR, AW and W, a lag of W behind its AW, a limit on the reads outstanding, and the probability of ``s_rready`` and ``s_bready`` in each cycle. W data is shown as soon as its AW is shown, never after waiting for ``s_awready``. ``s_awburst`` and ``s_arburst`` are random, and address bits 5 to 0 are random because the block ignores them.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -178,6 +178,10 @@ A request whose table line misses must be answered within twice the sum of the c
      - all 16 lines of cache-resident granules with 64 reads in flight, at least 0.75 beats per cycle on 64 IDs and on one ID
      - 64 reads in flight
      - UC3, DR-12
+   * - ``bw_stream_one_id``
+     - 96 granules of six kinds (text, small integers, pointer tables, floating point, repeated runs and sparse data), compressed by the lz4 library and placed by backdoor, are read once at line 0 with one compressed-cache miss each, and the block is left to go idle. Every line is then read twice in a row, granule after granule, 3,072 reads with an AR offered every cycle and at most 64 outstanding, first on ARID 0 and then on 64 IDs. Each stream must reach 64 reads outstanding, move no DRAM read beat, and count one compressed-cache hit per granule and no miss. The rate, R beats over the cycles from the first AR handshake to the last R beat, must be at least 0.75 beats per cycle on both. Runs in the full and the layout configuration
+     - one ID with 64 reads in flight, the same line read twice in a row
+     - UC3
    * - ``reset_mid_traffic``
      - reset asserted between clock edges during random traffic (once during FLUSH), outputs low in reset, register reset values, SLVERR before enable, then FORMAT, traffic and image check
      - reset with reads, writes and a command in flight
@@ -1281,6 +1285,10 @@ Some seeds of the longer top-level tests that run several seeds run in one targe
      - ``bw_stream``
      - 1, 2
      - 3, 4
+   * - ``top_full``
+     - ``bw_stream_one_id``
+     - 1, 2
+     - 3
    * - ``top_small``
      - ``uc1_random``
      - 1

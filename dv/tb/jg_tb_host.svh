@@ -5,6 +5,7 @@
   int w_lag = 0;
   int rready_pct = 100;
   int bready_pct = 100;
+  int ar_limit = 0;
   bit drive_in_reset = 0;
   bit reset_checks = 1;
 
@@ -27,6 +28,7 @@
   int unsigned r_beats = 0;
   int unsigned rd_done = 0;
   int unsigned wr_done = 0;
+  longint first_ar_cycle = -1;
   longint first_r_cycle = -1;
   longint last_r_cycle = 0;
   longint last_rd_latency = 0;
@@ -103,6 +105,7 @@
     r.ar_cycle = cycle;
     r.first_cycle = -1;
     r.beats_seen = 0;
+    if (first_ar_cycle < 0) first_ar_cycle = cycle;
     last_ar_cycle = cycle;
     ar_handshakes++;
     if (r.beats != 1 || r.size != 3'd6 || !model_enable) begin
@@ -270,9 +273,11 @@
       if (rd_out.size() > rd_out_max) rd_out_max = rd_out.size();
       if (b_out.size() > wr_out_max) wr_out_max = b_out.size();
 
-      // read address
+      // read address, held back while ar_limit reads are outstanding
       if (!(s_arvalid && !s_arready)) begin
-        if (ar_cur == null && ar_todo.size() > 0 && !chance(ar_gap_pct)) ar_cur = ar_todo.pop_front();
+        if (ar_cur == null && ar_todo.size() > 0 && !chance(ar_gap_pct) &&
+            (ar_limit == 0 || rd_out.size() < ar_limit))
+          ar_cur = ar_todo.pop_front();
         if (ar_cur != null) begin
           s_arvalid <= 1;
           s_arid <= ar_cur.id;

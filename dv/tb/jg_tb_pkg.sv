@@ -67,7 +67,9 @@ package jg_tb_pkg;
     KindPointer,
     KindText,
     KindFloat,
-    KindRandom
+    KindRandom,
+    KindRuns,
+    KindSparse
   } kind_e;
 
   // random numbers and granule contents, the same in every simulator
@@ -129,6 +131,20 @@ package jg_tb_pkg;
         KindFloat: begin
           for (int i = 0; i < 128; i++) value[64*i+:64] = {12'h3ff, 20'(next() % 16), 32'(next())};
         end
+        KindRuns: begin
+          pos = 0;
+          while (pos < 1024) begin
+            bit [7:0] fill;
+            int run;
+            fill = 8'(next());
+            run = range(3, 80);
+            for (int c = 0; c < run && pos < 1024; c++) begin
+              value[8*pos+:8] = fill;
+              pos++;
+            end
+          end
+        end
+        KindSparse: value = sparse();
         default: for (int i = 0; i < 256; i++) value[32*i+:32] = next();
       endcase
       return value;

@@ -447,6 +447,95 @@
     pass($sformatf("beats per cycle %.3f many IDs %.3f one ID", many, one));
   endtask
 
+  // a library block placed behind a hand-written entry, in four sectors from spare
+  function automatic void place_granule(bit [26:0] g, granule_t value, bit [27:0] spare);
+    granule_t block;
+    int length;
+    length = jg_lz4_compress(value, block);
+    if (length <= 0) fail($sformatf("library compression of granule %h failed", g));
+    if (length <= 1024) begin
+      place_block(spare, block, length);
+      write_entry(g, make_entry(2'd2, length, spare));
+    end else begin
+      place_block(spare, value, 1024);
+      write_entry(g, make_entry(2'd3, 1024, spare));
+    end
+    for (int l = 0; l < 16; l++) ref_line[{g, 4'(l)}] = value[512*l+:512];
+  endfunction
+
+  // each line read twice in a row, an AR offered every cycle with at most 64 reads outstanding
+  task automatic stream_twice(bit [26:0] base, int granules, bit one_id, string what,
+                              output real rate);
+    int unsigned beats0;
+    int unsigned dram0;
+    int unsigned hits0;
+    int unsigned misses0;
+    int unsigned hits;
+    int unsigned misses;
+    int reads;
+    check_idle({"before the ", what});
+    stat(RegStatTagHits, hits0);
+    stat(RegStatTagMisses, misses0);
+    dram0 = u_dram.rd_beats;
+    beats0 = r_beats;
+    first_ar_cycle = -1;
+    rd_out_max = 0;
+    ar_limit = 64;
+    reads = 0;
+    for (int g = 0; g < granules; g++)
+      for (int l = 0; l < 16; l++)
+        for (int k = 0; k < 2; k++) begin
+          rd_line(base + 27'(g), l, one_id ? 8'h0 : 8'(reads % 64));
+          reads++;
+        end
+    drain(400000, what);
+    ar_limit = 0;
+    rate = real'(r_beats - beats0) / real'(last_r_cycle - first_ar_cycle + 1);
+
+    // every granule filled from the compressed cache
+    stat(RegStatTagHits, hits);
+    stat(RegStatTagMisses, misses);
+    if (r_beats - beats0 != reads)
+      fail($sformatf("%s: %0d R beats for %0d reads", what, r_beats - beats0, reads));
+    if (rd_out_max != 64)
+      fail($sformatf("%s: at most %0d reads outstanding, expected 64 (rate %.3f)", what, rd_out_max, rate));
+    if (u_dram.rd_beats != dram0)
+      fail($sformatf("%s: %0d DRAM read beats with the granules resident (rate %.3f)", what,
+                     u_dram.rd_beats - dram0, rate));
+    if (misses != misses0 || hits - hits0 != granules)
+      fail($sformatf("%s: %0d compressed-cache hits and %0d misses, expected %0d hits (rate %.3f)",
+                     what, hits - hits0, misses - misses0, granules, rate));
+  endtask
+
+  task automatic test_bw_stream_one_id();
+    kind_e kinds[6] = '{KindText, KindSmallInt, KindPointer, KindFloat, KindRuns, KindSparse};
+    bit [26:0] base;
+    int granules;
+    int unsigned misses0;
+    int unsigned misses;
+    real one;
+    real many;
+    granules = 96;
+    base = 27'h800;
+    setup(64);
+    for (int g = 0; g < granules; g++)
+      place_granule(base + 27'(g), gen_granule(kinds[g % 6]), cfg_data_last + 1 + 28'(4 * g));
+
+    // line 0 of each brings the granule into the compressed cache
+    stat(RegStatTagMisses, misses0);
+    for (int g = 0; g < granules; g++) rd_line(base + 27'(g), 0, 8'(g % 64));
+    drain(100000, "first reads");
+    stat(RegStatTagMisses, misses);
+    if (misses - misses0 != granules)
+      fail($sformatf("first reads: %0d compressed-cache misses, expected %0d", misses - misses0, granules));
+
+    stream_twice(base, granules, 1, "one-ID stream", one);
+    stream_twice(base, granules, 0, "many-ID stream", many);
+    if (one < 0.75 || many < 0.75)
+      fail($sformatf("beats per cycle %.3f on one ID, %.3f on many IDs, target 0.75", one, many));
+    pass($sformatf("beats per cycle %.3f one ID %.3f many IDs", one, many));
+  endtask
+
   task automatic check_reset_values();
     bit [31:0] value;
     reg_rd(RegId, value);
@@ -2308,6 +2397,7 @@
       "lat_gbuf_hit": fork test_lat_gbuf_hit(); join
       "lat_cache_hit": fork test_lat_cache_hit(); join
       "bw_stream": fork test_bw_stream(); join
+      "bw_stream_one_id": fork test_bw_stream_one_id(); join
       "reset_mid_traffic": fork test_reset_mid_traffic(); join
       "reset_first_cycle": fork test_reset_first_cycle(); join
       "illegal_req": fork test_illegal_req(); join
