@@ -581,6 +581,135 @@
     pass($sformatf("cfg %s, %0d rounds, %0d compressed-cache hits", CfgName, Rounds, hits1 - hits0));
   endtask
 
+  // engine clock and chip enables, sampled as the power monitor samples them
+  bit [26:0] idle_grans[$];
+  int idle_style[bit [26:0]];
+  longint idle_engine_at = 0;
+  longint idle_macro_at = 0;
+  longint unsigned idle_macro_count = 0;
+  int unsigned idle_dcmp_cycles = 0;
+  int unsigned idle_cmp_cycles = 0;
+  int unsigned idle_gen_cycles = 0;
+
+  always @(negedge clk) begin
+    if (engine_en != 0) idle_engine_at = cycle;
+    if (engine_en[3:0] != 0) idle_dcmp_cycles++;
+    if (engine_en[5:4] != 0) idle_cmp_cycles++;
+    if (engine_en[6]) idle_gen_cycles++;
+    // the macro monitors count at the rising edge, so a new count belongs to the cycle before it
+    if (macro_enable_cycles != idle_macro_count) idle_macro_at = cycle - 1;
+    idle_macro_count = macro_enable_cycles;
+  end
+
+  // random traffic at one SBA_LOW value, then CLK_STATUS and the enables after its last response
+  task automatic idle_phase(bit [12:0] sba_low, output bit ok, output string figures);
+    localparam int Requests = 1500;
+    localparam int Watch = 1024;
+    bit [31:0] period;
+    bit [31:0] at_limit;
+    bit [31:0] value;
+    longint last;
+    longint polled_zero;
+    longint engine_quiet;
+    longint macro_quiet;
+    longint macro_start;
+    period = rnd_range(1, 8);
+    reg_wr(RegSbaLow, 32'(sba_low));
+    reg_wr(RegGenPeriod, period);
+    rready_pct = rnd_range(50, 100);
+    bready_pct = rnd_range(50, 100);
+    ar_gap_pct = rnd_range(0, 25);
+    aw_gap_pct = rnd_range(0, 25);
+    w_gap_pct = rnd_range(0, 25);
+    w_lag = rnd_range(0, 4);
+    dram_backpressure(rnd_range(60, 100), rnd_range(20, 40), rnd_range(0, 30));
+    idle_dcmp_cycles = 0;
+    idle_cmp_cycles = 0;
+    idle_gen_cycles = 0;
+    macro_start = macro_enable_cycles;
+
+    for (int i = 0; i < Requests; i++) begin
+      bit [26:0] g;
+      g = idle_grans[rnd() % idle_grans.size()];
+      if (!idle_style.exists(g) || chance(5)) idle_style[g] = rnd() % 4;
+      if (chance(55)) rd_line(g, rnd() % 16, 8'(rnd() % 16));
+      else wr_line(g, rnd() % 16, gen_line(idle_style[g]), chance(50) ? '1 : rnd_strb(), 8'(rnd() % 16));
+      while (aw_todo.size() + ar_todo.size() > 200) @(posedge clk);
+    end
+    drain(400000, $sformatf("traffic at SBA_LOW %0d", sba_low));
+    if (idle_dcmp_cycles == 0 || idle_cmp_cycles == 0 || macro_enable_cycles == macro_start)
+      fail($sformatf("SBA_LOW %0d: traffic left decoders (%0d cycles), encoders (%0d) or RAM macros idle", sba_low,
+                     idle_dcmp_cycles, idle_cmp_cycles));
+
+    // access phase of the read 64 cycles after the last response, then reads every other cycle
+    last = last_rsp_cycle;
+    reg_rd_at(last + 63, RegClkStatus, at_limit);
+    polled_zero = at_limit[6:0] == 0 ? 64 : -1;
+    for (int at = 66; polled_zero < 0 && at <= Watch; at += 2) begin
+      reg_rd_at(last + at - 1, RegClkStatus, value);
+      if (value[6:0] == 0) polled_zero = at;
+    end
+    while (cycle < last + Watch) @(posedge clk);
+    if (pending() != 0) fail($sformatf("SBA_LOW %0d: requests issued during the idle stretch", sba_low));
+
+    engine_quiet = idle_engine_at + 1 - last;
+    macro_quiet = idle_macro_at + 1 - last;
+    if (engine_quiet < 0) engine_quiet = 0;
+    if (macro_quiet < 0) macro_quiet = 0;
+    ok = at_limit[6:0] == 0 && engine_quiet <= QuietCycles && macro_quiet <= QuietCycles;
+    figures = $sformatf("SBA_LOW %0d GEN_PERIOD %0d: CLK_STATUS %02h at +64, %s, engine enables low from +%0d, chip enables from +%0d, replacement engine on %0d cycles",
+                        sba_low, period, at_limit[6:0],
+                        polled_zero < 0 ? $sformatf("not 0 by +%0d", Watch) : $sformatf("first 0 at +%0d", polled_zero),
+                        engine_quiet, macro_quiet, idle_gen_cycles);
+    $display("%s %s", ok ? "idle" : "idle FAULT", figures);
+  endtask
+
+  // the idle rule after traffic at SBA_LOW values up to the whole sub-block pool
+  task automatic test_idle_sba_low();
+    int ranges[5][2] = '{'{27'h0, 14}, '{27'h3fa, 12}, '{27'h12345, 10}, '{27'h2a0000, 16}, '{27'h7fffff8, 8}};
+    bit [12:0] values[$];
+    string figures;
+    string all;
+    string faults;
+    int faulty;
+`ifdef JG_GATE
+    fail("the engine clock enables are not visible in a netlist");
+`endif
+    if (macro_models == 0) fail("no RAM macro model carries a power monitor");
+
+    // the first range through the common setup, the others formatted after it
+    setup(ranges[0][1], 28'd20000);
+    for (int r = 1; r < 5; r++) format_range(27'(ranges[r][0]), ranges[r][1]);
+    foreach (ranges[r]) for (int k = 0; k < ranges[r][1]; k++) idle_grans.push_back(27'(ranges[r][0] + k));
+    if (idle_grans.size() != 60) fail($sformatf("%0d granules in the ranges", idle_grans.size()));
+
+    // the reset value of 64 is left to the other tests, and the full pool of 8,192 is written as
+    // 8,191 because SBA_LOW holds 13 bits
+    values = '{13'h1fff, 13'(Cfg.SubBlocks / 2), 13'(Cfg.SubBlocks - 40),
+               Cfg.SubBlocks > 13'h1fff ? 13'h1fff : 13'(Cfg.SubBlocks)};
+
+    // each phase is judged here, because the power monitor would stop at the first fault
+    power_checks = 1'b0;
+    faults = "";
+    all = "";
+    faulty = 0;
+    foreach (values[i]) begin
+      bit ok;
+      idle_phase(values[i], ok, figures);
+      all = {all, " | ", figures};
+      if (!ok) begin
+        faulty++;
+        faults = {faults, " | ", figures};
+      end
+    end
+    if (faulty != 0) fail($sformatf("cfg %s, %0d of %0d phases broke the idle rule%s", CfgName, faulty, values.size(), faults));
+
+    power_checks = 1'b1;
+    host_backpressure(100);
+    flush_and_check("after the traffic phases");
+    pass($sformatf("cfg %s, %0d phases%s", CfgName, values.size(), all));
+  endtask
+
   // a claim is granted while AVAILABLE is above WM_CRIT, and a write waits at WM_CRIT = AVAILABLE
   task automatic crit_round(int below, output longint latency);
     bit [31:0] value;
@@ -653,7 +782,7 @@
     found = 1'b1;
     case (bare)
       "zero_fill_race", "zero_race_random", "zero_wb_race", "sec_list_err", "zero_table_fail", "idle_after_hits",
-      "claim_crit_edge": do_reset();
+      "claim_crit_edge", "idle_sba_low": do_reset();
       default: found = 1'b0;
     endcase
     case (bare)
@@ -664,6 +793,7 @@
       "zero_table_fail": fork test_zero_table_fail(); join
       "idle_after_hits": fork test_idle_after_hits(); join
       "claim_crit_edge": fork test_claim_crit_edge(); join
+      "idle_sba_low": fork test_idle_sba_low(); join
       default: ;
     endcase
   endtask
