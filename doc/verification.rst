@@ -358,6 +358,10 @@ A request whose table line misses must be answered within twice the sum of the c
      - 128 granules of four table-cache sets, eight lines to a set, are written and stored. For six rounds of random reads and writes on 32 IDs (60% full strobes), each with a FLUSH beside the traffic, the ZERO of one granule and INVALIDATE, the DRAM model refuses one table-region burst in eight with SLVERR or DECERR. An error monitor clears and reads ``ERR_STATUS`` and ``ERR_ADDR`` on each interrupt and polls them every 200 cycles, and a monitor on the DRAM port counts each table line's refused reads and writes in a row. A code 5 must follow two refused reads in a row of its line and a code 4 a refused write of it, both with a line-aligned table address. A code 3 or 8 must name a granule of the test, a code 8 only during a FLUSH or INVALIDATE in which its line failed a second read in a row and which ends with MNT_ERR, and a code 9 the table region. No other code may appear. A report found by polling must show in ``IRQ_STATUS.ERR`` and on ``irq_o``. SLVERR and code 3 are allowed for a granule only after the DRAM answers that permit them (a second refused read in a row, a third refused write in a row, or a refused write while four lines of its set are refused) and a report of that line, or a report that a ``MORE`` or an interrupt that found ``ERR_STATUS`` empty may have hidden, and for every granule after a code 9. Every read returns the model's data or SLVERR. A full-strobe write must not get SLVERR, and a partial write that does is taken out of the model. Once DRAM takes every burst, FLUSH and INVALIDATE (and FORMAT of the granules after a code 9) must end without MNT_ERR unless a code 9 was seen, then every granule is read. Those without SLVERR allowed must read back exactly and be stored without poison, the others return their data or SLVERR. Final image check
      - table reads and writes refused at random under traffic
      - table-cache error paths
+   * - ``fill_fail_mix``
+     - 16 granules are placed in DRAM as LZ4 blocks of the lz4 library: five that read back, five with SLVERR or DECERR on one of their sectors and six whose block the library refuses (trailing bytes, a cut end or one changed byte). About 4,000 random reads and full- and partial-strobe writes follow in 24 windows on one ID or on many, with random backpressure on both sides and a slow R channel in some windows. Outside FLUSH no write-back is wanted, so every failed fill answers a request with SLVERR. A read of a failing granule must return OKAY with the last written data where the host wrote its line in full, and SLVERR otherwise. A partial write must be refused where its line was not written in full and may be refused where it was, and a refused partial write is not merged. Granules that read back never get SLVERR. After each window ``ERR_STATUS`` must be clear with no SLVERR, and otherwise name a granule of the window with its code (1 for the sector error, 2 for the block, 3 once five SLVERR answers under written lines allow the poison), with ``MORE`` set for errors of two granules and ``IRQ_STATUS.ERR`` set with it. One FLUSH runs beside traffic, in which a failing granule may answer either way. After each FLUSH with no traffic, a failing granule with written lines must be stored poisoned, one written whole must decode to the written data, and one never written must be left as placed
+     - reads of written lines beside a failed fill, poison by four failed fills, code 3 of a poisoned entry, granule written whole after failed fills
+     - DR-08
    * - ``held_write_progress``
      - 64 RAW granules are stored in a data region of 400 sectors, and ``WM_CRIT`` is set 3 below ``AVAILABLE`` so that every new claim is refused. 24 RAW granules are then written to absent granules, 384 writes. No write may be answered for 3,000 cycles, CRIT is set, and reads of stored granules complete beside the held writes. The test then zeroes one stored granule at a time (4 sectors), or lowers ``WM_CRIT`` by 4 once none is left. Whenever ``AVAILABLE`` is read at ``WM_CRIT + 4`` or more with writes outstanding, a write must be answered within the bound below. LOW must be set when a raised ``WM_LOW`` passes ``AVAILABLE``, and whenever ``AVAILABLE`` is read at ``WM_LOW`` or more and then below it. LOW must stay clear while ``WM_LOW`` is below ``AVAILABLE`` and after it is cleared with ``AVAILABLE`` unchanged, and CRIT must stay clear with no write refused. Every line is read back, and final image check
      - release of held writes in steps of one granule
