@@ -574,14 +574,13 @@
   bit [15:0] mix_full_ok[bit [26:0]];
   bit [15:0] mix_written[bit [26:0]];
   int unsigned mix_full_open[bit [26:0]];
-  bit mix_any_idx[int unsigned];
+  bit mix_partial_idx[int unsigned];
   bit [127:0] mix_entry[bit [26:0]];
   int unsigned mix_failures[bit [26:0]];
   int unsigned mix_ok_writes[bit [26:0]];
   longint mix_last_slverr[bit [26:0]];
   bit mix_err_sectors[bit [27:0]];
   bit mix_active[bit [26:0]];
-  wr_rec mix_any_write = null;
   bit mix_watch = 0;
   bit mix_loose = 0;
   bit mix_trace = 0;
@@ -602,7 +601,7 @@
   int unsigned mix_written_reads = 0;
   int unsigned mix_overlaps = 0;
   int unsigned mix_cures = 0;
-  int unsigned mix_written_refused = 0;
+  int unsigned mix_partial_written = 0;
   int unsigned mix_poisoned = 0;
   int unsigned mix_windows = 0;
   int unsigned mix_code_seen[int];
@@ -664,24 +663,16 @@
         if (s_bresp == RespSlverr) begin
           mix_slverr(g, 1);
           mix_slverr_writes++;
-          if (mix_any_idx.exists(b_out[0].idx)) mix_written_refused++;
         end else if (s_bresp == RespOkay && b_out[0].applied) begin
           mix_ok_writes[g]++;
+          if (mix_partial_idx.exists(b_out[0].idx)) mix_partial_written++;
         end
-        if (mix_any_idx.exists(b_out[0].idx)) mix_any_idx.delete(b_out[0].idx);
+        if (mix_partial_idx.exists(b_out[0].idx)) mix_partial_idx.delete(b_out[0].idx);
         if (b_out[0].strb == '1 && b_out[0].applied && mix_full_open[g] > 0) begin
           mix_full_open[g]--;
           mix_cure_check(g);
         end
       end
-
-      // The rules name a partial-strobe write among the requests that fill an entry again, so one
-      // to a line that the host wrote in full may still be refused, and is then not merged.
-      if (mix_any_write != null) begin
-        mix_any_write.resp_any = 1;
-        mix_any_idx[mix_any_write.idx] = 1;
-      end
-      mix_any_write = null;
 
       // expectations of the requests shown, from the lines written before them
       foreach (mix_granules[i]) begin
@@ -699,7 +690,7 @@
         bit [26:0] g;
         g = aw_cur.addr[36:10];
         if (mix_bad(g) && aw_cur.strb != '1 && !mix_written[g][aw_cur.addr[9:6]]) wr_fail_g[g] = 1;
-        else if (mix_bad(g) && aw_cur.strb != '1 && s_awready) mix_any_write = aw_cur;
+        else if (mix_bad(g) && aw_cur.strb != '1 && s_awready) mix_partial_idx[aw_cur.idx] = 1;
       end
 
       if (mix_trace) begin
@@ -1070,12 +1061,13 @@
       fail($sformatf("%0d reads of written lines of failing granules, %0d of them beside a failed fill",
                      mix_written_reads, mix_overlaps));
     if (mix_poisoned == 0) fail("no granule was stored poisoned");
+    if (mix_partial_written == 0) fail("no partial-strobe write of a written line of a failing granule");
     if (!mix_code_seen.exists(1) || !mix_code_seen.exists(2))
       fail("ERR_STATUS never showed both code 1 and code 2");
     codes = "";
     foreach (mix_code_seen[code]) codes = {codes, $sformatf(" %0d:%0d", code, mix_code_seen[code])};
-    pass($sformatf("cfg %s %0d requests, SLVERR for %0d reads and %0d writes (%0d partial writes of written lines), %0d reads of written lines of failing granules (%0d beside a failed fill), %0d written whole, %0d poisoned, first codes of %0d windows%s",
-                   CfgName, mix_requests, mix_slverr_reads, mix_slverr_writes, mix_written_refused, mix_written_reads,
+    pass($sformatf("cfg %s %0d requests, SLVERR for %0d reads and %0d writes (%0d partial writes of written lines merged), %0d reads of written lines of failing granules (%0d beside a failed fill), %0d written whole, %0d poisoned, first codes of %0d windows%s",
+                   CfgName, mix_requests, mix_slverr_reads, mix_slverr_writes, mix_partial_written, mix_written_reads,
                    mix_overlaps, mix_cures, mix_poisoned, mix_windows, codes));
   endtask
 

@@ -226,11 +226,12 @@ module jg_gbuf
   // waits, so both are decided from flops and the entries they test cannot change meanwhile.
   assign struct_block = err_arm_q || mnt_drop_wait || mnt_zero_wait;
 
-  // a failed fill drops an entry with no host-written lines, which is never dirty
+  // A failed fill drops an entry with no host-written lines, which is never dirty. A write that
+  // the commit stage holds counts as written, because its entry was made dirty as it was loaded.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       fill_err_vec[e] = fill_err_fire && (fr_entry == jg_gbuf_idx_t'(e));
-      written_any[e]  = (written_q[e] != '0);
+      written_any[e]  = (written_q[e] != '0) || (cm_valid && cm_vec[e]);
     end
   end
 
@@ -672,7 +673,7 @@ module jg_gbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) mnt_drop_fire |-> (drop_mask & rdq_pending) == '0);
   a_dirty_has_host_lines :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_err_fire && (written_q[fr_entry] == '0) |-> !dirty_q[fr_entry]);
+    fill_err_fire && !written_any[fr_entry] |-> !dirty_q[fr_entry]);
   a_decoded_fill_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_done_fire |-> (&line_valid_q[fr_entry]));

@@ -162,10 +162,14 @@ module jg_gbuf_write
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       wr_hit_vec[e]    = valid_i[e] && (granule_i[e] == wq.granule);
-      // a line that a fill has stored counts only once its block is accepted, so a partial
-      // write never merges with bytes that the decoder may still refuse
-      wr_line_vec[e]   = line_valid_i[e][wq.line] && (show_i[e] || written_i[e][wq.line]);
-      held_line_vec[e] = line_valid_i[e][held_q.line] && (show_i[e] || written_i[e][held_q.line]);
+      // A line that a fill has stored counts only once its block is accepted, so a partial
+      // write never merges with bytes that the decoder may still refuse. A line that the commit
+      // stage stores in this cycle counts already, because the write behind it loads only then.
+      wr_line_vec[e]   = (line_valid_i[e][wq.line] && (show_i[e] || written_i[e][wq.line])) ||
+                         (cm_store_o && cm_vec_o[e] && cm_line_o == wq.line);
+      held_line_vec[e] = (line_valid_i[e][held_q.line] &&
+                          (show_i[e] || written_i[e][held_q.line])) ||
+                         (cm_store_o && cm_vec_o[e] && cm_line_o == held_q.line);
     end
   end
 
@@ -281,7 +285,8 @@ module jg_gbuf_write
           held_entry_q     <= held_entry_o;
           held_bound_vec_q <= held_hit_q;
         end
-        if (fill_err_i && held_has && held_entry_o == fr_entry_i && !held_full) begin
+        // a held write whose line is now valid no longer waits on the fill, so it is kept
+        if (fill_err_i && held_has && held_entry_o == fr_entry_i && !held_line_ok) begin
           held_err_q <= 1'b1;
         end else if (held_unbind) begin
           held_bound_q     <= 1'b0;
