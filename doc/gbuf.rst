@@ -39,7 +39,7 @@ Structure
    * - ``jg_gbuf_banks``
      - four banks of 128 lines of 64 B, one round-robin arbiter per bank over four ports
    * - ``jg_gbuf_rdq``
-     - looked-up reads, one per tracker slot, woken or passed the line when it is stored, or held until the fill is accepted, and a count of parked reads per entry
+     - looked-up reads, one per tracker slot, woken or passed the line when it is stored, or held until the fill is accepted, the pick of ready reads, and a count of parked reads per entry
    * - ``jg_gbuf_lru``
      - 32 by 32 age matrix, oldest entry of a set
    * - ``jg_gbuf_expand``
@@ -92,9 +92,9 @@ Line ``l`` of entry ``e`` is held in bank ``(l + e) % 4`` at address ``4e + l / 
 Read path
 ---------
 
-A read is compared with the CAM as it arrives, registered together with its hit vector and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. The hit vectors of the lookup and skid registers are updated with every allocation and drop, so they always equal a compare of the request's granule with the CAM, and the lookup decisions start from flops. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked round-robin, reads its bank and is pushed into a four-entry response queue. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
+A read is compared with the CAM as it arrives, registered together with its hit vector and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. The hit vectors of the lookup and skid registers are updated with every allocation and drop, so they always equal a compare of the request's granule with the CAM, and the lookup decisions start from flops. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked, reads its bank and is pushed into a four-entry response queue. Ready reads whose tracker slot is marked on ``rd_head_i`` (next in their ID order, see the host tracker) are picked first, round-robin among themselves, and the other ready reads round-robin when none of them is marked. ``rd_head_i`` is registered before the pick. When an accept makes many held reads ready in one cycle, the read that the R channel of its ID waits for is therefore issued first. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
 
-When the fill stage stores a readable line (see Fills), the first read parked on that line takes the line's data from the fill stage in the same cycle and enters the last stage of the bank pipeline, without a bank read. This needs the stage to be free in the next cycle (no read was granted its bank in this cycle) and room in the queue for the line and for a read issued beside it. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
+When the fill stage stores a readable line (see Fills), one read parked on that line takes the line's data from the fill stage in the same cycle and enters the last stage of the bank pipeline, without a bank read. This needs the stage to be free in the next cycle (no read was granted its bank in this cycle) and room in the queue for the line and for a read issued beside it. That read is the lowest slot marked on ``rd_head_i``, or the lowest slot when none is marked. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
 
 A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
 
@@ -185,7 +185,7 @@ Status outputs
 Verification
 ------------
 
-The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, block accepts at random points of a valid fill's lines, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). They also check that a granted claim is kept and that no claim is requested while ``wr_held_o`` is high, and the testbench checks the same from outside. A further assertion requires a held write that needs a claim to keep its request up until the grant, except while ``claim_stop_i`` withdraws it.
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules and its oldest open read marked on ``rd_head_i``, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, block accepts at random points of a valid fill's lines, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). They also check that a granted claim is kept and that no claim is requested while ``wr_held_o`` is high, and the testbench checks the same from outside. A further assertion requires a held write that needs a claim to keep its request up until the grant, except while ``claim_stop_i`` withdraws it.
 
 .. list-table::
    :header-rows: 1
@@ -209,6 +209,8 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
      - failed fills, with and without written lines, give no error event, and one read of a poisoned entry gives one event with code 3 and the granule address
    * - ``gbuf_fill_accept``
      - with the accept held 40 cycles after the last decoded line, reads of lines 0, 15 and one other are answered only after the accept, and reads of a fill that stores all 16 lines and then fails are refused
+   * - ``gbuf_read_order``
+     - 12 reads held on a fill until its accept become ready together, and the one marked on ``rd_head_i`` is answered first (eight rounds). Of two reads waiting on line 15 of a zero or trivial fill, the marked one, always the higher of the two slots, takes the line from the fill stage and is answered first (eight rounds).
    * - ``gbuf_write_during_write_back``
      - a write during a write-back takes a new claim, the writes past DIRTY_MAX are stored but not all answered while the insert of their write-back is open, UnitDrop waits for that insert, dropped dirty entries release their claims
    * - ``gbuf_write_while_job_waits``

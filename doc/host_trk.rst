@@ -83,6 +83,20 @@ beat in flight, so ``rd_rsp_ready_o`` is always high. A multi-beat SLVERR read
 holds the scheduler until its last beat, so beats of different reads are never
 interleaved. The entry is freed when its last beat enters the pipeline.
 
+``rd_head_o`` has one bit per entry and marks the reads that are next in their
+ID order among those the buffer has not yet answered. Such a read is not
+malformed, has no buffer response yet, and every older read of its ID has its
+response or needs none. The buffer serves marked reads first, so the read that
+holds back the R beats of its ID does not queue behind younger reads. Each entry
+keeps a lead flag for this. It is set at allocation when no older read of the ID
+is in the tracker, or when the youngest one leads and has its response or needs
+none. It is set later when the read ahead receives its response while leading,
+or sends its last beat. Where one ID is answered out of order, the lead
+therefore reaches a read only once the read ahead of it has been sent.
+``rd_head_o`` is a register loaded from the lead flags of the entries that still
+wait for a response, and a lead taken from a send reaches it one cycle after the
+flag.
+
 The R pick works in two levels. The entries form four groups of 16, and each
 group holds its round-robin choice in flops. The choice is made a cycle ahead,
 from the state that every entry will have in the next cycle (allocation, buffer
@@ -295,6 +309,13 @@ answered, and that ``rd_idle_o`` is low while a read is open and no write is.
        and 0.9 B per cycle
    * - ``stream_one_id``
      - as ``stream`` with every read on one ID
+   * - ``head_order``
+     - 6,000 reads of distinct lines on three IDs, with malformed reads, buffer
+       errors, writes before and after some reads and buffer answers out of
+       order. In every cycle ``rd_head_o`` is compared with a model built from
+       the AR, buffer and R handshakes. A marked read must be next in its ID
+       order, the oldest open read of an ID must be marked once it is issued, and
+       so must a read whose read ahead was answered while marked.
 
 Cover points
 ~~~~~~~~~~~~

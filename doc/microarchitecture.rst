@@ -61,7 +61,7 @@ Every signal that one unit sends to another is driven directly by a flop: a regi
 Host tracker and buffer
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The tracker issues a read (``jg_rd_req_t``) only when no older write to the same line is still without its write response. It issues writes (``jg_wr_req_t``) in AW order, each only when every older read of the same line has received its read response. The buffer answers every read exactly once with the line or an error (``jg_rd_rsp_t``), in any order, and every write exactly once (``jg_wr_rsp_t``, no backpressure) once the write is in the buffer, its claim has been taken and it can no longer be lost. A write that waits for a claim does not stop later writes to granules that are already dirty, so write responses can return out of AW order. The tracker restores AW order on B.
+The tracker issues a read (``jg_rd_req_t``) only when no older write to the same line is still without its write response. It issues writes (``jg_wr_req_t``) in AW order, each only when every older read of the same line has received its read response. The buffer answers every read exactly once with the line or an error (``jg_rd_rsp_t``), in any order, and every write exactly once (``jg_wr_rsp_t``, no backpressure) once the write is in the buffer, its claim has been taken and it can no longer be lost. A write that waits for a claim does not stop later writes to granules that are already dirty, so write responses can return out of AW order. The tracker restores AW order on B. The tracker also marks on ``rd_head``, one bit per tracker slot, the reads that are next in their ID order among those the buffer has not answered, and the buffer issues such reads first among those ready. The mark only orders the buffer's work and has no handshake.
 
 Fills
 ~~~~~
@@ -165,7 +165,7 @@ A read that misses in the buffer and hits in the compressed cache passes every u
      - buffer response to the R beat
      - 1
 
-With 64 reads in flight the read streaming rate is 64 divided by the mean read latency, so 0.75 beats per cycle needs a mean of at most 85 cycles. On many IDs the R beats leave as the lines are decoded, and the four engines bound the rate at one beat per cycle. The mean latency then depends on how evenly the engines are loaded. On one ID the R beats leave in AR order, so the last line of each granule holds back the reads behind it, and the rate follows the latency of line 15 less the 15 beats that overlap it. The steps that serve the stream are the dispatch of each job to the engine that will finish first (see the decoder), the spread of each entry's lines over the banks of the buffer by entry, and the parked read answered in the cycle its line is stored (see the granule buffer). ``bw_stream`` measures the rate on four seeds:
+With 64 reads in flight the read streaming rate is 64 divided by the mean read latency, so 0.75 beats per cycle needs a mean of at most 85 cycles. On many IDs the R beats leave as the lines are decoded, and the four engines bound the rate at one beat per cycle. The mean latency then depends on how evenly the engines are loaded. On one ID the R beats leave in AR order, so the last line of each granule holds back the reads behind it, and the rate follows the latency of line 15 less the 15 beats that overlap it. The steps that serve the stream are the dispatch of each job to the engine that will finish first (see the decoder), the spread of each entry's lines over the banks of the buffer by entry, the parked read answered in the cycle its line is stored, and the buffer's preference for the read next in its ID order (see the granule buffer). ``bw_stream`` measures the rate on four seeds:
 
 .. list-table::
    :header-rows: 1

@@ -495,7 +495,7 @@ The test list runs every top-level test in the full configuration. The random, I
    * - cache hit after 32 writes to distinct granules
      - 91 cycles (limit 110)
    * - read streaming, many IDs and one ID, worst of seeds 1 to 4
-     - 0.957 and 0.803 beats per cycle (target 0.75)
+     - 0.911 and 0.771 beats per cycle (target 0.75)
    * - corpus stored bytes against the library
      - 136,643 against 133,630, ratio 1.023 (limit 1.10)
 

@@ -294,6 +294,7 @@ module jg_host_trk_harness
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_ready_o(rd_rsp_ready),
       .rd_rsp_i(rd_rsp_i),
+      .rd_head_o(),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_ready_i(wr_req_ready_i),
       .wr_req_o(wr_req),

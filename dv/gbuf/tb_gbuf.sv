@@ -18,6 +18,7 @@ module tb;
   logic                         rd_rsp_valid;
   logic                         rd_rsp_ready;
   jg_rd_rsp_t                   rd_rsp;
+  logic [Cfg.RdOutstanding-1:0] rd_head;
   logic                         wr_req_valid;
   logic                         wr_req_ready;
   jg_wr_req_t                   wr_req;
@@ -70,6 +71,7 @@ module tb;
       .rd_rsp_valid_o(rd_rsp_valid),
       .rd_rsp_ready_i(rd_rsp_ready),
       .rd_rsp_o(rd_rsp),
+      .rd_head_i(rd_head),
       .wr_req_valid_i(wr_req_valid),
       .wr_req_ready_o(wr_req_ready),
       .wr_req_i(wr_req),
@@ -418,6 +420,29 @@ module tb;
           wr_req.data <= ops[id].data;
         end
       end
+    end
+  end
+
+  // The host model keeps all reads on one ID, so the oldest open read is next in its order and
+  // is marked once issued. A test may set the marks itself instead.
+  bit                           head_force;
+  logic [Cfg.RdOutstanding-1:0] head_forced;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_head <= '0;
+    end else if (head_force) begin
+      rd_head <= head_forced;
+    end else begin
+      int                           oldest;
+      logic [Cfg.RdOutstanding-1:0] marks;
+      oldest = (pend_rd.size() > 0) ? pend_rd[0] : -1;
+      foreach (rd_slot_op[slot]) begin
+        if (oldest < 0 || rd_slot_op[slot] < oldest) oldest = rd_slot_op[slot];
+      end
+      marks = '0;
+      if (oldest >= 0 && ops[oldest].state == 1) marks[ops[oldest].slot] = 1'b1;
+      rd_head <= marks;
     end
   end
 
@@ -1448,6 +1473,75 @@ module tb;
     end_test();
   endtask
 
+  // Reads held on a fill until its accept become ready together, and the one marked next in its
+  // ID order must be answered first. Of two reads waiting on a line of an expanded fill, the
+  // marked one must take the line from the fill stage and be answered first.
+  task automatic t_read_order();
+    jg_granule_t g;
+    int ids[$];
+    int first;
+    int marked;
+    begin_test("gbuf_read_order", 100000);
+    fill_delay_max = 0;
+    rd_rsp_ready_pct = 100;
+    accept_hold = 40;
+    for (int n = 0; n < 8; n++) begin
+      g = 27'h3800 + jg_granule_t'(n);
+      fill_range(g, g);
+      store[g] = random_granule(2);
+      ref_mem[g] = store[g];
+      block_accept_cycle.delete(g);
+      ids = {};
+      for (int l = 0; l < 12; l++) ids.push_back(push_op(0, g, jg_line_idx_t'(l), '0, '0));
+      ids.shuffle();
+      while (pend_rd.size() > 0) begin
+        @(posedge clk);
+      end
+      marked = ids[0];
+      head_forced = '0;
+      head_forced[ops[marked].slot] = 1'b1;
+      head_force = 1;
+      if (block_accept_cycle.exists(g)) fail("block accepted before the mark was set");
+      wait_ops();
+      first = ids[0];
+      foreach (ids[i]) if (ops[ids[i]].rsp_cycle < ops[first].rsp_cycle) first = ids[i];
+      if (first != marked) begin
+        fail($sformatf("slot %0d answered first after the accept, marked slot %0d",
+                       ops[first].slot, ops[marked].slot));
+      end
+      head_force = 0;
+    end
+    accept_hold = 0;
+    fill_delay_max = 20;
+    for (int n = 0; n < 8; n++) begin
+      int other;
+      g = 27'h3810 + jg_granule_t'(n);
+      fill_range(g, g);
+      store[g] = random_granule(n % 2);
+      ref_mem[g] = store[g];
+      ids = {};
+      ids.push_back(push_op(0, g, 4'd15, '0, '0));
+      ids.push_back(push_op(0, g, 4'd15, '0, '0));
+      while (ops[ids[0]].state == 0 || ops[ids[1]].state == 0) @(posedge clk);
+      marked = (ops[ids[0]].slot > ops[ids[1]].slot) ? ids[0] : ids[1];
+      other = (marked == ids[0]) ? ids[1] : ids[0];
+      head_forced = '0;
+      head_forced[ops[marked].slot] = 1'b1;
+      head_force = 1;
+      if (ops[marked].state == 2 || ops[other].state == 2) fail("read answered before the mark");
+      wait_ops();
+      if (ops[marked].rsp_cycle >= ops[other].rsp_cycle) begin
+        fail($sformatf("slot %0d answered %0d cycles after slot %0d on the stored line",
+                       ops[marked].slot, ops[marked].rsp_cycle - ops[other].rsp_cycle,
+                       ops[other].slot));
+      end
+      head_force = 0;
+    end
+    wait_idle();
+    check_claims();
+    end_test();
+  endtask
+
   task automatic t_write_during_write_back();
     jg_granule_t g;
     bit drop_done;
@@ -1884,6 +1978,7 @@ module tb;
     enc_rr = 0;
     rd_rsp_ready_pct = 90;
     test_name = "reset";
+    head_force = 0;
     reset_dut();
     t_hit_latency();
     t_partial_granule();
@@ -1893,6 +1988,7 @@ module tb;
     t_fill_error_four();
     t_error_codes();
     t_fill_accept();
+    t_read_order();
     t_write_during_write_back();
     t_write_while_job_waits();
     t_zero_passes_held_write();

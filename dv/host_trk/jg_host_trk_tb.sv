@@ -51,6 +51,7 @@ module jg_host_trk_tb;
   logic                         rd_rsp_valid;
   logic                         rd_rsp_ready;
   jg_rd_rsp_t                   rd_rsp;
+  logic [JgCfgFull.RdOutstanding-1:0] rd_head;
   logic                         wr_req_valid;
   logic                         wr_req_ready;
   jg_wr_req_t                   wr_req;
@@ -101,6 +102,7 @@ module jg_host_trk_tb;
       .rd_rsp_valid_i(rd_rsp_valid),
       .rd_rsp_ready_o(rd_rsp_ready),
       .rd_rsp_i(rd_rsp),
+      .rd_head_o(rd_head),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_ready_i(wr_req_ready),
       .wr_req_o(wr_req),
@@ -669,6 +671,129 @@ module jg_host_trk_tb;
     end
   end
 
+  // Reads in ID order for the check of rd_head_o. A read is mapped to its slot by its line when
+  // it is issued, so only tests whose open reads have distinct lines set check_head.
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    bit                   fake;
+    int                   slot;
+    bit                   responded;
+    bit                   head_at_rsp;
+  } hrec_t;
+
+  hrec_t horder   [256] [$];
+  bit    check_head = 1'b0;
+  int    head_marked_checks = 0;
+  int    head_first_checks = 0;
+  int    head_passed_checks = 0;
+
+  // A read is next when it is not fake, has no response and every older read of its ID has a
+  // response or is fake. Only next reads may be marked. The first open read of an ID must be
+  // marked, and so must a read whose read ahead was answered while marked.
+  task automatic check_heads();
+    bit mapped          [int];
+    int unissued_next;
+    int extra;
+    unissued_next = 0;
+    for (int id = 0; id < 256; id++) begin
+      bit older_done;
+      older_done = 1'b1;
+      for (int k = 0; k < horder[id].size(); k++) begin
+        hrec_t r;
+        bit    next;
+        r = horder[id][k];
+        next = older_done && !r.fake && !r.responded;
+        if (next && (r.slot < 0)) unissued_next++;
+        if ((r.slot >= 0) && !r.responded) begin
+          mapped[r.slot] = 1'b1;
+          if (rd_head[r.slot]) begin
+            head_marked_checks++;
+            if (!next) begin
+              fail($sformatf("slot %0d marked while an older read of ID %0d is unanswered",
+                             r.slot, id));
+            end
+          end
+          if (next && (k == 0)) begin
+            head_first_checks++;
+            if (!rd_head[r.slot]) begin
+              fail($sformatf("slot %0d not marked as the first open read of ID %0d", r.slot, id));
+            end
+          end
+          if (next && (k > 0) && !horder[id][k-1].fake && horder[id][k-1].head_at_rsp) begin
+            head_passed_checks++;
+            if (!rd_head[r.slot]) begin
+              fail($sformatf("slot %0d not marked after the marked read ahead was answered",
+                             r.slot));
+            end
+          end
+        end
+        older_done = older_done && (r.fake || r.responded);
+      end
+    end
+    extra = 0;
+    for (int s = 0; s < int'(JgCfgFull.RdOutstanding); s++) begin
+      if (rd_head[s] && !mapped.exists(s)) extra++;
+    end
+    if (extra > unissued_next) begin
+      fail($sformatf("%0d unissued slots marked, %0d reads next in order unissued", extra,
+                     unissued_next));
+    end
+  endtask
+
+  // the check sees the state of this cycle, then the handshakes of the cycle update the model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < 256; id++) horder[id].delete();
+    end else begin
+      if (check_head) check_heads();
+      if (s_arvalid && s_arready) begin
+        hrec_t r;
+        r.line        = s_araddr[HostAddrW-1:6];
+        r.fake        = (s_arlen != 0) || (s_arsize != 3'd6) || !enable;
+        r.slot        = -1;
+        r.responded   = 1'b0;
+        r.head_at_rsp = 1'b0;
+        horder[s_arid].push_back(r);
+      end
+      if (rd_req_valid && rd_req_ready) begin
+        int hits;
+        hits = 0;
+        for (int id = 0; id < 256; id++) begin
+          for (int k = 0; k < horder[id].size(); k++) begin
+            if (!horder[id][k].fake && (horder[id][k].slot < 0)
+                && (horder[id][k].line == {rd_req.granule, rd_req.line})) begin
+              horder[id][k].slot = int'(rd_req.slot);
+              hits++;
+            end
+          end
+        end
+        if (check_head && (hits != 1)) begin
+          fail($sformatf("read of line %h issued with %0d unissued reads of it open",
+                         {rd_req.granule, rd_req.line}, hits));
+        end
+      end
+      if (rd_rsp_valid && rd_rsp_ready) begin
+        int hits;
+        hits = 0;
+        for (int id = 0; id < 256; id++) begin
+          for (int k = 0; k < horder[id].size(); k++) begin
+            if ((horder[id][k].slot == int'(rd_rsp.slot)) && !horder[id][k].responded) begin
+              horder[id][k].responded   = 1'b1;
+              horder[id][k].head_at_rsp = rd_head[rd_rsp.slot];
+              hits++;
+            end
+          end
+        end
+        if (check_head && (hits != 1)) begin
+          fail($sformatf("response for slot %0d matches %0d open reads", rd_rsp.slot, hits));
+        end
+      end
+      if (s_rvalid && s_rready && s_rlast && (horder[s_rid].size() != 0)) begin
+        void'(horder[s_rid].pop_front());
+      end
+    end
+  end
+
   function automatic bit model_busy();
     return (pend_rd.size() != 0) || (pend_wr.size() != 0);
   endfunction
@@ -986,6 +1111,35 @@ module jg_host_trk_tb;
     end
   endtask
 
+  // reads of distinct lines on three IDs, answered out of order, with malformed reads, buffer
+  // errors and writes before and after some of them
+  task automatic test_head_order();
+    logic [HostAddrW-1:0] addr;
+    logic [LineAddrW-1:0] line;
+    check_head  = 1'b1;
+    num_ids     = 3;
+    illegal_pct = 10;
+    lat_min     = 1;
+    lat_max     = 80;
+    r_stall_pct = 10;
+    for (int n = 0; n < 6000; n++) begin
+      line = {GranuleW'(n >> 4), LineIdxW'(n % 16)};
+      if (chance(err_pct)) line[LineIdxW+ErrGranuleBit] = 1'b1;
+      addr = {line, 6'd0};
+      if (chance(15)) gen_write(addr, 1'b0);
+      gen_read(addr, chance(illegal_pct));
+      if (chance(10)) gen_write(addr, 1'b0);
+    end
+    wait_drained(200000);
+    repeat (4) @(posedge clk);
+    if (rd_head != '0) fail($sformatf("slots %h marked with no read open", rd_head));
+    $display("head checks: %0d marked, %0d first open reads, %0d passed on a response",
+             head_marked_checks, head_first_checks, head_passed_checks);
+    if ((head_marked_checks < 1000) || (head_first_checks < 1000) || (head_passed_checks < 100)) begin
+      fail("head checks too rarely reached");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1014,6 +1168,7 @@ module jg_host_trk_tb;
       "latency": test_latency();
       "stream": test_stream(16);
       "stream_one_id": test_stream(1);
+      "head_order": test_head_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) begin

@@ -16,6 +16,8 @@ module jg_gbuf_rdq
     input  logic                       park_ready_i,
     input  logic                       park_err_i,
     input  logic                       park_held_i,
+    // tracker slots whose reads are next in their ID order
+    input  logic         [  Slots-1:0] head_i,
     // entries whose fill lines may be read
     input  logic         [Entries-1:0] show_i,
     input  logic                       wake_show_i,
@@ -48,6 +50,9 @@ module jg_gbuf_rdq
   logic         [  Slots-1:0] held_q;
   jg_gbuf_idx_t [  Slots-1:0] entry_q;
   jg_line_idx_t [  Slots-1:0] line_q;
+  logic         [  Slots-1:0] head_q;
+  logic         [  Slots-1:0] ready_head;
+  logic         [  Slots-1:0] pick_req;
   logic         [  Slots-1:0] pick;
   logic         [RdSlotW-1:0] pick_idx;
   logic                       take;
@@ -55,15 +60,31 @@ module jg_gbuf_rdq
   logic         [Entries-1:0] park_vec_q;
   logic                       took_q;
   logic         [  Slots-1:0] waiting;
+  logic         [  Slots-1:0] waiting_head;
+  logic         [  Slots-1:0] fwd_pool;
   logic                       fwd_take;
   logic         [Entries-1:0] fwd_vec_q;
+
+  // The head vector crosses from the tracker and is registered before the pick. A read that is
+  // next in its ID order goes first, so the read that the R channel waits for does not queue
+  // behind younger reads that an accept makes ready in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else begin
+      head_q <= head_i;
+    end
+  end
+
+  assign ready_head = ready_q & head_q;
+  assign pick_req   = (ready_head != '0) ? ready_head : ready_q;
 
   jg_rr_arb #(
       .N(Slots)
   ) u_pick (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(ready_q),
+      .req_i(pick_req),
       .advance_i(take),
       .gnt_o(pick),
       .gnt_idx_o(pick_idx)
@@ -77,16 +98,19 @@ module jg_gbuf_rdq
   assign out_err_o   = err_q[pick_idx];
   assign empty_o     = (used_q == '0);
 
-  // The first read waiting for the line being stored takes the line from the fill stage in the
-  // cycle it is stored, when the issue stage has room. Other reads of that line are woken.
+  // One read waiting for the line being stored takes the line from the fill stage in the cycle
+  // it is stored, when the issue stage has room. It is the lowest such read that is next in its
+  // ID order, or else the lowest one. Other reads of that line are woken.
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       waiting[s] = used_q[s] && !ready_q[s] && entry_q[s] == wake_entry_i &&
                    line_q[s] == wake_line_i;
     end
+    waiting_head = waiting & head_q;
+    fwd_pool = (waiting_head != '0) ? waiting_head : waiting;
     fwd_slot_o = '0;
     for (int s = Slots - 1; s >= 0; s--) begin
-      if (waiting[s]) begin
+      if (fwd_pool[s]) begin
         fwd_slot_o = RdSlotW'(s);
       end
     end
@@ -202,6 +226,12 @@ module jg_gbuf_rdq
     fwd_take |-> !(take && pick_idx == fwd_slot_o));
   a_fwd_vec :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fwd_vec_q));
+  a_pick_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ready_head != '0) |-> head_q[pick_idx] && ready_q[pick_idx]);
+  a_fwd_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_valid_o && (waiting_head != '0) |-> head_q[fwd_slot_o]);
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o);

@@ -16,6 +16,7 @@ module jg_gbuf_read
     output logic                                    rd_rsp_valid_o,
     input  logic                                    rd_rsp_ready_i,
     output rd_rsp_t                                 rd_rsp_o,
+    input  logic         [Cfg.RdOutstanding-1:0]    rd_head_i,
     // entry state
     input  logic         [  Entries-1:0]            valid_i,
     input  jg_granule_t  [  Entries-1:0]            granule_i,
@@ -223,6 +224,7 @@ module jg_gbuf_read
       .park_ready_i(rd_park_ready),
       .park_err_i(rd_park_err),
       .park_held_i(rd_park_held),
+      .head_i(rd_head_i),
       .show_i(show_i),
       .wake_show_i(fs_show_i),
       .wake_valid_i(fs_store_i),

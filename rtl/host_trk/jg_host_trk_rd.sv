@@ -36,6 +36,7 @@ module jg_host_trk_rd
     input  logic                            rd_rsp_valid_i,
     output logic                            rd_rsp_ready_o,
     input  rd_rsp_t                         rd_rsp_i,
+    output logic    [          Entries-1:0] rd_head_o,
     // R channel
     output logic                            s_rvalid_o,
     input  logic                            s_rready_i,
@@ -93,6 +94,8 @@ module jg_host_trk_rd
   logic [  Entries-1:0] wait_q;
   logic [  Entries-1:0] late_q;
   logic [  Entries-1:0] blocks_q;
+  logic [  Entries-1:0] lead_q;
+  logic [  Entries-1:0] head_q;
   logic [     IdxW-1:0] prev_q          [Entries];
   logic [   WrIdxW-1:0] wait_idx_q      [Entries];
   logic [   WrIdxW-1:0] blocks_idx_q    [Entries];
@@ -108,10 +111,13 @@ module jg_host_trk_rd
   logic [     IdxW-1:0] alloc_prev;
   logic                 alloc_prev_done;
   logic                 alloc_blocks;
+  logic                 alloc_lead;
+  logic                 rsp_lead;
   logic [  Entries-1:0] rsp_onehot;
   logic [  Entries-1:0] done_onehot;
   logic [  Entries-1:0] wait_clear;
   logic [  Entries-1:0] valid_d;
+  logic [  Entries-1:0] head_d;
   logic [       IdxW:0] used_d;
   logic [     IdxW-1:0] free_idx_d;
 
@@ -363,6 +369,16 @@ module jg_host_trk_rd
 
   assign alloc_prev_done = (id_match & done_onehot) != '0;
 
+  // reads next in their ID order
+  // An entry leads once every older read of its ID has its buffer response or needs none. The
+  // response of a leading entry passes the lead on at once. Otherwise the lead passes when the
+  // entry ahead sends its last beat, which is later only where one ID is answered out of order.
+  // Leading entries that still wait for the buffer are marked on rd_head_o.
+  assign rsp_lead = lead_q[rsp_idx];
+  assign alloc_lead = !alloc_has_prev
+      || ((id_match & lead_q & (responded_q | fake_q | rsp_onehot)) != '0);
+  assign rd_head_o = head_q;
+
   // entry update
   // The send pick is made a cycle ahead, so each entry also gives whether it can send next cycle.
   for (genvar i = 0; i < Entries; i++) begin : g_entry
@@ -374,6 +390,8 @@ module jg_host_trk_rd
     logic fake_next;
     logic has_prev_next;
     logic responded_next;
+    logic lead_pass;
+    logic lead_set;
 
     assign fake_next = alloc_onehot[i] ? alloc_fake_i : fake_q[i];
     assign has_prev_next = alloc_onehot[i] ? alloc_has_prev
@@ -390,6 +408,15 @@ module jg_host_trk_rd
         : (prev_single_q[i] && send_group[prev_group] && (cand_pos[prev_group] == prev_pos)));
     assign prev_done = prev_sent
         || (rd_rsp_valid_i && (rsp_idx == prev_q[i]) && !has_prev_q[prev_q[i]] && bypass_ok);
+    assign lead_pass = rd_rsp_valid_i && (rsp_idx == prev_q[i]) && rsp_lead;
+    assign lead_set = prev_done || recheck_q[i] || lead_pass;
+
+    // A lead that comes from the send of the entry ahead reaches the mark one cycle late, which
+    // keeps the send pick out of the mark's input.
+    assign head_d[i] = alloc_onehot[i] ? (alloc_lead && !alloc_fake_i)
+        : (valid_q[i] && !fake_q[i] && !responded_q[i] && !rsp_onehot[i]
+           && (lead_q[i] || lead_pass));
+
     assign aw_hit = aw_valid_i && valid_q[i] && !fake_q[i] && !responded_q[i] && !rsp_onehot[i]
         && !blocks_q[i] && (line_q[i] == aw_line_i);
 
@@ -407,6 +434,7 @@ module jg_host_trk_rd
         wait_q[i]        <= 1'b0;
         late_q[i]        <= 1'b0;
         blocks_q[i]      <= 1'b0;
+        lead_q[i]        <= 1'b0;
         prev_q[i]        <= '0;
         wait_idx_q[i]    <= '0;
         blocks_idx_q[i]  <= '0;
@@ -423,6 +451,7 @@ module jg_host_trk_rd
         wait_q[i]        <= alloc_wait_i;
         late_q[i]        <= alloc_wait_i && !alloc_fake_i;
         blocks_q[i]      <= alloc_blocks;
+        lead_q[i]        <= alloc_lead;
         prev_q[i]        <= alloc_prev;
         wait_idx_q[i]    <= alloc_wait_idx_i;
         blocks_idx_q[i]  <= aw_slot_i;
@@ -433,6 +462,9 @@ module jg_host_trk_rd
         end
         if (prev_done || recheck_q[i]) begin
           has_prev_q[i] <= 1'b0;
+        end
+        if (lead_set) begin
+          lead_q[i] <= 1'b1;
         end
         if (wait_clear[i]) begin
           wait_q[i] <= 1'b0;
@@ -498,10 +530,12 @@ module jg_host_trk_rd
       valid_q    <= '0;
       used_q     <= '0;
       free_idx_q <= '0;
+      head_q     <= '0;
     end else begin
       valid_q    <= valid_d;
       used_q     <= used_d;
       free_idx_q <= free_idx_d;
+      head_q     <= head_d;
     end
   end
 
@@ -571,6 +605,20 @@ module jg_host_trk_rd
       {s_rid_o, s_rdata_o, s_rresp_o, s_rlast_o}
   ));
   for (genvar i = 0; i < Entries; i++) begin : g_assert_entry
+    a_head_lead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_q[i] |-> valid_q[i] && lead_q[i] && !fake_q[i] && !responded_q[i]);
+    a_lead_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[i] && lead_q[i] && !fake_q[i] && !responded_q[i] && !rsp_onehot[i]
+        |=> head_q[i]);
+    a_lead_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[i] && !has_prev_q[i] |-> lead_q[i]);
+    a_lead_prev :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q[i] && has_prev_q[i] && !recheck_q[i] && lead_q[i]
+        |-> lead_q[prev_q[i]] && (responded_q[prev_q[i]] || fake_q[prev_q[i]]));
     a_tail_unique :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q[i] && id_tail_q[i] |-> $countones(

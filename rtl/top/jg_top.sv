@@ -93,6 +93,7 @@ module jg_top
   logic                              rd_rsp_valid;
   logic                              rd_rsp_ready;
   jg_rd_rsp_t                        rd_rsp;
+  logic            [Cfg.RdOutstanding-1:0] rd_head;
   logic                              wr_req_valid;
   logic                              wr_req_ready;
   jg_wr_req_t                        wr_req;
@@ -333,6 +334,7 @@ module jg_top
       .rd_rsp_valid_i(rd_rsp_valid),
       .rd_rsp_ready_o(rd_rsp_ready),
       .rd_rsp_i(rd_rsp),
+      .rd_head_o(rd_head),
       .wr_req_valid_o(wr_req_valid),
       .wr_req_ready_i(wr_req_ready),
       .wr_req_o(wr_req),
@@ -364,6 +366,7 @@ module jg_top
       .rd_rsp_valid_o(rd_rsp_valid),
       .rd_rsp_ready_i(rd_rsp_ready),
       .rd_rsp_o(rd_rsp),
+      .rd_head_i(rd_head),
       .wr_req_valid_i(wr_req_valid),
       .wr_req_ready_o(wr_req_ready),
       .wr_req_i(wr_req),

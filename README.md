@@ -58,7 +58,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | first R beat, buffer hit | 12 cycles | 9 | lat_gbuf_hit |
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
 | read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.928, 0.929, 0.911, 0.915 | bw_stream |
-| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.765, 0.736, 0.755, 0.764 (seed 2 a known issue) | bw_stream |
+| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.778, 0.771, 0.778, 0.772 | bw_stream |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
@@ -95,7 +95,6 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | The encoder's packer split is checked by simulation only | The packer was split into three modules with the same registers. A register-matched induction against the single module proved 2,150 of 3,305 points and did not finish within 45 minutes. Every encoder unit test and the top-level corpus pass on it. |
 | Offer bound at the shipped size | The sector manager now offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
 | Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles and 1.16 to 1.18 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. Two attempts were made: gather and scatter job slots scale with the channel count (1.19 and 1.10 times), and a requester of sub-blocks or sectors keeps the tag unit's offer until it has all it needs, so a RAW fill takes its eight sub-blocks in eight cycles. The DRAM master is not the limit. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
-| Read streaming on one ID, seed 2 | A line that a fill stores becomes readable only once the decoder has accepted the whole block, so that no read of a malformed block is answered OKAY. With one ID, whose R beats leave in AR order, `bw_stream` seed 2 then gives 0.736 beats per cycle against 0.75 (seeds 1, 3 and 4 give 0.765, 0.755 and 0.764, and many IDs 0.911 to 0.929). The run is marked `known-test`. Two attempts were made: holding the lines in the decoder until the accept, with a one-granule history, which kept streaming on many IDs at 0.775 but took the decoder to 68 cycles per granule against 64, and the present accept to the buffer with a sequence queue of 128 entries, which a queue of 256 did not improve. Holding the lines in a decoder history of two granules met every figure but grew the decoder by about a quarter, and was not taken. |
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
