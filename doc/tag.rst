@@ -308,11 +308,12 @@ Evictions start for four reasons.
        next. When every candidate is dirty, the chosen one is evicted first
        and the waiting allocation then drops it as a clean member.
    * - victim
-     - while an allocation finds no free entry, sub-blocks are below
-       ``regs_i.sba_low`` or a sub-block request waits on an empty pool, victims
-       are taken from jg_gen. Clean victims are dropped at once and dirty ones
-       evicted first. ``vic_need_o`` is high while a victim is needed and none
-       is offered. No victim is taken while a flush scans the store.
+     - while an allocation finds no free entry or a sub-block request waits on
+       an empty pool, victims are taken from jg_gen. Clean victims are dropped
+       at once and dirty ones evicted first. While fewer than
+       ``regs_i.sba_low`` sub-blocks are free, victims are also taken to keep a
+       reserve (see below). ``vic_need_o`` is high while a victim is needed and
+       none is offered. No victim is taken while a flush scans the store.
    * - demand
      - while ``demand_i`` is high, dirty tags are evicted in the order they
        turned dirty. A tag is listed one cycle after it turns dirty, and leaves
@@ -327,6 +328,20 @@ Evictions start for four reasons.
 
 Dropped tags go to a release queue. It reads the payload, returns the
 sub-blocks to the pool and then frees the entry.
+
+The reserve below ``regs_i.sba_low`` is kept only while host work is recent. A
+victim is wanted for it within 16 cycles of the last accepted fill request,
+insert or sub-block take, and only while the release queue is empty. Such a
+victim is dropped when clean and skipped when dirty. Every fill, insert and
+sub-block take serves a host transfer that is not yet answered, so the last
+victim for the reserve is taken at most 17 cycles after the last of them, and
+its drop needs no DRAM access. jg_gen falls idle at most 18 cycles after its
+last request, so both end inside the 64 cycles that the interface
+specification (Power) allows after the last host response, at every value of
+``SBA_LOW``. A dirty victim is not evicted for the reserve, because its
+eviction waits on a DRAM write and would outlast that limit by the DRAM
+latency. An allocation that waits takes victims at any time, so it cannot wait
+for ever.
 
 Maintenance
 -----------
@@ -515,6 +530,12 @@ is checked at every allocation.
        dirty granule: four reads, entry and sectors unchanged, one code 7 with
        the granule's address and ``mnt_err_o``. Both granules then read as
        their entries name, and a later ``UnitZero`` zeroes one of them.
+   * - ``tag_reserve``
+     - with every tag dirty and the sub-block pool held empty, no victim may be
+       wanted or taken more than 17 cycles after the last fill, insert or
+       sub-block take. A fill whose table entry arrives 80 cycles after its
+       request must see victims taken within the window and none evicted, and
+       must get a victim once it waits on the empty pool
    * - ``tag_arb_order``
      - a stand-alone ``jg_tag_arb`` with three requesters and random ready:
        strict round-robin order, also for requests that arrive while the winner

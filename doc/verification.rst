@@ -1306,7 +1306,7 @@ Some seeds of the longer top-level tests that run several seeds run in one targe
      - 1
      - 2
 
-The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes`` and ``fill_malformed_late``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two known runs of ``zero_wb_race`` in ``top_small``, which run in both. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice.
+The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes`` and ``fill_malformed_late``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two runs of ``zero_wb_race`` in ``top_small``, which run in both. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~

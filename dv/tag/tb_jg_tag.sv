@@ -134,6 +134,14 @@ module tb;
   int window_g;
   int window_start;
   int fill_accepted[int];
+  bit demand_auto;
+  int stt_delay;
+  bit sb_hold;
+  jg_sb_ptr_t sb_hidden[$];
+  int last_host_take;
+  int last_vic_take;
+  int last_vic_need;
+  int evict_reads;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -293,8 +301,13 @@ module tb;
           fail($sformatf("sub-block %0d returned twice", sb_ret_ptr));
         end
         sb_is_free[sb_ret_ptr] = 1'b1;
-        sb_pool.push_back(sb_ret_ptr);
+        if (sb_hold) sb_hidden.push_back(sb_ret_ptr);
+        else sb_pool.push_back(sb_ret_ptr);
       end
+      if (sb_free_valid && sb_free_ready) last_host_take = cycle;
+      if ((fill_req_valid && fill_req_ready) || (ins_valid && ins_ready)) last_host_take = cycle;
+      if (vic_valid && vic_ready) last_vic_take = cycle;
+      if (vic_need) last_vic_need = cycle;
       sb_ret_ready <= fast || chance(80);
       sba_wr_ready <= fast || chance(85);
       if (sba_wr_valid && sba_wr_ready) begin
@@ -322,7 +335,7 @@ module tb;
       if (claim_rel) begin
         claims_held--;
       end
-      demand <= demand_force || ((cycle % 4000) > 3000);
+      demand <= demand_force || (demand_auto && (cycle % 4000) > 3000);
     end
   end
 
@@ -344,6 +357,7 @@ module tb;
           if (int'(stt_req.granule) == window_g) window_g = -1;
         end else begin
           stt_pend_t p;
+          if (int'(stt_req.id) >= jg_tag_pkg::FillSlots) evict_reads++;
           // A fill accepted after the start of the granule's UnitZero misses during it and must
           // not read the entry before the ZERO write. The driver runs one fill per granule.
           if (int'(stt_req.granule) == window_g && int'(stt_req.id) < jg_tag_pkg::FillSlots &&
@@ -362,6 +376,7 @@ module tb;
             stt_fail_reads++;
           end
           p.due = cycle + (fast ? 2 : 2 + $urandom_range(12));
+          if (stt_delay > 0) p.due = cycle + stt_delay;
           stt_pend.push_back(p);
         end
       end
@@ -1218,6 +1233,76 @@ module tb;
     flush_and_check(1'b0);
   endtask
 
+  // Free sub-blocks stay below SBA_LOW while the host is idle. Victims for the reserve must stop
+  // within the window after the last fill, insert or sub-block take and must never start an
+  // eviction, and a fill that waits on the empty pool long after the window must still get them.
+  task automatic test_reserve();
+    localparam int Window = 16;
+    int table_rsp;
+    int fill_start;
+    int first_demand_take;
+    int reads;
+    int latency;
+    fast = 1'b1;
+    demand_auto = 1'b0;
+    for (int g = 0; g < 24; g++) insert_one(g);
+    wait_quiet();
+    flush_and_check(1'b0);
+    drop_all();
+
+    // every tag is dirty, and fills of granules that were never stored keep the replacement
+    // engine awake until its pool holds them
+    for (int g = 0; g < 12; g++) insert_one(g);
+    for (int g = 40; g < 80; g++) fill_one(g, latency);
+    wait_quiet();
+
+    // the pool is hidden, so the free count stays below SBA_LOW until it is given back
+    sb_hold = 1'b1;
+    while (sb_pool.size() != 0) sb_hidden.push_back(sb_pool.pop_front());
+    reads = evict_reads;
+    repeat (200) @(posedge clk);
+    if (last_vic_take > last_host_take + Window + 1 || last_vic_need > last_host_take + Window + 1)
+      fail($sformatf("victim asked for %0d and taken %0d cycles after the last take while idle",
+                     last_vic_need - last_host_take, last_vic_take - last_host_take));
+
+    // a fill whose table entry arrives long after the window, then waits on the empty pool
+    stt_delay = 80;
+    last_vic_take = -1;
+    table_rsp = -1;
+    first_demand_take = -1;
+    fork
+      fill_one(16, latency);
+      begin
+        while (!(fill_req_valid && fill_req_ready)) @(posedge clk);
+        fill_start = cycle;
+        while (!(stt_rsp_valid && int'(stt_rsp.granule) == 16)) begin
+          @(posedge clk);
+          if ((vic_need || (vic_valid && vic_ready)) && cycle > fill_start + Window + 1)
+            fail($sformatf("victim asked for %0d cycles after the fill was accepted, window %0d",
+                           cycle - fill_start, Window));
+        end
+        table_rsp = cycle;
+        if (last_vic_take < 0) fail("no victim taken for the reserve within the window");
+        if (evict_reads != reads) fail("a victim taken for the reserve was evicted");
+        $display("reserve: last victim taken %0d cycles after the fill was accepted",
+                 last_vic_take - fill_start);
+        while (first_demand_take < 0 && cycle < table_rsp + 400) begin
+          @(posedge clk);
+          if (vic_valid && vic_ready) first_demand_take = cycle;
+        end
+        if (first_demand_take < 0) fail("fill waiting on an empty pool got no victim");
+        else $display("reserve: waiting fill took a victim %0d cycles after its table entry",
+                      first_demand_take - table_rsp);
+        sb_hold = 1'b0;
+        while (sb_hidden.size() != 0) sb_pool.push_back(sb_hidden.pop_front());
+      end
+    join
+    stt_delay = 0;
+    demand_auto = 1'b1;
+    wait_quiet();
+    flush_and_check(1'b0);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tag_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1238,6 +1323,13 @@ module tb;
     fast = 1'b0;
     poison_rate = 0;
     demand_force = 1'b0;
+    demand_auto = 1'b1;
+    stt_delay = 0;
+    sb_hold = 1'b0;
+    last_host_take = 0;
+    last_vic_take = -1;
+    last_vic_need = -1;
+    evict_reads = 0;
     fill_enable = 1'b0;
     ins_enable = 1'b0;
     zero_enable = 1'b0;
@@ -1273,6 +1365,7 @@ module tb;
       "tag_zero_fill": test_zero_fill();
       "tag_zero_insert": test_zero_insert();
       "tag_zero_read_err": test_zero_read_err();
+      "tag_reserve": test_reserve();
       "tag_chain": begin
         test_chain();
         flush_and_check(1'b0);

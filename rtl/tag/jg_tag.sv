@@ -111,6 +111,8 @@ module jg_tag
   localparam int unsigned NumPay = FillSlots + EvictSlots + 2;
   localparam int unsigned PayIns = FillSlots;
   localparam int unsigned PayEvict = FillSlots + 1;
+  localparam int unsigned ReserveCycles = 16;
+  localparam int unsigned ReserveW = $clog2(ReserveCycles + 1);
 
   // lookup pipeline
   logic        [    NumReq-1:0] op_valid;
@@ -217,6 +219,9 @@ module jg_tag
   stt_req_t                     ev_stt           [EvictSlots+1];
   jg_err_t                      ev_err           [EvictSlots+2];
   logic                         victim_need;
+  logic                         victim_wait;
+  logic                         host_take;
+  logic        [  ReserveW-1:0] reserve_count_q;
 
   // maintenance and release
   logic                         mnt_busy;
@@ -435,9 +440,28 @@ module jg_tag
       .busy_o(ins_busy)
   );
 
+  // sub-block reserve window
+  // The reserve below SBA_LOW takes victims only within ReserveCycles of the last fill, insert or
+  // sub-block take, each of which serves an unanswered host transfer, so the work stops soon after
+  // the last response. It drops clean victims only, because an eviction waits on DRAM.
+  assign host_take = (fill_req_valid_i && fill_req_ready_o) || (ins_valid_i && ins_ready_o) ||
+      (sb_free_valid_i && sb_free_ready_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_count_q <= '0;
+    end else if (host_take) begin
+      reserve_count_q <= ReserveW'(ReserveCycles);
+    end else if (reserve_count_q != '0) begin
+      reserve_count_q <= reserve_count_q - 1'b1;
+    end
+  end
+
   // victims are wanted when an allocation finds no free entry or sub-blocks run low
-  assign victim_need = (((fill_wait_res != '0) || ins_wait_res) && !free_avail) ||
-      (sb_free_count_i < {1'b0, regs_i.sba_low}) || (sb_req != '0 && !sb_free_valid_i);
+  assign victim_wait = (((fill_wait_res != '0) || ins_wait_res) && !free_avail) ||
+      (sb_req != '0 && !sb_free_valid_i);
+  assign victim_need = victim_wait || ((reserve_count_q != '0) && !rel_busy &&
+      (sb_free_count_i < {1'b0, regs_i.sba_low}));
 
   // eviction slots, their control and maintenance
   jg_tag_evicts #(
@@ -499,6 +523,7 @@ module jg_tag
       .err_gnt_i(err_gnt[FillSlots+:EvictSlots+2]),
       .err_data_o(ev_err),
       .need_i(victim_need),
+      .need_dirty_i(victim_wait),
       .vic_valid_i(vic_valid_i),
       .vic_ready_o(vic_ready_o),
       .vic_idx_i(vic_idx_i),

@@ -28,6 +28,7 @@ module jg_tag_evict_ctl
     input  jg_granule_t                  slot_granule_i[EvictSlots],
     // victims
     input  logic                         need_i,
+    input  logic                         need_dirty_i,
     input  logic                         vic_valid_i,
     output logic                         vic_ready_o,
     input  jg_tag_idx_t                  vic_idx_i,
@@ -76,6 +77,7 @@ module jg_tag_evict_ctl
   logic vic_take;
   logic vic_ready_q;
   logic vic_need_q;
+  logic vic_dirty_q;
   logic op_free_next;
   logic order_done_q;
   logic [EvictSlots-1:0] drop_pick;
@@ -208,11 +210,13 @@ module jg_tag_evict_ctl
     if (!rst_ni) begin
       vic_ready_q  <= 1'b0;
       vic_need_q   <= 1'b0;
+      vic_dirty_q  <= 1'b0;
       order_done_q <= 1'b0;
     end else begin
       vic_ready_q  <= op_free_next && need_i && (flush_q != FlScan) && !flush_start_i &&
           !drop_pending && (slot_free_i != '0);
       vic_need_q <= need_i && !vic_valid_i;
+      vic_dirty_q <= need_dirty_i;
       order_done_q <= order_done;
     end
   end
@@ -241,7 +245,8 @@ module jg_tag_evict_ctl
       if (vic_take) begin
         op_busy_q <= 1'b1;
         src_q     <= SrcVictim;
-        op_q      <= '{kind: OpDrop, granule: '0, target: vic_idx_i, victim: 1'b1};
+        // a plain drop skips a dirty tag, which only a waiting allocation may evict
+        op_q      <= '{kind: OpDrop, granule: '0, target: vic_idx_i, victim: vic_dirty_q};
       end else if (drop_pending) begin
         op_busy_q <= 1'b1;
         src_q     <= SrcDrop;

@@ -67,6 +67,7 @@ module jg_tag_evicts
     output jg_err_t                      err_data_o          [EvictSlots+2],
     // victims and demand
     input  logic                         need_i,
+    input  logic                         need_dirty_i,
     input  logic                         vic_valid_i,
     output logic                         vic_ready_o,
     input  jg_tag_idx_t                  vic_idx_i,
@@ -220,6 +221,7 @@ module jg_tag_evicts
       .slot_failed_i(failed_o),
       .slot_granule_i(ev_granule),
       .need_i(need_i),
+      .need_dirty_i(need_dirty_i),
       .vic_valid_i(vic_valid_i),
       .vic_ready_o(vic_ready_o),
       .vic_idx_i(vic_idx_i),

@@ -103,7 +103,6 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
-| Replacement engine clock after an eviction for SBA_LOW | With SBA_LOW above the sub-block count of the small build, the tag unit takes a dirty victim and writes it to DRAM after the last host response, and the replacement engine serves the clean victim that results 71 to 91 cycles after that response, against the 64 cycles of the interface specification (Power). `zero_wb_race` in `top_small`, seeds 1 and 2, fails on this and is listed as known. The shipped build passes the same test. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurred in about one round in ten when it was written. The unit test `gbuf_zero_meets_write_back` reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
