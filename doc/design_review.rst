@@ -324,3 +324,28 @@ Found on reading the released RTL
      - high, stale data
      - After the first buffer step the buffer requests no fill of the granule until the repeated step, which releases the fill once the tag step has written ZERO.
      - ``gbuf_zero_read_before_tag``, ``zero_race_random``
+   * - RR-13
+     - A failed fill answered every parked read of its entry with SLVERR, also the reads of lines that the host had written in full, which wait on no fill and were already ready in the read queue (up to about 30 of them).
+     - medium, refused reads
+     - Only the reads that are not yet ready are failed. Lines that a decoded fill stores are held until the block is accepted, so no ready read depends on a fill that can still fail.
+     - ``fill_fail_written_reads``, ``fill_fail_mix``
+   * - RR-14
+     - A partial-strobe write looked up in the cycle that the commit stage stored a full write of the same line saw the line as invalid. Into a poisoned entry it was refused, and as a held write it was failed with the entry's fill.
+     - medium, refused writes
+     - The commit stage's store of the cycle counts as a valid line, and a held write whose line is valid no longer fails with the fill.
+     - ``fill_fail_mix``, ``tb_gbuf``
+   * - RR-15
+     - A held full write loaded into the commit stage, which made its entry dirty, one cycle before a failed fill of the entry was taken. The entry had no host-written line yet and was dropped under the write.
+     - high, data loss
+     - An entry whose write the commit stage holds counts as written at a failed fill, so it is kept and the write lands in it.
+     - ``tb_gbuf``, ``fill_fail_mix``
+   * - RR-16
+     - With one ID, read streaming fell to 0.736 beats per cycle, because an accept released many held reads at once and the read queue picked them by tracker slot, not by age, so the read that the R channel waited for queued behind younger ones.
+     - medium, bandwidth
+     - The host tracker marks the reads that lead their ID, and the read queue serves and forwards to marked reads first.
+     - ``bw_stream``, ``bw_stream_one_id``, ``head_order``, ``tb_gbuf``
+   * - RR-17
+     - With SBA_LOW at or above the sub-block count the tag unit kept asking for victims after the last response, so the replacement engine stayed enabled up to 264 cycles and RAMs up to 184 cycles after it. A dirty victim evicted for the reserve could keep RAM enables on past 64 cycles at any setting, because its eviction waits on DRAM.
+     - medium, power
+     - The reserve asks for victims only within 16 cycles of the last fill request, insert or sub-block take, and drops only clean victims. An allocation that waits still evicts any victim.
+     - ``idle_sba_low``, ``tag_reserve``, ``zero_wb_race``

@@ -180,6 +180,7 @@ module tb;
   // knobs, in percent
   int rd_rsp_ready_pct;
   int fill_req_ready_pct;
+  int wr_issue_pct;
   int wb_ready_pct;
   int claim_ready_pct;
   int fill_delay_max;
@@ -400,7 +401,7 @@ module tb;
       if ((!wr_req_valid || wr_req_ready) && pend_wr.size() > 0 && wr_free.size() > 0 &&
           $urandom_range(
               99
-          ) < 85) begin
+          ) < wr_issue_pct) begin
         int id;
         id = pend_wr[0];
         if (wr_deps_done(id)) begin
@@ -971,6 +972,7 @@ module tb;
     watchdog_limit = limit;
     rd_rsp_ready_pct = 90;
     fill_req_ready_pct = 80;
+    wr_issue_pct = 85;
     wb_ready_pct = 60;
     claim_ready_pct = 70;
     fill_delay_max = 20;
@@ -1373,6 +1375,216 @@ module tb;
     ref_mem[g + 1] = '0;
     check_store(g, g + 1);
     check_claims();
+    end_test();
+  endtask
+
+  // timing of the races between a failed fill and the host writes of its granule
+  jg_granule_t race_g = '1;
+  longint      race_load_cycle;
+  longint      race_err_cycle;
+  longint      race_meet_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_write.held_to_cm && dut.u_write.held_q.granule == race_g) begin
+      race_load_cycle <= cycle;
+    end
+    if (rst_n && dut.fill_err_fire && dut.granule_q[dut.fr_entry] == race_g) begin
+      race_err_cycle <= cycle;
+    end
+    if (rst_n && dut.wq_done && dut.u_write.wq.granule == race_g && !(&dut.u_write.wq.strb) &&
+        dut.cm_store && dut.granule_q[dut.cm_entry] == race_g &&
+        dut.cm_line == dut.u_write.wq.line) begin
+      race_meet_cycle <= cycle;
+    end
+  end
+
+  // a full write of a line, and a partial write of the same line gap cycles behind it
+  task automatic full_then_partial(jg_granule_t g, jg_line_idx_t l, int gap);
+    jg_strb_t strb;
+    strb = {$urandom, $urandom};
+    strb[0] = 1'b1;
+    strb[StrbW-1] = 1'b0;
+    @(negedge clk);
+    full_write(g, l, random_line(2));
+    repeat (gap + 1) @(negedge clk);
+    void'(push_op(1, g, l, strb, random_line(2)));
+  endtask
+
+  // A held full write whose claim is granted enters the commit stage and makes its entry dirty
+  // while a failed fill of the entry is on its way. The entry holds no host line until the write
+  // is stored, and must still be kept dirty with it. The fill request is let through at a sweep of
+  // offsets from the grant, so that the error is taken 0 to 3 cycles after the write enters the
+  // commit stage.
+  task automatic t_fill_error_under_held_write();
+    jg_granule_t g;
+    longint start;
+    int distance;
+    int count_before;
+    int hits[4];
+    begin_test("gbuf_fill_error_under_held_write", 300000);
+    fill_delay_max = 0;
+    claim_ready_pct = 100;
+    hits = '{0, 0, 0, 0};
+    for (int offset = -2; offset <= 3; offset++) begin
+      g = 27'h3400 + jg_granule_t'(offset + 2);
+      fill_range(g, g);
+      store[g] = random_granule(2);
+      ref_mem[g] = store[g];
+      store_fail[g] = 1;
+      race_g = g;
+      race_load_cycle = -1;
+      race_err_cycle = -1;
+
+      // a read starts the fill, and the write waits for its claim
+      fill_req_ready_pct = 0;
+      claim_block = 1;
+      read_line(g, 4'd5, 1);
+      start = cycle;
+      while (!(fill_req_valid && fill_req.granule == g) && cycle - start < 1000) @(posedge clk);
+      if (!(fill_req_valid && fill_req.granule == g)) fail("the read miss asked for no fill");
+      full_write(g, 4'd2, random_line(2));
+      start = cycle;
+      while (!claim_valid && cycle - start < 1000) @(posedge clk);
+      if (!claim_valid) fail("the write asked for no claim");
+
+      @(negedge clk);
+      if (offset < 0) begin
+        fill_req_ready_pct = 100;
+        repeat (-offset) @(negedge clk);
+        claim_block = 0;
+      end else begin
+        claim_block = 0;
+        repeat (offset) @(negedge clk);
+        fill_req_ready_pct = 100;
+      end
+      wait_ops();
+      wait_idle();
+      if (race_load_cycle < 0 || race_err_cycle < 0) begin
+        fail($sformatf("offset %0d: held write loaded in cycle %0d, fill error in cycle %0d",
+                       offset, race_load_cycle, race_err_cycle));
+        distance = -1;
+      end else begin
+        distance = int'(race_err_cycle - race_load_cycle) - 1;
+        if (distance >= 0 && distance < 4) hits[distance]++;
+      end
+
+      // the entry keeps the written line, which is read without a fill and written back
+      if (dirty_count != 1) begin
+        fail($sformatf("fill error %0d cycles into the commit stage: %0d dirty entries, expected 1",
+                       distance, dirty_count));
+      end
+      check_claims();
+      store_fail[g] = 0;
+      count_before = fill_count;
+      read_line(g, 4'd2);
+      wait_ops();
+      if (fill_count != count_before) begin
+        fail($sformatf("fill error %0d cycles into the commit stage: the written line was refilled",
+                       distance));
+      end
+      mnt_step(UnitFlush);
+      wait_idle();
+      if (store_poison[g]) fail("granule poisoned after one failed fill");
+      check_store(g, g);
+      check_claims();
+    end
+    foreach (hits[i]) begin
+      if (hits[i] == 0) begin
+        fail($sformatf("no fill error taken %0d cycles into the commit stage of the held write", i));
+      end
+    end
+    end_test();
+  endtask
+
+  // A partial write looked up in the cycle that the commit stage stores a full write of its line
+  // must merge with it. Into a poisoned entry the partial write goes straight to the commit stage.
+  // Into an entry whose fill fails it could be held, so the fill answer is let through at a sweep
+  // of offsets, and one of them must fail the fill in the cycle after the lookup.
+  task automatic t_partial_behind_full_write();
+    jg_granule_t g;
+    int count_before;
+    int meets;
+    int err_next;
+    begin_test("gbuf_partial_behind_full_write", 600000);
+    fill_delay_max = 0;
+    wr_issue_pct = 100;
+
+    // poisoned entry
+    meets = 0;
+    for (int gap = 0; gap < 3; gap++) begin
+      g = 27'h3a00 + jg_granule_t'(gap);
+      fill_range(g, g);
+      store[g] = random_granule(2);
+      ref_mem[g] = store[g];
+      full_write(g, 4'd3, random_line(2));
+      wait_ops();
+      store_fail[g] = 1;
+      for (int n = 0; n < 4; n++) begin
+        read_line(g, 4'd5, 1);
+        wait_ops();
+      end
+      count_before = fill_count;
+      read_line(g, 4'd6, 1);
+      wait_ops();
+      if (fill_count != count_before) fail("entry not poisoned after four failed fills");
+
+      race_g = g;
+      race_meet_cycle = -1;
+      full_then_partial(g, 4'd9, gap);
+      wait_ops();
+      if (race_meet_cycle >= 0) meets++;
+      read_line(g, 4'd9);
+      wait_ops();
+      mnt_step(UnitFlush);
+      wait_idle();
+      if (!store_poison[g]) fail("poisoned entry written back without poison");
+      store_fail[g] = 0;
+      check_claims();
+    end
+    if (meets == 0) fail("no partial write into a poisoned entry looked up as its line was stored");
+
+    // failed fill
+    meets = 0;
+    err_next = 0;
+    for (int gap = 0; gap < 3; gap++) begin
+      for (int offset = gap; offset < gap + 5; offset++) begin
+        g = 27'h3b00 + jg_granule_t'(8 * gap + offset);
+        fill_range(g, g);
+        store[g] = random_granule(2);
+        ref_mem[g] = store[g];
+        full_write(g, 4'd0, random_line(2));
+        wait_ops();
+        store_fail[g] = 1;
+        fill_req_ready_pct = 0;
+        read_line(g, 4'd5, 1);
+        while (!(fill_req_valid && fill_req.granule == g)) @(posedge clk);
+
+        race_g = g;
+        race_meet_cycle = -1;
+        race_err_cycle = -1;
+        fork
+          full_then_partial(g, 4'd9, gap);
+          begin
+            @(negedge clk);
+            repeat (offset) @(negedge clk);
+            fill_req_ready_pct = 100;
+          end
+        join
+        wait_ops();
+        if (race_meet_cycle >= 0) meets++;
+        if (race_meet_cycle >= 0 && race_err_cycle == race_meet_cycle + 1) err_next++;
+        store_fail[g] = 0;
+        read_line(g, 4'd9);
+        wait_ops();
+        mnt_step(UnitFlush);
+        wait_idle();
+        if (store_poison[g]) fail("granule poisoned after one failed fill");
+        check_store(g, g);
+        check_claims();
+      end
+    end
+    if (meets == 0) fail("no partial write looked up as the full write of its line was stored");
+    if (err_next == 0) fail("no fill error taken in the cycle after such a lookup");
     end_test();
   endtask
 
@@ -1986,6 +2198,8 @@ module tb;
     t_fill_error();
     t_fill_error_keeps_write();
     t_fill_error_four();
+    t_fill_error_under_held_write();
+    t_partial_behind_full_write();
     t_error_codes();
     t_fill_accept();
     t_read_order();
