@@ -91,6 +91,9 @@ Every host request is one beat of 64 bytes: ``len`` must be 0 and ``size`` must 
    * - partial-strobe write whose fill failed
      - SLVERR
      - the write is not merged
+   * - partial-strobe write to a line that is not valid in a poisoned buffer entry
+     - SLVERR
+     - the write is not merged, and no error is recorded, because the poison was recorded when it was set
 
 A fill that fails under a buffer entry with host-written lines leaves those lines in place: the entry stays dirty with exactly the lines written, the reads that waited on the fill return SLVERR, a partial-strobe write that waited on it is not merged, and a later read of another line, a partial-strobe write or the write-back fills the entry again. Only after four failed fills of one entry in a row (a successful fill or the drop of the entry restarts the count) is the entry poisoned, so that a persistent DRAM error or a corrupt stored block cannot hold a dirty entry for ever. A poisoned entry still answers its host-written lines while it stays in the buffer. Its write-back stores the granule with the poison bit, and every later read of the granule returns SLVERR. A failed fill records its own code (1, 2 or 5), and code 3 is recorded only when a fill finds its granule poisoned.
 

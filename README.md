@@ -59,12 +59,13 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
 | read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.928, 0.929, 0.911, 0.915 | bw_stream |
 | read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.778, 0.771, 0.778, 0.772 | bw_stream |
+| read streaming, every line read twice, six kinds of data, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.811 to 0.824, many IDs 0.850 to 0.859 (layout configuration: one ID 0.803 to 0.822) | bw_stream_one_id |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
-| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met | uc5_idle_power |
-| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 313 (small configuration), 150 (full) | held_write_progress |
+| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, in the full, small and layout configurations | uc5_idle_power, idle_sba_low |
+| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 204 (small configuration), 150 (full) | held_write_progress |
 | setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +8 ps | `make synth` |
 | worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −135 ps (−3.9 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +3 ps (−339 ps before repair, in the copy stage) | `make synth SYN_TOP=jg_dcmp` |
