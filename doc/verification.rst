@@ -110,6 +110,11 @@ The top-level suites and the unit suites of the DRAM master build these configur
      - ``JG_CFG_ONE_CHANNEL``
      - 1
      - ``jg_tb``
+   * - ``top_layout``
+     - ``JgCfgLayout``
+     - ``JG_CFG_LAYOUT``
+     - 2
+     - ``jg_tb``
    * - ``mem``
      - ``JgCfgFull``
      - none
@@ -121,7 +126,7 @@ The top-level suites and the unit suites of the DRAM master build these configur
      - 1
      - ``dv/mem/tb_mem.sv``
 
-``top_one`` is the full size with one channel. It is kept for the bandwidth comparison of DR-19 and runs one seed of random traffic, so the one-channel path of the DRAM master stays tested. ``make lint`` and ``make elab`` check ``jg_top`` and also the one-channel build, through the wrapper ``lint/jg_top_one_channel.sv``, which sets its configuration. ``make sim`` passes ``PLUSARGS`` to the run, for example ``PLUSARGS=+dram_rd_latency=100``, which sets the DRAM read latency of the DR-19 tests.
+``top_one`` is the full size with one channel. It is kept for the bandwidth comparison of DR-19 and runs one seed of random traffic, so the one-channel path of the DRAM master stays tested. ``make lint`` and ``make elab`` check ``jg_top`` and also the one-channel build, through the wrapper ``lint/jg_top_one_channel.sv``, which sets its configuration. ``top_layout`` is the configuration that the layouts of the tag store, the table cache and the sub-block array stand for. It runs in the simulator only, for the streaming, idle and failed-fill tests whose figures must also hold there. ``make sim`` passes ``PLUSARGS`` to the run, for example ``PLUSARGS=+dram_rd_latency=100``, which sets the DRAM read latency of the DR-19 tests.
 
 Test list
 ~~~~~~~~~
@@ -362,6 +367,14 @@ A request whose table line misses must be answered within twice the sum of the c
      - 16 granules are placed in DRAM as LZ4 blocks of the lz4 library: five that read back, five with SLVERR or DECERR on one of their sectors and six whose block the library refuses (trailing bytes, a cut end or one changed byte). About 4,000 random reads and full- and partial-strobe writes follow in 24 windows on one ID or on many, with random backpressure on both sides and a slow R channel in some windows. Outside FLUSH no write-back is wanted, so every failed fill answers a request with SLVERR. A read of a failing granule must return OKAY with the last written data where the host wrote its line in full, and SLVERR otherwise. A partial write must be refused where its line was not written in full and may be refused where it was, and a refused partial write is not merged. Granules that read back never get SLVERR. After each window ``ERR_STATUS`` must be clear with no SLVERR, and otherwise name a granule of the window with its code (1 for the sector error, 2 for the block, 3 once five SLVERR answers under written lines allow the poison), with ``MORE`` set for errors of two granules and ``IRQ_STATUS.ERR`` set with it. One FLUSH runs beside traffic, in which a failing granule may answer either way. After each FLUSH with no traffic, a failing granule with written lines must be stored poisoned, one written whole must decode to the written data, and one never written must be left as placed
      - reads of written lines beside a failed fill, poison by four failed fills, code 3 of a poisoned entry, granule written whole after failed fills
      - DR-08
+   * - ``fill_fail_written_reads``
+     - In each of 24 rounds, lines 3 and 4 of a granule placed as an LZ4 block of the lz4 library are written in full while DRAM answers SLVERR to its first sector. The 48 reads of three other placed granules, one read of line 5 and 250 to 350 reads alternating lines 3 and 4 follow with up to 64 reads in flight, with ``s_rready`` held low for 400 to 600 cycles in every other round. Line 5 must get SLVERR, every read of lines 3 and 4 OKAY with the written data, ``ERR_STATUS`` code 1 for the granule, and a read of the granule with DRAM good again must return the written lines and the placed ones. Runs in the full and the layout configuration
+     - reads of written lines queued in the buffer when the fill of their entry fails
+     - DR-08
+   * - ``idle_sba_low``
+     - 60 granules in five ranges are formatted over a data region of 20,000 sectors. For each of four ``SBA_LOW`` values (0x1FFF, half the sub-block count, the count less 40 and the count) 1,500 random reads and writes with full and partial strobes run with ``GEN_PERIOD`` 1 to 8 and random backpressure on both sides. ``CLK_STATUS`` read 64 cycles after the last response must be 0, and every engine clock enable and RAM enable must stay low from then on. Runs in the full, small and layout configurations
+     - victims wanted for the reserve after the last response
+     - UC5
    * - ``held_write_progress``
      - 64 RAW granules are stored in a data region of 400 sectors, and ``WM_CRIT`` is set 3 below ``AVAILABLE`` so that every new claim is refused. 24 RAW granules are then written to absent granules, 384 writes. No write may be answered for 3,000 cycles, CRIT is set, and reads of stored granules complete beside the held writes. The test then zeroes one stored granule at a time (4 sectors), or lowers ``WM_CRIT`` by 4 once none is left. Whenever ``AVAILABLE`` is read at ``WM_CRIT + 4`` or more with writes outstanding, a write must be answered within the bound below. LOW must be set when a raised ``WM_LOW`` passes ``AVAILABLE``, and whenever ``AVAILABLE`` is read at ``WM_LOW`` or more and then below it. LOW must stay clear while ``WM_LOW`` is below ``AVAILABLE`` and after it is cleared with ``AVAILABLE`` unchanged, and CRIT must stay clear with no write refused. Every line is read back, and final image check
      - release of held writes in steps of one granule
@@ -1306,7 +1319,7 @@ Some seeds of the longer top-level tests that run several seeds run in one targe
      - 1
      - 2
 
-The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes`` and ``fill_malformed_late``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two runs of ``zero_wb_race`` in ``top_small``, which run in both. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice.
+The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes``, ``fill_malformed_late``, ``fill_fail_written_reads``, ``fill_fail_mix`` and ``idle_sba_low``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two runs of ``zero_wb_race`` in ``top_small``, which run in both. Their runs in the layout configuration (``top_layout``) run in ``make test`` only, because ``make coverage`` does not build that configuration. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
