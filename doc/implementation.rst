@@ -672,7 +672,7 @@ To confirm that the cut checks can fail, one AND gate in front of a register of 
 Repaired RTL
 ------------
 
-The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``459f5df``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
+The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, and ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``4b2256d``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
 
 .. list-table:: Unit layouts (``make pnr``), repaired RTL
    :header-rows: 1
@@ -702,13 +702,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 1,321.0 / 77.7
      - 1.0
    * - ``jg_host_trk``
-     - ``4b50ea0``
-     - 68,380
-     - +154
-     - 259.5 / 629.6
-     - 29.6 / 19.1
-     - 813.2 / 175.5
-     - 1.8
+     - ``4b2256d``
+     - 69,442
+     - +136
+     - 363.0 / 659.1
+     - 37.4 / 18.5
+     - 701.7 / 167.0
+     - 2.9
    * - ``jg_mem``
      - ``4b50ea0``
      - 182,788
@@ -718,13 +718,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 1,128.0 / 153.7
      - 3.9
    * - ``jg_gbuf``
-     - ``459f5df``
-     - 99,658
-     - +124
-     - 351.8 / 643.0
-     - 22.0 / 18.3
-     - 939.0 / 144.9
-     - 2.9
+     - ``4b2256d``
+     - 100,866
+     - +10
+     - 268.7 / 612.2
+     - 25.9 / 17.4
+     - 932.6 / 144.8
+     - 4.9
    * - ``jg_gen``
      - ``fcdf144``
      - 103,729
@@ -734,13 +734,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 628.1 / 109.5
      - 3.7
    * - ``jg_tag_layout``
-     - ``53533e4``
-     - 126,381
-     - +63
-     - 675.5 / 1,242.7
-     - 28.0 / 10.2
-     - 968.3 / 152.1
-     - 3.6
+     - ``4b2256d``
+     - 126,739
+     - +13
+     - 689.6 / 1,239.5
+     - 31.1 / 11.5
+     - 932.8 / 142.9
+     - 4.9
    * - ``jg_stt_layout``
      - ``4b50ea0``
      - 60,767
@@ -776,26 +776,26 @@ The faults listed in the design review under Found on reading the released RTL c
 
 The encoder's layout meets setup at the slow corner with no slack to spare, after repair. Its RTL did not change apart from the skid buffer and FIFO readies.
 
-.. list-table:: Full-size build, repaired RTL (``make synth`` at ``459f5df``)
+.. list-table:: Full-size build, repaired RTL (``make synth`` at ``4b2256d``)
    :header-rows: 1
    :widths: 50 50
 
    * - figure
      - value
    * - cells, macros included
-     - 2,534,572
+     - 2,535,201
    * - registers
-     - 407,802
+     - 408,018
    * - area
-     - 827,812 um²
+     - 827,726 um²
    * - setup slack by the synthesis estimate of the layout
-     - +8 ps
+     - +22 ps
    * - worst setup slack, before repair
-     - −135 ps
+     - −142 ps
    * - total negative slack, before repair
-     - −3,869 ps
+     - −6,281 ps
 
-The run took 18 minutes of processor time, 6.8 minutes of wall time with ``JOBS=6`` and 16.7 GB of memory. The latest path of the estimate runs in the tag store's eviction control (``u_evict_ctl.flush_ptr_q`` into ``u_evict_ctl.op_q``). Before repair the worst paths are the decoder's window table of the token three ahead, as in earlier runs. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
+The run took 21 minutes of processor time, 7.7 minutes of wall time with ``JOBS=6`` and 16.5 GB of memory. The latest path of the estimate runs in a decoder engine's sequence queue (``u_seq_fifo.head_idx_q`` into ``u_seq_fifo.rd_ptr_q``). Before repair the worst path ends in the granule buffer's read issue stage (−142 ps, behind the read queue's pick), followed by the tag store's free-entry queue (−131 ps) and the decoder's window table of the token three ahead (−124 ps). The buffer's own layout meets setup at the slow corner with 268.7 ps. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
 
 Not run
 -------

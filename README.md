@@ -66,15 +66,15 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, in the full, small and layout configurations | uc5_idle_power, idle_sba_low |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 204 (small configuration), 150 (full) | held_write_progress |
-| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +8 ps | `make synth` |
-| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −135 ps (−3.9 ns total) | `make synth` |
+| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +22 ps | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −142 ps (−6.3 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +3 ps (−339 ps before repair, in the copy stage) | `make synth SYN_TOP=jg_dcmp` |
 | unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS` on the present RTL, the encoder and the decoder with one engine each, the DRAM master with two channels (doc/implementation.rst, Repaired RTL) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
-| line coverage of the RTL | 90% | 99.2% (3,441 of 3,468) | `make coverage` |
-| branch coverage of the RTL | 90% | 99.0% (2,316 of 2,340) | `make coverage` |
+| line coverage of the RTL | 90% | 99.2% (3,452 of 3,479) | `make coverage` |
+| branch coverage of the RTL | 90% | 98.9% (2,326 of 2,352) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 57.9 minutes (3,474 s wall, 6,905 s processor), every step passed, 245 runs in `make test` and 237 in `make coverage`; for its first 15 minutes synthesis and layout ran on the other six cores | `.ci/run` |
