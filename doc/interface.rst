@@ -315,7 +315,7 @@ Registers are 32 bits wide at the byte offsets below. Reserved bits read as zero
      - ``SBA_LOW``
      - RW
      - 64
-     - [12:0] free sub-blocks below which clean victims are dropped
+     - [12:0] free sub-blocks below which clean victims are dropped, while requests reach the compressed cache and for 16 cycles after the last one. Any value may be written, the sub-block count and above included
    * - 0x040
      - ``IRQ_STATUS``
      - W1C

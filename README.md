@@ -102,6 +102,8 @@ These are open. Each failing test stays in the test list, marked as a known issu
 | CI held to two cores has little margin | The run held to two cores took 57.9 minutes against 60, with 6,905 s of processor time, so a quiet two-core machine needs about as long. The tests of the repairs added about 1,300 s of processor time, of which half was taken back by running their seeds in one target each. On eight cores the run took 16.5 minutes. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
+| Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is now written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` and `dr17_wready` showed no slowdown (worst held write 204 cycles in the small build, from 313), and no throughput figure was measured beyond them. |
+| One-ID streaming margin | With the read queue serving the read that leads its ID first, one-ID streaming gives 0.771 to 0.778 (`bw_stream`) and 0.803 to 0.824 (`bw_stream_one_id`), and 0.768 to 0.775 with small-integer granules alone (a local variant of `bw_stream_one_id`, not in the test list). A stream that was reported at 0.709 to 0.721 before the repair, on a harness of its own, was not reproduced here: the same stimulus as described gave 0.791 to 0.804 before it. A second step, which marked a read as soon as the read ahead left the read queue, gained at most 0.005 and was not taken. What remains is the time to store the oldest read's line, set by the fill, the decode and the wait for the decoder's accept. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurred in about one round in ten when it was written. The unit test `gbuf_zero_meets_write_back` reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
