@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, and its two-channel DRAM side once more before that part was built, by reviewers who had only the requirements and the plan, and the protocol models added their own counterexamples. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names are those of ``dv/tests.list`` (``make test``) unless another target is named. The protocol model rows refer to the configurations of ``make model``, which is not part of CI.
+The plan was reviewed twice before design work, and its two-channel DRAM side once more before that part was built, each time against the requirements and the plan alone, and the protocol models added their own counterexamples. Each row gives the failing case, its severity, the fix that the design carries, and the test or run that covers it. Test names are those of ``dv/tests.list`` (``make test``) unless another target is named, and a name in the style ``gbuf_...``, ``stt_...`` or ``sba_...`` without a list entry is a case of that unit's testbench. The protocol model rows refer to the configurations of ``make model``, which is not part of CI.
 
 Review of the architecture
 --------------------------
@@ -69,7 +69,7 @@ Review of the architecture
      - Small-integer blocks of short sequences decoded at 12.8 bytes per cycle with two sequences per cycle.
      - high, target
      - Four sequences per cycle into a copy stage that builds 16 bytes from a banked history.
-     - ``dcmp_short_sequences``, ``dcmp_review_worst`` (both listed as known issues on the rate measured from the first data)
+     - ``dcmp_short_sequences``, ``dcmp_review_worst``
    * - DR-12
      - With 64 reads on one ID, a 20-cycle front end gave 0.73 beats per cycle.
      - high, target
@@ -127,7 +127,7 @@ Second review of the plan
      - A banked history cannot give 16 bytes per cycle when every match source starts on the same bank, and a four-piece limit costs rate on one-literal sequences.
      - high, target
      - Each sequence gets its own read in every byte bank, so there are no bank conflicts, and a word combines up to five sequences.
-     - ``dcmp_review_worst``, ``dcmp_short_sequences`` (16 bytes per cycle line to line, listed as known issues on the rate from the first data)
+     - ``dcmp_review_worst``, ``dcmp_short_sequences`` (16 bytes per cycle line to line)
    * - SR-6
      - The tag payload had no poison bit, so a poisoned granule read back as good after its write-back.
      - high, corruption
@@ -209,8 +209,8 @@ Found by the protocol models and by simulation
    * - PM-5
      - INVALIDATE drained a read that waited for a write held on sectors to its line, so the command never ended.
      - high, hang
-     - Rule P-20 leaves such reads queued with the held write. The drain does not do this yet, which the known-issues list records.
-     - model ``granule_flush``, ``cex_read_behind_held_write`` (listed as a known issue)
+     - Rule P-20 leaves such reads queued with the held write, and the drain keeps them.
+     - model ``granule_flush``, ``cex_read_behind_held_write``
    * - IN-2
      - The buffer reported a write as held on sectors in the cycle its claim was granted. An INVALIDATE drain ending then let the write turn dirty after the flush had listed the dirty entries, and the drop discarded it after its B.
      - high, lost write
@@ -324,8 +324,23 @@ Found on reading the released RTL
      - high, stale data
      - After the first buffer step the buffer requests no fill of the granule until the repeated step, which releases the fill once the tag step has written ZERO.
      - ``gbuf_zero_read_before_tag``, ``zero_race_random``
+
+Found by the tests of the repairs
+---------------------------------
+
+The tests of the repairs above found these faults. RR-16 is a fault of a repair made after release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
    * - RR-13
-     - A failed fill answered every parked read of its entry with SLVERR, also the reads of lines that the host had written in full, which wait on no fill and were already ready in the read queue (up to about 30 of them).
+     - A failed fill answered every parked read of its entry with SLVERR, also the reads of lines that the host had written in full, which wait on no fill and were already ready in the read queue.
      - medium, refused reads
      - Only the reads that are not yet ready are failed. Lines that a decoded fill stores are held until the block is accepted, so no ready read depends on a fill that can still fail.
      - ``fill_fail_written_reads``, ``fill_fail_mix``
@@ -340,12 +355,12 @@ Found on reading the released RTL
      - An entry whose write the commit stage holds counts as written at a failed fill, so it is kept and the write lands in it.
      - ``tb_gbuf``, ``fill_fail_mix``
    * - RR-16
-     - With one ID, read streaming fell to 0.736 beats per cycle, because an accept released many held reads at once and the read queue picked them by tracker slot, not by age, so the read that the R channel waited for queued behind younger ones.
+     - With one ID, read streaming missed 0.75 beats per cycle, because an accept released many held reads at once and the read queue picked them by tracker slot, not by age, so the read that the R channel waited for queued behind younger ones.
      - medium, bandwidth
      - The host tracker marks the reads that lead their ID, and the read queue serves and forwards to marked reads first.
      - ``bw_stream``, ``bw_stream_one_id``, ``head_order``, ``tb_gbuf``
    * - RR-17
-     - With SBA_LOW at or above the sub-block count the tag unit kept asking for victims after the last response, so the replacement engine stayed enabled up to 264 cycles and RAMs up to 184 cycles after it. A dirty victim evicted for the reserve could keep RAM enables on past 64 cycles at any setting, because its eviction waits on DRAM.
+     - With SBA_LOW at or above the sub-block count the tag unit kept asking for victims after the last response, so the replacement engine and the RAMs stayed enabled more than 64 cycles after it. A dirty victim evicted for the reserve could keep RAM enables on past 64 cycles at any setting, because its eviction waits on DRAM.
      - medium, power
      - The reserve asks for victims only within 16 cycles of the last fill request, insert or sub-block take, and drops only clean victims. An allocation that waits still evicts any victim.
      - ``idle_sba_low``, ``tag_reserve``, ``zero_wb_race``

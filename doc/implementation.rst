@@ -100,7 +100,7 @@ The run took 17 minutes of processor time, 6.7 minutes of wall time with ``JOBS=
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
-Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (doc/microarchitecture.rst, Unit boundary), so every path starts and ends in one unit.
+Each row is the worst setup path that ends in the unit, from ``make synth``, before repair. Every signal between units leaves a flop (Microarchitecture, Unit boundary), so every path starts and ends in one unit.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +215,7 @@ Each unit's own synthesis, with 750 ps of input and output delay on its ports, g
      - −137 (−3,065 total), +2 by the estimate of the layout
      - ``make synth SYN_TOP=jg_dcmp``
 
-The decoder with four engines meets the clock by 2 ps by the estimate of the layout, in 8 minutes of processor time and 7.2 GB. Before repair it misses by up to 137 ps, in the window tables of its parser and in the copy stage, as in earlier runs (doc/dcmp.rst). The encoder with two engines (``jg_cmp``) and the table cache at full size (``jg_stt``) were not synthesized alone on this RTL. They are part of ``make synth``, and their layout builds are above.
+The decoder with four engines meets the clock by 2 ps by the estimate of the layout, in 8 minutes of processor time and 7.2 GB. Before repair it misses by up to 137 ps, in the window tables of its parser and in the copy stage, as the decompression unit document gives (Decompression unit, Synthesis). The encoder with two engines (``jg_cmp``) and the table cache at full size (``jg_stt``) were not synthesized alone on this RTL. They are part of ``make synth``, and their layout builds are above.
 
 Gate-level run
 ~~~~~~~~~~~~~~
@@ -672,7 +672,7 @@ To confirm that the cut checks can fail, one AND gate in front of a register of 
 Repaired RTL
 ------------
 
-The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, and ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``4b2256d``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
+The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 (Design review, Found by the tests of the repairs) then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, and ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``4b2256d``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
 
 .. list-table:: Unit layouts (``make pnr``), repaired RTL
    :header-rows: 1
@@ -800,7 +800,7 @@ The run took 21 minutes of processor time, 7.7 minutes of wall time with ``JOBS=
 Not run
 -------
 
-* The layout of the encoder with two engines (about 481,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
-* The layout of the decoder with four engines (about 1.08 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
+* The layout of the encoder with two engines (about 484,000 cells, ``make synth SYN_TOP=jg_cmp``). The unit is laid out with one engine through ``jg_cmp_layout``.
+* The layout of the decoder with four engines (about 1.25 million cells). The unit is laid out with one engine through ``jg_dcmp_layout``.
 * The layout of the whole block or of ``jg_top_layout``, for the size given above.
 * A gate-level run of a routed netlist. ``make gatesim`` runs the synthesized netlist of the whole design.

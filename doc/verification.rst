@@ -13,7 +13,7 @@ Structure
    * - file
      - contents
    * - ``dv/tb/jg_tb.sv``
-     - harness: clock, reset, ``jg_top`` (``JgCfgFull``, or ``JgCfgSmall`` under ``JG_CFG_SMALL``, or ``JgCfgFullOneChannel`` under ``JG_CFG_ONE_CHANNEL``, or the synthesized netlist under ``JG_GATE``), DRAM model, watchdog, reset checks, test selection
+     - harness: clock, reset, ``jg_top`` (``JgCfgFull``, or ``JgCfgSmall`` under ``JG_CFG_SMALL``, or ``JgCfgFullOneChannel`` under ``JG_CFG_ONE_CHANNEL``, or ``JgCfgLayout`` under ``JG_CFG_LAYOUT``, or the synthesized netlist under ``JG_GATE``), DRAM model, watchdog, reset checks, test selection
    * - ``dv/tb/jg_tb_host.svh``
      - host AXI4 master, reference model and scoreboard
    * - ``dv/tb/jg_tb_apb.svh``
@@ -28,8 +28,16 @@ Structure
      - the tests, and their dispatch by name (``run_test``)
    * - ``dv/tb/jg_tb_tests_errors.svh``
      - the random table-error test with its error monitor, and the held-write test
+   * - ``dv/tb/jg_tb_tests_maint.svh``
+     - the tests of refused commands, the interrupt and the drain of a held write
+   * - ``dv/tb/jg_tb_tests_slots.svh``
+     - the tests of the table cache's line slots
    * - ``dv/tb/jg_tb_tests_chan.svh``
      - the two-channel tests, their port monitor and their dispatch (``run_chan_test``)
+   * - ``dv/tb/jg_tb_tests_repair.svh``
+     - the tests of ZERO's races, the sector list's errors, the claim at the critical watermark and the idle rule
+   * - ``dv/tb/jg_tb_tests_fill.svh``
+     - the tests of fills: length extensions across lines, failed and malformed fills, their error codes and the reads around them
    * - ``dv/tb/jg_tb_dram.sv``
      - DRAM AXI4 slave model, one port per channel
    * - ``dv/tb/jg_tb_pkg.sv``
@@ -363,6 +371,54 @@ A request whose table line misses must be answered within twice the sum of the c
      - 128 granules of four table-cache sets, eight lines to a set, are written and stored. For six rounds of random reads and writes on 32 IDs (60% full strobes), each with a FLUSH beside the traffic, the ZERO of one granule and INVALIDATE, the DRAM model refuses one table-region burst in eight with SLVERR or DECERR. An error monitor clears and reads ``ERR_STATUS`` and ``ERR_ADDR`` on each interrupt and polls them every 200 cycles, and a monitor on the DRAM port counts each table line's refused reads and writes in a row. A code 5 must follow two refused reads in a row of its line and a code 4 a refused write of it, both with a line-aligned table address. A code 3 or 8 must name a granule of the test, a code 8 only during a FLUSH or INVALIDATE in which its line failed a second read in a row and which ends with MNT_ERR, and a code 9 the table region. No other code may appear. A report found by polling must show in ``IRQ_STATUS.ERR`` and on ``irq_o``. SLVERR and code 3 are allowed for a granule only after the DRAM answers that permit them (a second refused read in a row, a third refused write in a row, or a refused write while four lines of its set are refused) and a report of that line, or a report that a ``MORE`` or an interrupt that found ``ERR_STATUS`` empty may have hidden, and for every granule after a code 9. Every read returns the model's data or SLVERR. A full-strobe write must not get SLVERR, and a partial write that does is taken out of the model. Once DRAM takes every burst, FLUSH and INVALIDATE (and FORMAT of the granules after a code 9) must end without MNT_ERR unless a code 9 was seen, then every granule is read. Those without SLVERR allowed must read back exactly and be stored without poison, the others return their data or SLVERR. Final image check
      - table reads and writes refused at random under traffic
      - table-cache error paths
+   * - ``zero_fill_race``
+     - In each of six trials a text granule is stored as LZ4 with a newer version of its even lines in a dirty tag (``DIRTY_ENTRIES`` 0 and ``CLAIMED`` 4), and ZERO of that granule runs while a read of line 9 and a full write of line 7 are queued 0 to 5 cycles after the ``CMD`` write. The command must end without ``MNT_ERR``, every read must return OKAY, and once all 16 lines have been read again each line must have one point at which the zero takes effect (reads before it return the old contents, later ones zero or the data written since), every line but line 7 must end at zero, and the final image check follows
+     - fill of a granule between ZERO's tag drop and its entry write
+     - RR-2
+   * - ``zero_race_random``
+     - In four rounds eight granules of text or small-integer contents are stored, some of their lines are rewritten and pushed out of the buffer and single writes leave others in it, and ZERO of the eight starts 0 to 60 cycles into 48 random reads and writes of the range (70% full strobes) at gaps of 0 to 12 cycles. Every ZERO must end without ``MNT_ERR``, and once every line of the range has been read again each line must have one point at which the zero takes effect, as in ``zero_fill_race``, followed by the final image check
+     - reads and writes of a zeroed range around the ``CMD`` write
+     - RR-2, RR-12
+   * - ``zero_table_fail``
+     - Two RAW granules in different table sectors are stored and invalidated, and ZERO of both runs while DRAM refuses every read of the first one's table sector at a read latency of 200 cycles. Every report must be code 5 with that table sector or code 7 with the granule's address, code 7 must be seen (or ``MORE`` behind the fourth code 5) with ``IRQ_STATUS.ERR`` and ``irq_o`` high, the command must end with ``MNT_ERR``, ``FREE_COUNT`` must rise by exactly 4, the refused granule must read its old contents and the other zero, and the final image check follows
+     - ZERO over a table line whose reads fail
+     - RR-7
+   * - ``zero_wb_race``
+     - With ``SBA_LOW`` at 7,992, each of 40 rounds runs 100 to 300 random requests over 40 granules and then ZERO of 8 of them, which in odd rounds follows INVALIDATE and one full-line write to each of the eight and starts when DRAM takes a read of one of their stored sectors (read latency 100 cycles, at most 3,000 cycles of waiting) while 100 to 200 requests go to the other granules. Every ZERO must end without ``MNT_ERR``, and after 1,000 idle cycles under the power monitor every line of the eight must read zero, with an image check in every round
+     - ZERO while write-backs of its range start
+     - RR-3, RR-17
+   * - ``sec_list_err``
+     - 96 RAW granules are stored in a data region of 450 sectors, ZERO of 80 of them and FLUSH leave a free-list sector in DRAM (``FREE_HEAD`` valid), and DRAM refuses the next read of that sector once while RAW granules are written four at a time, each batch followed by FLUSH, until the sector has been read (at most 80 granules). ``ERR_STATUS`` must then hold code 6 with an address in the list sector, and the final image check must account for every sector
+     - failed read of a free-list sector
+     - RR-6
+   * - ``claim_crit_edge``
+     - In four rounds from reset, four RAW granules are stored in a data region of 200 sectors (``AVAILABLE`` must read 184), and a full-line write goes to an absent granule with ``WM_CRIT`` 1, 2, 3 and 0 below ``AVAILABLE``. At 1 to 3 sectors below, the B must arrive within the bound given after the table with CRIT clear, and at 0 below the write must stay unanswered for 20,000 cycles with CRIT set, and not set again or answered over 4,000 more cycles once CRIT is cleared, then be answered within the bound when ``WM_CRIT`` is lowered by 1, with ``CLAIMED`` 4 and an image check in every round
+     - claim with ``AVAILABLE`` one to three above ``WM_CRIT``
+     - RR-9, sectors and watermarks
+   * - ``idle_after_hits``
+     - 48 text granules are stored as LZ4 and one random line of each is read, and 48 rounds of 34 random reads of them follow on 16 IDs, with ``GEN_PERIOD`` 34 from round 24 on. ``CLK_STATUS`` read with its setup phase 64 cycles after the last R beat of each round must be 0, and ``STAT_TAG_HITS`` must rise by at least 192 (4 a round)
+     - replacement engine idle after compressed-cache hits
+     - RR-11
+   * - ``fill_ext_cross``
+     - 192 granules are placed as LZ4 blocks built by the test, which the lz4 library must decode to the built data: half with bytes 60 to 90 of the block set to FF, a quarter with a match-length extension ``FF FF y`` at bytes 62 to 64 and a quarter with a literal-length extension ``FF y`` at bytes 63 and 64. Eight rounds read one random line of each on 64 IDs with at least 32 reads in flight, 24 of them are then read at line 0 and in three more rounds after the buffer is emptied, and every read must return the placed data with ``ERR_STATUS`` 0 at the end
+     - length extension from line 0 into line 1 behind stale bytes of 255
+     - RR-1
+   * - ``fill_ext_cross_cache``
+     - 36 granules of one tag set are written by the host in three rounds, 10 whole with random data whose bytes 60 to 90 are FF and 26 with only line 0 written (56 to 58 nonzero random bytes), so that the encoder makes the shapes of ``fill_ext_cross``, and are read back before and after FLUSH. Eight rounds then empty the buffer and read a random line of two whole-written and two line-0 granules in turn, 13 times a round, and every read must return its data, with ``ERR_STATUS`` 0 and the final image check
+     - the same extensions in blocks made by the encoder
+     - RR-1
+   * - ``fill_fail_keeps_line``
+     - Two text granules are stored as LZ4 and each gets a full write of line 0 while every read of its first sector fails, and for the first, one read of line 5 must get SLVERR and code 1, after which FLUSH and INVALIDATE with the error removed must leave line 0 and the rest of the granule readable. For the second, reads of further unwritten lines must each start a gather and get SLVERR and code 1 until DRAM has seen four failed gathers, line 0 must return its data after each of them, and after the final image check (second granule poisoned, first not) and INVALIDATE a read of its line 0 must get SLVERR with code 3
+     - written line kept over one to three failed fills, poison after the fourth
+     - RR-4
+   * - ``fill_err_codes``
+     - Four failed fills are made one at a time, each read answered SLVERR: an LZ4 block that decodes to 1,023 bytes, a gather SLVERR on a stored granule, a valid block placed with its poison bit set and a block whose table line DRAM refuses on every read. ``ERR_STATUS`` must read exactly code 2, 1, 3 and 5 in turn, with ``MORE`` clear and the granule's address (the table line's for code 5), and the stored granule must read back with ``ERR_STATUS`` 0 once the gather error is removed
+     - one code for each failed fill, code 3 for poison only
+     - RR-8
+   * - ``fill_malformed_late``
+     - A block of 631 bytes that the lz4 library decodes to exactly 1,024 bytes is extended by one more sequence of one literal (``10 41``), which the library refuses, and placed for one granule. Reads of line 0, whose bytes come from the first literals, and of line 15, queued together, must both get SLVERR, ``ERR_STATUS`` must hold code 2 with the granule's address, and a later read of line 0 must get SLVERR as well
+     - block malformed after its 1,024th byte, with reads of early lines waiting
+     - Storage formats, Host port
    * - ``fill_fail_mix``
      - 16 granules are placed in DRAM as LZ4 blocks of the lz4 library: five that read back, five with SLVERR or DECERR on one of their sectors and six whose block the library refuses (trailing bytes, a cut end or one changed byte). About 4,000 random reads and full- and partial-strobe writes follow in 24 windows on one ID or on many, with random backpressure on both sides and a slow R channel in some windows. Outside FLUSH no write-back is wanted, so every failed fill answers a request with SLVERR. A read of a failing granule must return OKAY with the last written data where the host wrote its line in full, and SLVERR otherwise. A partial write must be refused where its line was not written in full and may be refused where it was, and a refused partial write is not merged. Granules that read back never get SLVERR. After each window ``ERR_STATUS`` must be clear with no SLVERR, and otherwise name a granule of the window with its code (1 for the sector error, 2 for the block, 3 once five SLVERR answers under written lines allow the poison), with ``MORE`` set for errors of two granules and ``IRQ_STATUS.ERR`` set with it. One FLUSH runs beside traffic, in which a failing granule may answer either way. After each FLUSH with no traffic, a failing granule with written lines must be stored poisoned, one written whole must decode to the written data, and one never written must be left as placed
      - reads of written lines beside a failed fill, poison by four failed fills, code 3 of a poisoned entry, granule written whole after failed fills
@@ -493,24 +549,7 @@ The unit testbench of ``jg_mem`` (``dv/mem/tb_mem.sv``, suites ``mem`` and ``mem
 Results
 -------
 
-The test list runs every top-level test in the full configuration. The random, INVALIDATE, counterexample and table-cache error tests also run in the small configuration, and so do ``dr16_scatter_order``, ``dr17_wready``, ``dr18_buffer_hits``, ``chan_table_line``, ``chan_gather_split_err`` and ``chan_reset_busy``. The one-channel suite ``top_one`` runs ``uc1_random`` and the DR-19 pair. The latency, bandwidth and compression targets are those of the full configuration, and the figures of the table below were measured before the two-channel DRAM side.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - figure
-     - measured (full configuration, seed 1)
-   * - buffer-hit latency
-     - 9 cycles (limit 12)
-   * - compressed-cache hit latency, fourth chain entry included
-     - 99 cycles (limit 110)
-   * - cache hit after 32 writes to distinct granules
-     - 91 cycles (limit 110)
-   * - read streaming, many IDs and one ID, worst of seeds 1 to 4
-     - 0.911 and 0.771 beats per cycle (target 0.75)
-   * - corpus stored bytes against the library
-     - 136,643 against 133,630, ratio 1.023 (limit 1.10)
+The test list runs every top-level test in the full configuration. The random, INVALIDATE, counterexample and table-cache error tests also run in the small configuration, and so do ``dr16_scatter_order``, ``dr17_wready``, ``dr18_buffer_hits``, ``chan_table_line``, ``chan_gather_split_err`` and ``chan_reset_busy``. The one-channel suite ``top_one`` runs ``uc1_random`` and the DR-19 pair. The latency, bandwidth and compression targets are those of the full configuration, and their figures are in the README (Measured results).
 
 The two-channel figures below come from single runs of the simulator with ``make sim``, seed 1, in the full configuration.
 
@@ -561,12 +600,12 @@ The DR-19 pair ran with seeds 1 to 4 in ``top_full`` and ``top_one`` (``make sim
 
 The target is missed, which is a known issue (below).
 
-The failing tests are listed as known issues in the README, each with its reason.
+No run of the test list is marked as a known issue.
 
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. The suite ``top_one`` is left out: the one-channel build differs from the shipped build only in the DRAM master's one-channel branches and the control unit's channel count, which the suites ``mem_one`` and ``ctl`` measure, and its own build and runs would cost about ten minutes of processor time in CI. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted for lines and branches. The top-level suites start every variable that has no initial value, in the design and in the testbench, from a random value seeded by the test's seed (built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2``), as the simulator does in ``make test``. The unit suites start from zero, because the tag unit's testbench counts each injected gather error from the error flag of the previous response, whose first value is then random (``tag_gather_err`` reports one error more injected than seen).
+``make coverage`` measures line and branch coverage of the RTL with Verilator, which runs the same testbenches as the simulator. Every suite of the make file but ``top_one``, ``top_layout`` and ``trk_props`` is built once with ``--coverage-line`` and ``--coverage-user``, and its tests from the test list run in parallel from that binary. ``top_layout`` runs in the simulator only, and ``trk_props`` is left out for the reason given under Figures. The suite ``top_one`` is left out: the one-channel build differs from the shipped build only in the DRAM master's one-channel branches and the control unit's channel count, which the suites ``mem_one`` and ``ctl`` measure, and its own build and runs would cost about ten minutes of processor time in CI. The data of all runs are merged with ``verilator_coverage --write`` and reported per unit (folder of ``rtl/``) and in total. Files outside ``rtl/`` (testbenches, macro models) are not counted for lines and branches. The top-level suites start every variable that has no initial value, in the design and in the testbench, from a random value seeded by the test's seed (built with ``--x-initial unique`` and run with ``+verilator+rand+reset+2``), as the simulator does in ``make test``. The unit suites start from zero, because the tag unit's testbench counts each injected gather error from the error flag of the previous response, whose first value is then random (``tag_gather_err`` reports one error more injected than seen).
 
 A line counts as covered when every Verilator block that contains it has run. A branch is one arm of an ``if`` or of a ``?:`` operator. The arms of a ``case`` are Verilator line blocks and so count as lines. The target is 90% of the lines and 90% of the branches in total, and the target fails with ``FAIL coverage <figure> below 90%``, where the figure is the lower of the two. A build error, a crash, a missing coverage file, an exclusion that matches nothing, a cover property that is never hit and not waived, or a failing test that is not listed as a known issue also fails the target. The merged data, the uncovered points (``uncovered.txt``) and annotated sources are left in ``build/coverage``.
 
@@ -1081,7 +1120,7 @@ The table lists the port cover properties first, then the unit cover properties 
 Known issues and specification questions
 ----------------------------------------
 
-No test of the list fails in ``make test``. One run fails in ``make coverage`` only and is marked ``known-coverage``: ``dr17_wready`` (full configuration, seed 1) finds the replacement engine's clock enable high 64 cycles after the last host response while one channel holds W low, against the idle rule of the interface specification (Power). Its cause is not traced. The table holds a run that is left out of the list, with its reason.
+No run of the test list is marked as a known issue. The table holds a run that is left out of the list, with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -1092,13 +1131,13 @@ No test of the list fails in ``make test``. One run fails in ``make coverage`` o
    * - ``bw_stream`` (small configuration)
      - Not in the list. The small configuration has one decoder at 16 B per cycle, which bounds the rate at 0.25 beats per cycle, so the target applies to the full configuration only.
 
-The bandwidth target of DR-19 is missed. Two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles, and 1.16 to 1.18 times at 100, against a target of 1.7. They gave 1.19 to 1.21 and 1.10 to 1.11 times before a requester of sub-blocks or sectors kept the tag unit's offer until it had all it needs. The channels do not bind the rate. The host's read window does: 64 reads in flight are only four granules, and each turn of that window holds one table-line miss and one gather in series. The DR-19 tests pass, because they check the data, the 64 reads in flight and that every granule came from DRAM, and print the rate without a bound.
+The bandwidth target of DR-19 is missed. Two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles, and 1.16 to 1.18 times at 100, against a target of 1.7. The channels do not bind the rate. The host's read window does: 64 reads in flight are only four granules, and each turn of that window holds one table-line miss and one gather in series. The DR-19 tests pass, because they check the data, the 64 reads in flight and that every granule came from DRAM, and print the rate without a bound.
 
 ``stt_wr_err_victim``, ``stt_wr_err_clean_evict``, ``stt_fill_err_parked``, ``stt_flush_err_invalidate`` and ``stt_wr_err_full_set`` pass in both configurations with seeds 1 and 2 (``make sim``), and ``stt_wr_err_bypass`` and ``stt_rd_err_bypass`` with seed 1. ``stt_wr_err_spare``, ``stt_rd_err_spare`` and ``stt_wr_err_slots_full`` pass in both configurations with seed 1. In ``stt_rd_err_bypass`` the read gets SLVERR after 110 cycles (120 in the small configuration), and in ``stt_rd_err_spare`` after 112 (111). In ``stt_wr_err_full_set`` with seed 1 the worst request takes 87 cycles in the refused set and 111 in the set that DRAM takes, in both configurations.
 
-``stt_err_random`` passes in both configurations with seeds 1 to 6 in the simulator (``make sim``). Per run of the full configuration, DRAM refused 77 to 102 table reads and 31 to 40 table writes, and 7 to 12 granules were answered SLVERR; in the small configuration 130 to 165 reads and 49 to 69 writes, and 9 to 14 granules. Seeds 4 and 6 of the full configuration each record one code 8 under the rule above. Every other granule read back exactly after the refusals. With the code 8 check applied to code 3 reports the test fails on the first one, and with three refused reads required for a code 5 it fails on the first code 5. Seeds 1 to 3 are in the list.
+``stt_err_random`` passes in both configurations with seeds 1 to 6 in the simulator (``make sim``). Per run of the full configuration, DRAM refused 77 to 102 table reads and 31 to 40 table writes, and 7 to 12 granules were answered SLVERR; in the small configuration 130 to 165 reads and 49 to 69 writes, and 9 to 14 granules. Seeds 4 and 6 of the full configuration each record one code 8 under the rule above. Every other granule read back exactly after the refusals. With the code 8 check applied to code 3 reports the test fails on the first one, and with three refused reads required for a code 5 it fails on the first code 5. The list holds seeds 1, 2, 3 and 11 of the full configuration and seeds 1 to 3 of the small one.
 
-In the coverage build (Verilator) the full configuration passes with seeds 1 to 3. With seed 1 the FLUSH of an INVALIDATE gives up on granule ``0x310C`` after its table line fails a second read in a row. The granule's tag holds a poisoned ZERO, written back by the buffer after a fill of the granule failed, and it is kept through the command and written by the next FLUSH, so later reads of the granule get SLVERR. While INVALIDATE still dropped the compressed cache after such a give-up, that update was lost, and a read of line 5 was answered OKAY from the older ZERO entry in DRAM. An earlier tree once gave a similar wrong read in the simulator (small configuration, seed 2, granule ``0x1E0`` line 6). The test cannot check that every read of a poisoned granule records code 3, because ``ERR_STATUS`` keeps one address, nor that a tag given up by FLUSH keeps its data, because its line's code 5 allows SLVERR for the granule.
+In the coverage build (Verilator) the full configuration passes with seeds 1 to 3. With seed 1 the FLUSH of an INVALIDATE gives up on granule ``0x310C`` after its table line fails a second read in a row. The granule's tag holds a poisoned ZERO, written back by the buffer after a fill of the granule failed, and it is kept through the command and written by the next FLUSH, so later reads of the granule get SLVERR. The test cannot check that every read of a poisoned granule records code 3, because ``ERR_STATUS`` keeps one address, nor that a tag given up by FLUSH keeps its data, because its line's code 5 allows SLVERR for the granule.
 
 ``stt_err_random`` and ``invalidate_traffic`` were also run once outside CI on seeds 1 to 16, in both configurations and in both simulators (128 runs), on the RTL as it stood before the sector manager's offer change and the module splits. 127 runs passed. Seed 11 of ``stt_err_random`` in the full configuration failed in the simulator on a code 4 that named a table line whose refused write the monitor had seen only after the report was read. The trace showed the block right: DRAM refused the one-beat write of that line, the DRAM master reported it in the next cycle with the line's address, and ``ERR_STATUS`` held code 4 one cycle later, when the monitor's read of it took place. The monitor had stamped its read in the cycle it asked for the bus, while the read waited behind a command's status poll. It now stamps the read once ``ERR_STATUS`` is sampled, and seed 11 of the full configuration runs in CI. No run returned wrong data, so the wrong read once seen in the small configuration with seed 2 on an earlier tree did not recur.
 
@@ -1268,16 +1307,16 @@ The waived row cannot change any output under the unit contracts, but its proof 
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``) and then runs the six targets, each with the whole machine, and lets the kernel share the cores. ``make mutants`` starts first, in the background, because its proofs are the longest single jobs. ``make lint`` runs beside ``make elab``, then ``make formal`` runs, both beside the planted test bugs. Once lint is done, ``make coverage`` and ``make test`` start side by side at a lower priority (``nice -n 10``), so that they take only what the proofs leave idle. The proofs keep their wall-clock limits, and the simulations have limits far above their run times. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``. On a machine with nothing else running, the run must end within 60 minutes on two cores and within 25 minutes on eight.
+CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``) and then runs the six targets, each with the whole machine, and lets the kernel share the cores. ``make mutants`` starts first, in the background, because its proofs are the longest single jobs. ``make lint`` runs beside ``make elab``, then ``make formal`` runs, both beside the planted test bugs. Once the proofs and lint are done, ``make coverage`` and ``make test`` start side by side at a lower priority (``nice -n 10``), so that they take only what the proofs leave idle. The proofs keep their wall-clock limits, and the simulations have limits far above their run times. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``. On a machine with nothing else running, the run must end within 60 minutes on two cores and within 25 minutes on eight.
 
-``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded, and the simulator builds the design in the same thread as the run. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (about 110 s of processor time on a quiet machine, 200 s on a busy one), so it ends only a run that the testbench's cycle watchdog did not.
+``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded, and the simulator builds the design in the same thread as the run. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (137 s of processor time on a quiet machine by the test list, about twice that on a busy one), so it ends only a run that the testbench's cycle watchdog did not.
 
 Both runners start the longest runs first. A line of the test list may carry ``seconds=N``, the processor time of its run in the simulator on a quiet machine, and the runners start those runs in falling order of ``N`` and then the rest in list order. Every top-level run of 10 s or more carries the figure. ``make test`` builds the DPI object of each suite once, in ``build/tests/dpi``, and links it into the folder of every run, where make finds it up to date.
 
 Seeds split between the targets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Some seeds of the longer top-level tests that run several seeds run in one target only. They are marked ``test-only`` (``make test`` alone) or ``coverage-only`` (``make coverage`` alone) in the test list, so every seed still runs once in CI, and every test keeps at least one seed in each target. Each move takes one run of 15 to 75 s out of one target, and together they save about 600 s of processor time. The DR-19 pair keeps every seed in both, because ``make test`` gives its rates of ``top_full`` beside those of ``top_one`` for the comparison.
+Some seeds of the longer top-level tests that run several seeds run in one target only. They are marked ``test-only`` (``make test`` alone) or ``coverage-only`` (``make coverage`` alone) in the test list, so every seed still runs once in CI, and every test keeps at least one seed in each target. Each move takes one run of 10 to 75 s out of one target. The DR-19 pair keeps every seed in both, because ``make test`` gives its rates of ``top_full`` beside those of ``top_one`` for the comparison.
 
 .. list-table::
    :header-rows: 1

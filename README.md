@@ -27,7 +27,7 @@ Junagadh-IMC is an inline memory-compression controller for a CXL memory-expansi
 - Two DDR5 channels, one 512-bit AXI4 master each, with every 256-byte sector placed on one channel by an XOR hash of the address, so that the two sectors of an aligned pair lie on different channels. Each channel has its own arbitration, write buffers, sector-hazard trackers and limits of 32 reads and 16 writes. Gathers, scatters and the table and list clients see their completions in request order. A one-channel build of full size (`JgCfgFullOneChannel`) is kept for comparison.
 - Maintenance by register: FLUSH, INVALIDATE, ZERO a range, FORMAT a range. Engine clocks are gated, and SRAM enables are high only on access.
 
-doc/interface.rst specifies the ports, registers, formats and ordering. sw/jg_regs.h is the register header. doc/microarchitecture.rst describes the units and their contracts, and doc/design_review.rst the review findings and the tests that cover them.
+The documents are in doc/. The interface specification gives the ports, registers, formats and ordering, and sw/jg_regs.h is the register header. The microarchitecture document describes the units and their contracts, and the design review gives the review findings and the tests that cover them.
 
 ## Build and test
 
@@ -69,7 +69,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +22 ps | `make synth` |
 | worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −142 ps (−6.3 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +3 ps (−339 ps before repair, in the copy stage) | `make synth SYN_TOP=jg_dcmp` |
-| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS` on the present RTL, the encoder and the decoder with one engine each, the DRAM master with two channels (doc/implementation.rst, Repaired RTL) | `make pnr` |
+| unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS` on the present RTL, the encoder and the decoder with one engine each, the DRAM master with two channels (Implementation, Repaired RTL) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
@@ -82,34 +82,35 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 
 ## Release 1.0
 
-Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release check of the requirements passed on that RTL: lint, elab, test, coverage, formal and mutants in CI (`.ci/run`, 13.9 minutes on eight cores and 42.9 held to two), and outside CI `make synth` (+35 ps by the synthesis estimate of the layout, −140 ps before repair), `make synth SYN_TOP=jg_dcmp` (+2 ps by the estimate), `make pnr` of every unit with every routed netlist proved equal to its RTL, and `make gatesim`. doc/implementation.rst gives every synthesis and layout figure of the release. The two-channel DRAM side was built after the release, and the faults found on reading the released RTL were then repaired (doc/design_review.rst, Found on reading the released RTL). Release 1.0 is not declared on the present RTL. The figures of Measured results, and `make synth`, `make gatesim` and the layout of every unit in `make pnr`, are of the present RTL (doc/implementation.rst, Repaired RTL). The known issues below are open in the present build. None of them returns wrong data with OKAY or hangs. One loses host-written lines, with the errors recorded, when a granule's fill fails four times in a row.
+Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release check of the requirements passed on that RTL: lint, elab, test, coverage, formal and mutants in CI (`.ci/run`, 13.9 minutes on eight cores and 42.9 held to two), and outside CI `make synth` (+35 ps by the synthesis estimate of the layout, −140 ps before repair), `make synth SYN_TOP=jg_dcmp` (+2 ps by the estimate), `make pnr` of every unit with every routed netlist proved equal to its RTL, and `make gatesim`. The implementation document gives every synthesis and layout figure of the release. The two-channel DRAM side was built after the release, and the faults found on reading the released RTL were then repaired (Design review, Found on reading the released RTL). Release 1.0 is not declared on the present RTL. The figures of Measured results, and `make synth`, `make gatesim` and the layout of every unit in `make pnr`, are of the present RTL (Implementation, Repaired RTL). The known issues below are open in the present build. None of them returns wrong data with OKAY or hangs. One loses host-written lines, with the errors recorded, when a granule's fill fails four times in a row.
 
 ## Known issues
 
-These are open. Each failing test stays in the test list, marked as a known issue, and does not fail CI.
+These are open. No run of the test list is marked as failing. A test that fails stays in the list, marked as a known issue, and does not fail CI.
 
 | item | reason |
 | --- | --- |
-| Hold buffers | With the minimum port delays counted from the unit's own clock, every layout of release 1.0 holds between 7 (control unit) and 6,377 (encoder) hold buffers, against 38,000 in the buffer and 47,036 in the decoder before (doc/implementation.rst, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 13 ps apart. |
-| INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. Before this, the tag was dropped and a later read could return the older table entry with OKAY (`stt_err_random` seed 1 in the coverage build). A wrong read seen once in the simulator on an earlier tree (small configuration, seed 2) fits the same cause. Seeds 1 to 16 of `stt_err_random` and `invalidate_traffic` in both configurations and both simulators returned no wrong data (doc/verification.rst). |
-| Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (doc/formal.rst). At the shipped size a 64-word spill batch can still hold an offer that is taken while it runs for longer than 24 cycles, which the proof does not reach. |
-| The encoder's packer split is checked by simulation only | The packer was split into three modules with the same registers. A register-matched induction against the single module proved 2,150 of 3,305 points and did not finish within 45 minutes. Every encoder unit test and the top-level corpus pass on it. |
-| Offer bound at the shipped size | The sector manager now offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
-| Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles and 1.16 to 1.18 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. Two attempts were made: gather and scatter job slots scale with the channel count (1.19 and 1.10 times), and a requester of sub-blocks or sectors keeps the tag unit's offer until it has all it needs, so a RAW fill takes its eight sub-blocks in eight cycles. The DRAM master is not the limit. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
+| Hold buffers | With the minimum port delays counted from the unit's own clock, the layouts of release 1.0 hold 7 (control unit) to 6,377 (encoder) hold buffers (Implementation, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 6 ps apart. |
+| INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. |
+| Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (Formal verification). The offer bound at the shipped size is the next row. |
+| The encoder's packer split is checked by simulation only | The packer's three modules keep the registers of the single module, but a register-matched induction between the two does not finish within 45 minutes (2,150 of 3,305 points proved). Every encoder unit test and the top-level corpus pass on it. |
+| Offer bound at the shipped size | The sector manager offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
+| Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles and 1.16 to 1.18 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. Gather and scatter job slots scale with the channel count, and a RAW fill takes its eight sub-blocks in eight cycles. The DRAM master is not the limit. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
-| `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order. Under a single bound the small build's seed 2 would fail (795 cycles with 8 transactions open). |
+| `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order, so a single bound of 756 cycles does not hold for a transaction with others open ahead of it. |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
 | CI held to two cores has little margin | The run held to two cores took 57.9 minutes against 60, with 6,905 s of processor time, so a quiet two-core machine needs about as long. The tests of the repairs added about 1,300 s of processor time, of which half was taken back by running their seeds in one target each. On eight cores the run took 16.5 minutes. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
-| Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is now written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` and `dr17_wready` showed no slowdown (worst held write 204 cycles in the small build, from 313), and no throughput figure was measured beyond them. |
-| One-ID streaming margin | With the read queue serving the read that leads its ID first, one-ID streaming gives 0.771 to 0.778 (`bw_stream`) and 0.803 to 0.824 (`bw_stream_one_id`), and 0.768 to 0.775 with small-integer granules alone (a local variant of `bw_stream_one_id`, not in the test list). A stream that was reported at 0.709 to 0.721 before the repair, on a harness of its own, was not reproduced here: the same stimulus as described gave 0.791 to 0.804 before it. A second step, which marked a read as soon as the read ahead left the read queue, gained at most 0.005 and was not taken. What remains is the time to store the oldest read's line, set by the fill, the decode and the wait for the decoder's accept. |
-| Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill no longer loses them. |
+| Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 204 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
+| One-ID streaming margin | One-ID streaming gives 0.771 to 0.778 (`bw_stream`) and 0.803 to 0.824 (`bw_stream_one_id`) against 0.75. What remains is the time to store the oldest read's line, set by the fill, the decode and the wait for the decoder's accept. |
+| Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
-| ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurred in about one round in ten when it was written. The unit test `gbuf_zero_meets_write_back` reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
+| ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurs in only some of those rounds. The buffer's unit testbench (case `gbuf_zero_meets_write_back`) reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
+| Some top-level repair tests do not require their race | `zero_fill_race`, `zero_race_random` and `zero_wb_race` print whether their requests met ZERO's race window but do not require it, so a run that misses the window passes. `fill_ext_cross` and `fill_ext_cross_cache` never hold line 1 back behind line 0, which the fault of RR-1 needs, so only the decoder's unit test `dcmp_ext_stale` reaches that fault, and `fill_ext_cross_cache` does not check that its reads come from the compressed cache. `sec_list_err` refuses a free-list read but never a list write, and `zero_table_fail` takes `MORE` behind the fourth code 5 as its code 7. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
-| Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as doc/protocol_model.rst says. |
+| Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as the granule protocol models document says. |
 
 ## Layout
 
-The full block is far past the size that one layout takes (about 2.5 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master (with two channels), the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder and the encoder are laid out with one engine each through `jg_dcmp_layout` and `jg_cmp_layout`. doc/implementation.rst gives what was run and the results.
+The full block is far past the size that one layout takes (about 2.5 million cells in `make synth`), so `make pnr` lays out the units one by one from the same `config.mk` and constraints. The control unit, the sector manager, the host tracker, the DRAM master (with two channels), the granule buffer and the replacement unit are laid out at their shipped size. The tag store, the table cache and the sub-block array are laid out at the layout configuration (`JgCfgLayout`: 256 tags, 256 table-cache lines and 1,024 sub-blocks, everything else as shipped) through the wrappers in rtl/top. The decoder and the encoder are laid out with one engine each through `jg_dcmp_layout` and `jg_cmp_layout`. The implementation document gives what was run and the results (Implementation, Layout).
