@@ -82,7 +82,7 @@ Entry state
    * - ``forced``
      - the write-back was wanted by a trigger other than FLUSH and ``ins_done`` has not arrived
 
-An entry is pinned while a fill is wanted or running, a read of it is parked or issued, a host write to it is in the commit stage, the held write refers to it, or its write-back is being prepared or in flight. A pinned or dirty entry is never chosen as a victim. The pins are taken from one-hot copies of the entry registers of the fill stage, expander, fill request, commit stage, read issue and write-back steps, and from a count of parked reads per entry, so the victim choice starts from flops. A parked read enters its count one cycle late and is pinned by a one-hot register meanwhile, and it leaves the count one cycle after it is issued, when the read issue stage pins it.
+An entry is pinned while a fill is wanted or running, a read of it is parked or issued, a host write that will be stored into it is in the commit stage, the held write refers to it, or its write-back is being prepared or in flight. A pinned or dirty entry is never chosen as a victim. The pins are taken from one-hot copies of the entry registers of the fill stage, expander, fill request, commit stage, read issue and write-back steps, and from a count of parked reads per entry, so the victim choice starts from flops. A parked read enters its count one cycle late and is pinned by a one-hot register meanwhile, and it leaves the count one cycle after it is issued, when the read issue stage pins it.
 
 Data RAM
 --------
@@ -205,6 +205,8 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
      - a fill fails under a full-strobe written line and a partial write is refused, then a read or the write-back fills the entry again and the stored granule holds the written line without poison
    * - ``gbuf_fill_error_four``
      - four failed fills in a row asked for by reads, and then by a write-back, poison the entry, which then asks for no fill
+   * - ``gbuf_fill_error_meets_error_write``
+     - a partial write that reaches the held slot in the cycle before the failed fill of its entry is taken is answered with an error. A failed fill of entry 0 taken while that write is in the commit stage drops entry 0, which has no host line, and one of seven write offsets must meet it.
    * - ``gbuf_error_codes``
      - failed fills, with and without written lines, give no error event, and one read of a poisoned entry gives one event with code 3 and the granule address
    * - ``gbuf_fill_accept``

@@ -1588,6 +1588,106 @@ module tb;
     end_test();
   endtask
 
+  // Entries of the granules in unwritten_g get no host line, so a failed fill must drop them.
+  // The entry is checked in the cycle after the failure, before it can be allocated again.
+  bit           unwritten_g      [jg_granule_t];
+  logic         unwritten_err_q;
+  jg_gbuf_idx_t unwritten_entry_q;
+  int           err_write_meets;
+
+  always @(posedge clk) begin
+    unwritten_err_q   <= rst_n && dut.fill_err_fire &&
+                         unwritten_g.exists(dut.granule_q[dut.fr_entry]);
+    unwritten_entry_q <= dut.fr_entry;
+    if (rst_n && unwritten_err_q && dut.valid_q[unwritten_entry_q]) begin
+      fail($sformatf("entry %0d without host lines kept by its failed fill", unwritten_entry_q));
+    end
+    if (rst_n && dut.fill_err_fire && dut.cm_valid && dut.u_write.u_commit.err_q &&
+        dut.cm_entry == dut.fr_entry) begin
+      err_write_meets++;
+    end
+  end
+
+  // A partial write that reaches the held slot in the cycle before the failed fill of its entry
+  // is taken loses that entry unbound, and its error write enters the commit stage with entry 0.
+  // Entry 0, whose own fill fails two cycles after the first, must still be dropped. Entry 0 is
+  // freed by a ZERO after the first granule took entry 1, so that its fill is requested second.
+  // The write is sent at a sweep of offsets from the release of both fill requests, and one of
+  // them must meet the failure of entry 0 with the error write.
+  task automatic t_fill_error_meets_error_write();
+    jg_granule_t spare;
+    jg_granule_t g;
+    jg_granule_t other;
+    jg_strb_t strb;
+    longint start;
+    begin_test("gbuf_fill_error_meets_error_write", 200000);
+    fill_delay_max = 0;
+    wr_issue_pct = 100;
+    err_write_meets = 0;
+    mnt_step(UnitFlush);
+    wait_idle();
+    for (int offset = -3; offset <= 3; offset++) begin
+      spare = 27'h3c00 + jg_granule_t'(4 * (offset + 3));
+      g = spare + 1;
+      other = spare + 2;
+      fill_range(spare, other);
+      store_fail[g] = 1;
+      store_fail[other] = 1;
+      unwritten_g[g] = 1;
+      unwritten_g[other] = 1;
+      mnt_step(UnitDrop);
+
+      // g in entry 1 with its fill request held, then other in entry 0
+      read_line(spare, 4'd0);
+      wait_ops();
+      fill_req_ready_pct = 0;
+      read_line(g, 4'd5, 1);
+      start = cycle;
+      while (!(fill_req_valid && fill_req.granule == g) && cycle - start < 1000) @(posedge clk);
+      zero_granule(spare);
+      read_line(other, 4'd3, 1);
+      start = cycle;
+      while (!(dut.valid_q[0] && dut.granule_q[0] == other) && cycle - start < 1000)
+        @(posedge clk);
+      if (!(dut.valid_q[1] && dut.granule_q[1] == g && dut.valid_q[0] &&
+            dut.granule_q[0] == other)) begin
+        fail($sformatf("offset %0d: granules %0h and %0h not in entries 1 and 0", offset, g,
+                       other));
+      end
+
+      // both fills fail, one cycle apart
+      strb = {$urandom, $urandom};
+      strb[0] = 1'b1;
+      strb[StrbW-1] = 1'b0;
+      @(negedge clk);
+      if (offset < 0) begin
+        void'(push_op(1, g, 4'd9, strb, random_line(2), 1));
+        repeat (-offset) @(negedge clk);
+        fill_req_ready_pct = 100;
+      end else begin
+        fill_req_ready_pct = 100;
+        repeat (offset) @(negedge clk);
+        void'(push_op(1, g, 4'd9, strb, random_line(2), 1));
+      end
+      wait_ops();
+      wait_idle();
+
+      // the granules fill and read back once the store answers
+      store_fail[g] = 0;
+      store_fail[other] = 0;
+      unwritten_g.delete(g);
+      unwritten_g.delete(other);
+      read_line(g, 4'd5);
+      read_line(g, 4'd9);
+      read_line(other, 4'd3);
+      wait_ops();
+      wait_idle();
+      check_claims();
+    end
+    if (err_write_meets == 0) fail("no failed fill met an error write naming its entry");
+    end_test();
+  endtask
+
   // A failed fill records no error in the buffer, and a read refused by a poisoned entry records
   // code 3 with the granule address.
   task automatic t_error_codes();
@@ -2200,6 +2300,7 @@ module tb;
     t_fill_error_four();
     t_fill_error_under_held_write();
     t_partial_behind_full_write();
+    t_fill_error_meets_error_write();
     t_error_codes();
     t_fill_accept();
     t_read_order();

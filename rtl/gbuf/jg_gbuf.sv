@@ -228,7 +228,8 @@ module jg_gbuf
   assign struct_block = err_arm_q || mnt_drop_wait || mnt_zero_wait;
 
   // A failed fill drops an entry with no host-written lines, which is never dirty. A write that
-  // the commit stage holds counts as written, because its entry was made dirty as it was loaded.
+  // the commit stage will store counts as written, because its entry was made dirty as it was
+  // loaded. An error write names no entry in cm_vec and keeps none.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       fill_err_vec[e] = fill_err_fire && (fr_entry == jg_gbuf_idx_t'(e));

@@ -89,12 +89,13 @@ module jg_gbuf_commit
     end
   end
 
-  // the entry is also kept one-hot and zero when idle, apart from the valid flop
+  // The entry is also kept one-hot apart from the valid flop. It is zero when idle and for an
+  // error, whose entry index may name an unrelated entry, so it pins and keeps no entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_vec_q <= '0;
     end else if (load_i) begin
-      entry_vec_q <= Entries'(1) << load_entry_i;
+      entry_vec_q <= load_err_i ? '0 : Entries'(1) << load_entry_i;
     end else if (done) begin
       entry_vec_q <= '0;
     end
@@ -191,7 +192,7 @@ module jg_gbuf_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> free_o);
   a_entry_vec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    entry_vec_q == (valid_q ? (Entries'(1) << entry_q) : '0));
+    entry_vec_q == ((valid_q && !err_q) ? (Entries'(1) << entry_q) : '0));
   a_wait_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_push |-> wait_room);
   a_read_data_in_wait :
