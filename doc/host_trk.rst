@@ -84,9 +84,10 @@ holds the scheduler until its last beat, so beats of different reads are never
 interleaved. The entry is freed when its last beat enters the pipeline.
 
 ``rd_head_o`` has one bit per entry and marks the reads that are next in their
-ID order among those the buffer has not yet answered. Such a read is not
-malformed, has no buffer response yet, and every older read of its ID has its
-response or needs none. The buffer serves marked reads first, so the read that
+ID order among those the buffer has not yet answered, as the lead flags below
+define them. A marked read is not malformed and has no buffer response yet.
+Behind a malformed read of the same ID the mark comes only with that read's last
+beat, which costs bandwidth on such an ID. The buffer serves marked reads first, so the read that
 holds back the R beats of its ID does not queue behind younger reads. Each entry
 keeps a lead flag for this. It is set at allocation when no older read of the ID
 is in the tracker, or when the youngest one leads and has its response or needs

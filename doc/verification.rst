@@ -691,7 +691,7 @@ Other ``default`` arms are not excluded. The default of ``mnt_i.op`` in ``jg_stt
 Figures
 ~~~~~~~
 
-Measured by the CI run on eight cores given under Step times, on suites ``top_full`` and ``top_small`` and every unit suite, with the exclusions above. That run was made before the two-channel DRAM side, so the figures below are of the one-channel design, and the suites ``top_one`` and ``mem_one``, which ``make coverage`` now also builds, were not part of it. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
+Measured by the CI run on eight cores of the present tree given under Step times, on every suite of ``make coverage``, with the exclusions above. The property suite of the host tracker is left out of ``make coverage``, because Verilator does not compile its properties with a local variable across a variable delay. Its unit is measured by the suite ``host_trk``.
 
 .. list-table::
    :header-rows: 1
@@ -707,38 +707,38 @@ Measured by the CI run on eight cores given under Step times, on suites ``top_fu
      - 40 of 40 (100.0%)
      - 52 of 52 (100.0%)
    * - ctl
-     - 188 of 188 (100.0%)
-     - 72 of 72 (100.0%)
+     - 194 of 194 (100.0%)
+     - 74 of 74 (100.0%)
    * - dcmp
-     - 478 of 478 (100.0%)
-     - 208 of 210 (99.0%)
+     - 484 of 484 (100.0%)
+     - 216 of 218 (99.1%)
    * - gbuf
-     - 354 of 355 (99.7%)
-     - 298 of 298 (100.0%)
+     - 387 of 388 (99.7%)
+     - 320 of 320 (100.0%)
    * - gen
-     - 139 of 139 (100.0%)
-     - 107 of 108 (99.1%)
+     - 152 of 152 (100.0%)
+     - 117 of 118 (99.2%)
    * - host_trk
-     - 163 of 163 (100.0%)
-     - 150 of 150 (100.0%)
+     - 165 of 165 (100.0%)
+     - 154 of 154 (100.0%)
    * - mem
-     - 76 of 76 (100.0%)
-     - 102 of 102 (100.0%)
+     - 122 of 122 (100.0%)
+     - 148 of 148 (100.0%)
    * - sba
      - 71 of 71 (100.0%)
      - 44 of 44 (100.0%)
    * - sec
-     - 244 of 244 (100.0%)
-     - 111 of 118 (94.1%)
+     - 248 of 248 (100.0%)
+     - 117 of 126 (92.9%)
    * - stt
-     - 499 of 502 (99.4%)
-     - 303 of 308 (98.4%)
+     - 505 of 508 (99.4%)
+     - 313 of 318 (98.4%)
    * - tag
-     - 642 of 665 (96.5%)
-     - 450 of 456 (98.7%)
+     - 668 of 691 (96.7%)
+     - 459 of 468 (98.1%)
    * - total
-     - 3,310 of 3,337 (99.2%)
-     - 2,209 of 2,230 (99.1%)
+     - 3,452 of 3,479 (99.2%)
+     - 2,326 of 2,352 (98.9%)
 
 ``jg_top`` contains only instances and continuous assignments, which carry no line or branch points.
 
@@ -746,8 +746,7 @@ The uncovered points that are worth a test are:
 
 - error paths in the sector manager's list (``jg_sec_list``): a write error on the spill path, the recovery after it, and stalls of the spill and refill steps,
 - the table cache's maintenance scan waiting for a busy pipeline (``jg_stt_maint``), a ``UnitSpill`` operation reaching it, and an install whose line was already present (``jg_stt_lookup``),
-- a table read error during eviction and maintenance of the tag store (``stt_err_i`` in ``jg_tag_evict`` and ``jg_tag_maint``), a malformed entry found by a fill, and the error port held busy (``err_ready_i`` low),
-- the granule buffer's hit counter at its limit (``jg_gbuf``).
+- a table read error during eviction and maintenance of the tag store (``stt_err_i`` in ``jg_tag_evict`` and ``jg_tag_maint``), a malformed entry found by a fill, and the error port held busy (``err_ready_i`` low).
 
 Cover points
 ~~~~~~~~~~~~
