@@ -328,7 +328,7 @@ Found on reading the released RTL
 Found by the tests of the repairs
 ---------------------------------
 
-The tests of the repairs above found these faults. RR-16 is a fault of a repair made after release 1.0.
+The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18. RR-16 is a fault of a repair made after release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -364,3 +364,8 @@ The tests of the repairs above found these faults. RR-16 is a fault of a repair 
      - medium, power
      - The reserve asks for victims only within 16 cycles of the last fill request, insert or sub-block take, and drops only clean victims. An allocation that waits still evicts any victim.
      - ``idle_sba_low``, ``tag_reserve``, ``zero_wb_race``
+   * - RR-18
+     - A held partial write that lost its entry at a failed fill entered the commit stage as an error write naming entry 0. A failed fill of entry 0 taken in that cycle counted the write as a host line, so entry 0 stayed valid with no line in it.
+     - low, a wasted entry
+     - The commit stage names no entry for an error write.
+     - ``tb_gbuf`` (case ``gbuf_fill_error_meets_error_write``)

@@ -108,6 +108,8 @@ These are open. No run of the test list is marked as failing. A test that fails 
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurs in only some of those rounds. The buffer's unit testbench (case `gbuf_zero_meets_write_back`) reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
 | Some top-level repair tests do not require their race | `zero_fill_race`, `zero_race_random` and `zero_wb_race` print whether their requests met ZERO's race window but do not require it, so a run that misses the window passes. `fill_ext_cross` and `fill_ext_cross_cache` never hold line 1 back behind line 0, which the fault of RR-1 needs, so only the decoder's unit test `dcmp_ext_stale` reaches that fault, and `fill_ext_cross_cache` does not check that its reads come from the compressed cache. `sec_list_err` refuses a free-list read but never a list write, and `zero_table_fail` takes `MORE` behind the fourth code 5 as its code 7. |
+| Two checks of the read queue's head-first pick restate it | `a_pick_head` and `a_fwd_head` check the pick against the marks that it is made from, so they cannot fail while the pick is written as it is. That a mark names the read which the R channel of its ID waits for is checked from outside, by the host tracker's `head_order` test and by the streaming tests. |
+| Skipped reserve victims may hold off demand evictions (suspected) | A dirty victim taken for the sub-block reserve is skipped, but the skip takes the tag unit's operation slot ahead of demand evictions, and the tag stays handed out in the replacement engine until a sweep passes it. While host traffic keeps the 16-cycle window open with dirty victims in the pool, the evictions that a write waiting on its claim needs may be held off. This was found by reading the RTL and was not reproduced in simulation. It cannot hang the block, because the window closes 16 cycles after the last request. |
 | One assertion is not safe from unknown values | Every testbench starts the design from random two-state values. Run from unknown values in four states, which no target does, `a_fs_show` of the buffer's fill unit fails in every cycle after reset until the fill stage's entry register is first loaded, because it compares two values read at that unreset index. Its check does not depend on them once the register is loaded. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as the granule protocol models document says. |
