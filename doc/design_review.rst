@@ -328,7 +328,7 @@ Found on reading the released RTL
 Found by the tests of the repairs
 ---------------------------------
 
-The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18. RR-16 is a fault of a repair made after release 1.0.
+The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18 and RR-19. RR-16 is a fault of a repair made after release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -369,3 +369,8 @@ The tests of the repairs above found RR-13 to RR-17, and a reading of those repa
      - low, a wasted entry
      - The commit stage names no entry for an error write.
      - ``tb_gbuf`` (case ``gbuf_fill_error_meets_error_write``)
+   * - RR-19
+     - A read that found every buffer entry dirty or filling made the buffer write a dirty entry back to free one, and was answered while that write-back was still being compressed and inserted, so the encoder's clock enable stayed on up to about 140 cycles after the last response.
+     - medium, power
+     - None yet. The interface specification (Power) holds only a write's B for such a write-back, and the same hold for reads is not built (README, Known issues).
+     - ``idle_after_starved_read`` (marked as a known issue)

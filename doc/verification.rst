@@ -431,6 +431,10 @@ A request whose table line misses must be answered within twice the sum of the c
      - 60 granules in five ranges are formatted over a data region of 20,000 sectors. For each of four ``SBA_LOW`` values (0x1FFF, half the sub-block count, the count less 40 and the count) 1,500 random reads and writes with full and partial strobes run with ``GEN_PERIOD`` 1 to 8 and random backpressure on both sides. ``CLK_STATUS`` read 64 cycles after the last response must be 0, and every engine clock enable and RAM enable must stay low from then on. Runs in the full, small and layout configurations
      - victims wanted for the reserve after the last response
      - UC5
+   * - ``idle_after_starved_read``
+     - In each of 54 rounds, 24 text granules are written in full, line by line across the granules, so that 24 buffer entries are dirty. A short granule (an LZ4 block held in the compressed cache, a TRIVIAL entry or a zero entry, with its table line cached) is read once and pushed out of the buffer by reads of zero granules. Eight reads of placed granules then take the other entries at a DRAM read latency of 150 cycles without jitter, as LZ4 blocks that the decoders expand, zero entries behind table-line misses or LZ4 blocks whose first sector DRAM refuses, and the read of the short granule follows as the last request, from about 100 cycles before to 10 cycles after the first fill is expected to free its entry. ``CLK_STATUS`` read 64 cycles after the last response must be 0, and every engine clock enable and RAM enable must stay low from then on. The rounds in which ``STAT_WRITEBACKS`` rose are counted
+     - idle rule after a read that found no free buffer entry
+     - UC5, Power
    * - ``held_write_progress``
      - 64 RAW granules are stored in a data region of 400 sectors, and ``WM_CRIT`` is set 3 below ``AVAILABLE`` so that every new claim is refused. 24 RAW granules are then written to absent granules, 384 writes. No write may be answered for 3,000 cycles, CRIT is set, and reads of stored granules complete beside the held writes. The test then zeroes one stored granule at a time (4 sectors), or lowers ``WM_CRIT`` by 4 once none is left. Whenever ``AVAILABLE`` is read at ``WM_CRIT + 4`` or more with writes outstanding, a write must be answered within the bound below. LOW must be set when a raised ``WM_LOW`` passes ``AVAILABLE``, and whenever ``AVAILABLE`` is read at ``WM_LOW`` or more and then below it. LOW must stay clear while ``WM_LOW`` is below ``AVAILABLE`` and after it is cleared with ``AVAILABLE`` unchanged, and CRIT must stay clear with no write refused. Every line is read back, and final image check
      - release of held writes in steps of one granule
@@ -600,7 +604,7 @@ The DR-19 pair ran with seeds 1 to 4 in ``top_full`` and ``top_one`` (``make sim
 
 The target is missed, which is a known issue (below).
 
-No run of the test list is marked as a known issue.
+The failing tests are marked ``known`` in the test list and listed as known issues in the README, each with its reason.
 
 Coverage
 --------
@@ -1119,7 +1123,7 @@ The table lists the port cover properties first, then the unit cover properties 
 Known issues and specification questions
 ----------------------------------------
 
-No run of the test list is marked as a known issue. The table holds a run that is left out of the list, with its reason.
+The runs of ``idle_after_starved_read`` fail and are marked ``known``, in both configurations (README, Known issues). The table holds a run that is left out of the list, with its reason.
 
 .. list-table::
    :header-rows: 1

@@ -710,6 +710,227 @@
     pass($sformatf("cfg %s, %0d phases%s", CfgName, values.size(), all));
   endtask
 
+  // a read that finds every buffer entry dirty or filling, with CLK_STATUS 64 cycles after the last response
+  localparam int StarveFills = Cfg.GbufEntries - Cfg.DirtyMax;
+  bit [27:0] starve_spare = '0;
+
+  function automatic bit [27:0] starve_sectors();
+    if (starve_spare < cfg_data_last + 1) starve_spare = cfg_data_last + 1;
+    starve_spare += 4;
+    return starve_spare - 4;
+  endfunction
+
+  // the entry of the interface specification, 1F b 01 00 FF FF FF EA 50 and the five tail bytes
+  function automatic void place_trivial(bit [26:0] g, granule_t value);
+    bit [7:0] head[9] = '{8'h1f, 8'h00, 8'h01, 8'h00, 8'hff, 8'hff, 8'hff, 8'hea, 8'h50};
+    bit [127:0] entry;
+    entry = '0;
+    head[1] = value[7:0];
+    foreach (head[k]) entry[8*k+:8] = head[k];
+    for (int k = 0; k < 5; k++) entry[8*(9+k)+:8] = value[8*(1019+k)+:8];
+    entry[122:112] = 11'd14;
+    entry[124:123] = 2'd1;
+    write_entry(g, entry);
+    for (int l = 0; l < 16; l++) ref_line[{g, 4'(l)}] = value[512*l+:512];
+  endfunction
+
+  // a fill may still end after the read that it answered
+  task automatic wait_status_idle(string where);
+    bit [31:0] value;
+    longint start;
+    start = cycle;
+    do begin
+      reg_rd(RegStatus, value);
+      if (cycle - start > 20000) fail($sformatf("%s: STATUS.IDLE low for 20000 cycles", where));
+    end while (!value[1]);
+  endtask
+
+  // Fill kinds: text blocks that the decoders expand, zero entries behind table-line misses, and
+  // text blocks whose first sector DRAM refuses. The short read's granule is an LZ4 block held in
+  // the compressed cache, a TRIVIAL entry or a zero entry, with its table line cached.
+  task automatic starve_round(int round, int fill_kind, int short_kind, int offset, output bit ok,
+                              output bit starved, output string figures);
+    localparam int Latency = 150;
+    localparam int Watch = 512;
+    string fill_names[3] = '{"decoded", "expanded", "refused"};
+    string short_names[3] = '{"LZ4", "TRIVIAL", "ZERO"};
+    int frees_at[3] = '{80, 20, 5};
+    bit [26:0] base;
+    bit [26:0] short_g;
+    bit [27:0] watch;
+    bit [31:0] dirty;
+    bit [31:0] at_limit;
+    bit [31:0] value;
+    bit [31:0] status;
+    int unsigned writebacks0;
+    int unsigned writebacks1;
+    int unsigned evictions0;
+    int unsigned evictions1;
+    int unsigned gbuf_hits0;
+    int unsigned gbuf_hits1;
+    int saved_latency;
+    int saved_jitter;
+    int delay;
+    longint seen_at;
+    longint last;
+    longint polled_zero;
+    longint engine_quiet;
+    longint macro_quiet;
+    rd_rec short_read;
+    granule_t text[$];
+    bit seen;
+
+    // Every dirty entry the buffer allows, with text rewritten in full. The writes go line by line
+    // across the granules, so that a write which makes an entry dirty again is followed by one to a
+    // dirty entry and brings no write-back for DIRTY_MAX.
+    base = 27'h20_0000 + 27'(32 * round);
+    short_g = base + 27'd16;
+    for (int k = 0; k < Cfg.DirtyMax; k++) text.push_back(gen_granule(KindText));
+    for (int l = 0; l < 16; l++)
+      for (int k = 0; k < Cfg.DirtyMax; k++)
+        wr_line(27'((k + round) % Cfg.DirtyMax), l, text[k][512*l+:512], '1, 8'(k));
+    drain(100000, $sformatf("round %0d: writes of the dirty granules", round));
+
+    // the short read's granule is read once and pushed out by zero granules of its table line
+    case (short_kind)
+      0: place_granule(short_g, gen_granule(KindText), starve_sectors());
+      1: place_trivial(short_g, gen_granule(KindTrivial));
+      default: ;
+    endcase
+    rd_line(short_g, rnd() % 16, 8'h20);
+    drain(50000, $sformatf("round %0d: first read of granule %h", round, short_g));
+    wait_status_idle($sformatf("round %0d: after the first read of granule %h", round, short_g));
+    for (int i = 0; i < StarveFills; i++) rd_line(short_g + 27'(1 + i), rnd() % 16, 8'(i));
+    drain(50000, $sformatf("round %0d: reads of zero granules", round));
+    wait_status_idle($sformatf("round %0d: after the reads of zero granules", round));
+    reg_rd(RegDirtyEntries, dirty);
+
+    for (int i = 0; i < StarveFills; i++) begin
+      if (fill_kind != 1) place_granule(base + 27'(i), gen_granule(KindText), starve_sectors());
+      if (fill_kind == 2) begin
+        u_dram.rd_err[first_sector(base + 27'(i))] = RespSlverr;
+        poisoned[base + 27'(i)] = 1;
+      end
+    end
+    watch = fill_kind == 1 ? table_sector(base) : first_sector(base);
+    stat(RegStatWritebacks, writebacks0);
+    stat(RegStatEvictions, evictions0);
+    stat(RegStatGbufHits, gbuf_hits0);
+
+    // fills that take every other entry, then the short read timed from the first fill's last DRAM read
+    saved_latency = u_dram.rd_latency;
+    saved_jitter = u_dram.jitter;
+    u_dram.rd_latency = Latency;
+    u_dram.jitter = 0;
+    for (int i = 0; i < StarveFills; i++) rd_line(base + 27'(i), rnd() % 16, 8'(i));
+    seen = 0;
+    seen_at = cycle;
+    while (!seen) begin
+      @(posedge clk);
+      seen = dram_ar_sector_taken(watch);
+      if (!seen && cycle - seen_at > 20000)
+        fail($sformatf("round %0d: DRAM never took a read of sector %h", round, watch));
+    end
+    seen_at = cycle;
+    delay = frees_at[fill_kind] + 10 - offset;
+    wait_cycles(Latency + delay);
+    rd_line(short_g, rnd() % 16, 8'h20);
+    short_read = ar_todo[$];
+    drain(100000, $sformatf("round %0d: reads beside the fills", round));
+
+    // access phase of the read 64 cycles after the last response, then reads every other cycle
+    last = last_rsp_cycle;
+    reg_rd_at(last + 63, RegClkStatus, at_limit);
+    polled_zero = at_limit[6:0] == 0 ? 64 : -1;
+    for (int at = 66; polled_zero < 0 && at <= Watch; at += 2) begin
+      reg_rd_at(last + at - 1, RegClkStatus, value);
+      if (value[6:0] == 0) polled_zero = at;
+    end
+    while (cycle < last + Watch) @(posedge clk);
+    if (pending() != 0) fail($sformatf("round %0d: requests issued during the idle stretch", round));
+    engine_quiet = idle_engine_at + 1 - last;
+    macro_quiet = idle_macro_at + 1 - last;
+    if (engine_quiet < 0) engine_quiet = 0;
+    if (macro_quiet < 0) macro_quiet = 0;
+
+    stat(RegStatWritebacks, writebacks1);
+    stat(RegStatEvictions, evictions1);
+    stat(RegStatGbufHits, gbuf_hits1);
+    u_dram.rd_latency = saved_latency;
+    u_dram.jitter = saved_jitter;
+    u_dram.rd_err.delete();
+    for (int i = 0; i < StarveFills; i++) if (poisoned.exists(base + 27'(i))) poisoned.delete(base + 27'(i));
+
+    // refused gathers record code 1 for one of the fills, and nothing else records an error
+    reg_rd(RegErrStatus, status);
+    if (fill_kind == 2) begin
+      bit [31:0] low;
+      bit [31:0] high;
+      bit [36:0] addr;
+      reg_rd(RegErrAddrLo, low);
+      reg_rd(RegErrAddrHi, high);
+      addr = {high[4:0], low};
+      if (status[3:0] != 4'd1 || addr[9:0] != 0 || addr[36:10] < base || addr[36:10] >= base + 27'(StarveFills))
+        fail($sformatf("round %0d: ERR_STATUS %08h ERR_ADDR %h after refused gathers of granules %h to %h",
+                       round, status, addr, base, base + 27'(StarveFills - 1)));
+    end else if (status != 0) begin
+      fail($sformatf("round %0d: ERR_STATUS %08h with no error injected", round, status));
+    end
+    reg_wr(RegErrStatus, 32'h8000_000f);
+
+    starved = writebacks1 != writebacks0;
+    ok = at_limit[6:0] == 0 && engine_quiet <= QuietCycles && macro_quiet <= QuietCycles;
+    figures = $sformatf("round %0d: %0d dirty entries, %0d fills %s, %s read of granule %h with its AR %0d cycles after the first fill's DRAM data (an entry expected free about %0d cycles after it), answered after %0d cycles%s, write-backs %0d, evictions %0d, last response at %0d: CLK_STATUS %02h at +64, %s, engine enables low from +%0d, chip enables from +%0d",
+                        round, dirty, StarveFills, fill_names[fill_kind], short_names[short_kind], short_g,
+                        short_read.ar_cycle - seen_at - Latency, frees_at[fill_kind],
+                        short_read.first_cycle - short_read.ar_cycle, gbuf_hits1 != gbuf_hits0 ? " with a buffer hit" : "",
+                        writebacks1 - writebacks0, evictions1 - evictions0, last, at_limit[6:0],
+                        polled_zero < 0 ? $sformatf("not 0 by +%0d", Watch) : $sformatf("first 0 at +%0d", polled_zero),
+                        engine_quiet, macro_quiet);
+    $display("%s %s", ok ? "idle" : "idle FAULT", figures);
+  endtask
+
+  // the idle rule after a read that waits for a free buffer entry
+  task automatic test_idle_after_starved_read();
+    localparam int Rounds = 54;
+    string figures;
+    string faults;
+    int faulty;
+    int starved_rounds;
+    int starved_faulty;
+`ifdef JG_GATE
+    fail("the engine clock enables are not visible in a netlist");
+`endif
+    if (macro_models == 0) fail("no RAM macro model carries a power monitor");
+    setup(Cfg.DirtyMax);
+
+    // each round is judged here, because the power monitor would stop at the first fault
+    power_checks = 1'b0;
+    faults = "";
+    faulty = 0;
+    starved_rounds = 0;
+    starved_faulty = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      bit ok;
+      bit starved;
+      starve_round(round, round % 3, (round / 3) % 3, 18 * (round / 9) + rnd() % 18, ok, starved, figures);
+      if (starved) starved_rounds++;
+      if (!ok) begin
+        faulty++;
+        if (starved) starved_faulty++;
+        if (faulty <= 4) faults = {faults, " | ", figures};
+      end
+    end
+    if (faulty != 0)
+      fail($sformatf("cfg %s, %0d of %0d rounds broke the idle rule (expected CLK_STATUS 00 at +64 and every enable low from +64), %0d of them and %0d rounds in all with a read that waited for a write-back, first faults%s",
+                     CfgName, faulty, Rounds, starved_faulty, starved_rounds, faults));
+    if (starved_rounds == 0) fail($sformatf("cfg %s: no read of %0d rounds waited for a write-back", CfgName, Rounds));
+
+    power_checks = 1'b1;
+    flush_and_check("after the rounds");
+    pass($sformatf("cfg %s, %0d rounds, %0d with a read that waited for a write-back", CfgName, Rounds, starved_rounds));
+  endtask
+
   // a claim is granted while AVAILABLE is above WM_CRIT, and a write waits at WM_CRIT = AVAILABLE
   task automatic crit_round(int below, output longint latency);
     bit [31:0] value;
@@ -782,7 +1003,7 @@
     found = 1'b1;
     case (bare)
       "zero_fill_race", "zero_race_random", "zero_wb_race", "sec_list_err", "zero_table_fail", "idle_after_hits",
-      "claim_crit_edge", "idle_sba_low": do_reset();
+      "claim_crit_edge", "idle_sba_low", "idle_after_starved_read": do_reset();
       default: found = 1'b0;
     endcase
     case (bare)
@@ -794,6 +1015,7 @@
       "idle_after_hits": fork test_idle_after_hits(); join
       "claim_crit_edge": fork test_claim_crit_edge(); join
       "idle_sba_low": fork test_idle_sba_low(); join
+      "idle_after_starved_read": fork test_idle_after_starved_read(); join
       default: ;
     endcase
   endtask
