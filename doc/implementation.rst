@@ -672,7 +672,7 @@ To confirm that the cut checks can fail, one AND gate in front of a register of 
 Repaired RTL
 ------------
 
-The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 (Design review, Found by the tests of the repairs) then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, and ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``4b2256d``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
+The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 (Design review, Found by the tests of the repairs) then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, and RR-18 changed the granule buffer once more, which was laid out again at ``4fa9561``, where ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``4fa9561``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
 
 .. list-table:: Unit layouts (``make pnr``), repaired RTL
    :header-rows: 1
@@ -718,13 +718,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 1,128.0 / 153.7
      - 3.9
    * - ``jg_gbuf``
-     - ``4b2256d``
-     - 100,866
-     - +10
-     - 268.7 / 612.2
-     - 25.9 / 17.4
-     - 932.6 / 144.8
-     - 4.9
+     - ``4fa9561``
+     - 101,018
+     - +13
+     - 229.3 / 603.0
+     - 42.8 / 17.2
+     - 878.8 / 159.5
+     - 6.6
    * - ``jg_gen``
      - ``fcdf144``
      - 103,729
@@ -776,26 +776,26 @@ The faults listed in the design review under Found on reading the released RTL c
 
 The encoder's layout meets setup at the slow corner with no slack to spare, after repair. Its RTL did not change apart from the skid buffer and FIFO readies.
 
-.. list-table:: Full-size build, repaired RTL (``make synth`` at ``4b2256d``)
+.. list-table:: Full-size build, repaired RTL (``make synth`` at ``4fa9561``)
    :header-rows: 1
    :widths: 50 50
 
    * - figure
      - value
    * - cells, macros included
-     - 2,535,201
+     - 2,529,781
    * - registers
-     - 408,018
+     - 408,017
    * - area
-     - 827,726 um²
+     - 827,401 um²
    * - setup slack by the synthesis estimate of the layout
-     - +22 ps
+     - +9 ps
    * - worst setup slack, before repair
-     - −142 ps
+     - −186 ps
    * - total negative slack, before repair
-     - −6,281 ps
+     - −11,223 ps
 
-The run took 21 minutes of processor time, 7.7 minutes of wall time with ``JOBS=6`` and 16.5 GB of memory. The latest path of the estimate runs in a decoder engine's sequence queue (``u_seq_fifo.head_idx_q`` into ``u_seq_fifo.rd_ptr_q``). Before repair the worst path ends in the granule buffer's read issue stage (−142 ps, behind the read queue's pick), followed by the tag store's free-entry queue (−131 ps) and the decoder's window table of the token three ahead (−124 ps). The buffer's own layout meets setup at the slow corner with 268.7 ps. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
+The run took 40 minutes of processor time, 14.6 minutes of wall time with ``JOBS=6`` beside a CI run on two other cores, and 16.4 GB of memory. The latest path of the estimate runs in a decoder engine's sequence queue (``u_seq_fifo.head_idx_q`` into ``u_seq_fifo.rd_ptr_q``). Before repair the worst path ends in a decoder engine's window table (−186 ps, ``u_parse.u_tab.step_tab_o``), followed by the tag store's lookup (−71 ps), the encoder's packer (−55 ps) and the granule buffer's read issue stage (−48 ps, behind the read queue's pick). The buffer's own layout meets setup at the slow corner with 229.3 ps. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
 
 Not run
 -------
