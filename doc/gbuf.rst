@@ -282,7 +282,7 @@ The latest path of the layout estimate runs from the write queue into the commit
 Layout
 ------
 
-``make pnr-jg_gbuf`` lays out the unit alone, checks it at both corners and proves the routed netlist equal to the RTL, with the 16 bank macros compared at their pins.
+``make pnr-jg_gbuf`` (at ``4fa9561``) lays out the unit alone, checks it at both corners and proves the routed netlist equal to the RTL, with the 16 bank macros compared at their pins.
 
 .. list-table::
    :header-rows: 1
@@ -291,11 +291,11 @@ Layout
    * - figure
      - value
    * - design area
-     - 41,307 um², 42% utilization
+     - 41,448 um², 42% utilization
    * - worst setup slack, slow and fast corner
-     - +352 ps, +643 ps
+     - +229.3 ps, +603.0 ps
    * - worst hold slack, slow and fast corner
-     - +22 ps, +18 ps
+     - +42.8 ps, +17.2 ps
    * - unrouted nets, router DRC violations
      - 0, 0
    * - equivalence of the routed netlist

@@ -718,7 +718,7 @@ Measured by the CI run on eight cores of the present tree given under Step times
      - 216 of 218 (99.1%)
    * - gbuf
      - 387 of 388 (99.7%)
-     - 320 of 320 (100.0%)
+     - 322 of 322 (100.0%)
    * - gen
      - 152 of 152 (100.0%)
      - 117 of 118 (99.2%)
@@ -742,7 +742,7 @@ Measured by the CI run on eight cores of the present tree given under Step times
      - 459 of 468 (98.1%)
    * - total
      - 3,452 of 3,479 (99.2%)
-     - 2,326 of 2,352 (98.9%)
+     - 2,328 of 2,354 (98.9%)
 
 ``jg_top`` contains only instances and continuous assignments, which carry no line or branch points.
 
@@ -1310,7 +1310,7 @@ The waived row cannot change any output under the unit contracts, but its proof 
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``) and then runs the six targets, each with the whole machine, and lets the kernel share the cores. ``make mutants`` starts first, in the background, because its proofs are the longest single jobs. ``make lint`` runs beside ``make elab``, then ``make formal`` runs, both beside the planted test bugs. Once the proofs and lint are done, ``make coverage`` and ``make test`` start side by side at a lower priority (``nice -n 10``), so that they take only what the proofs leave idle. The proofs keep their wall-clock limits, and the simulations have limits far above their run times. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``. On a machine with nothing else running, the run must end within 60 minutes on two cores and within 25 minutes on eight.
+CI runs ``.ci/run``, the single entry point, on a fresh machine. It installs the Debian packages that the build, the testbenches and the step timing use (``liblz4-dev``, ``make``, ``gcc``, ``g++``, ``python3`` and ``time``) and then runs the six targets, each with the whole machine, and lets the kernel share the cores. ``make mutants`` starts first, in the background, because its proofs are the longest single jobs. ``make lint`` runs beside ``make elab``, then ``make formal`` runs, both beside the planted test bugs. Once the proofs and lint are done, ``make coverage`` and ``make test`` start side by side at a lower priority (``nice -n 10``), so that they take only what the proofs leave idle. The proofs keep their wall-clock limits, and the simulations have limits far above their run times. Every step runs even when an earlier one fails, and the run fails when any step fails. Each step writes its output to ``build/ci/STEP.log``, and the run closes with a table of every step's result, wall time and processor time, followed by the output of ``make coverage`` and ``make test``, whose closing line is ``N passed, N failed``. On a machine with nothing else running, the run must end within 60 minutes on two cores and within 25 minutes on eight. On the machine of the present figures neither is met (Step times).
 
 ``JOBS`` (the core count by default, as ``nproc`` gives it) is passed to every step. It bounds the parallel proof tasks, planted test bugs, simulations and coverage runs, and the compile jobs of the coverage builds. Each simulator run is single-threaded, and the simulator builds the design in the same thread as the run. A run that passes its wall-clock limit of 3,600 s fails. The limit is far above the longest run (137 s of processor time on a quiet machine by the test list, about twice that on a busy one), so it ends only a run that the testbench's cycle watchdog did not.
 
@@ -1370,7 +1370,7 @@ The simulator starts a build thread beside each run unless it is told not to. Th
 
 The simulator keeps no compiled design from one run to the next, so every run elaborates its top level again, in about 1 s of processor time, or about 200 s of ``make test``. The testbench's setup is a small share of a run. FORMAT of 1,024 granules, the largest range that most tests format, takes about 11,700 cycles and under 1 s, against 10 to 110 s for the longer top-level runs, so the setup tasks are unchanged.
 
-Processor times measured with every core busy are inflated. ``make test`` took 3,966 s of processor time in the two-core CI run that shared the machine with a six-core run, and 2,456 s in a run of its own with ``JOBS=2`` while other work ran on the machine.
+On the machine of the earlier runs, processor times measured with every core busy were inflated. ``make test`` took 3,966 s of processor time in the two-core CI run that shared the machine with a six-core run, and 2,456 s in a run of its own with ``JOBS=2`` while other work ran on the machine.
 
 Of the samples that the simulator's profile of ``dr04`` gives to source lines, about 20% fall in the replacement unit (18% in its per-tag update of 2,048 tags each cycle), 11% in the tracker, 9% in the encoder and under 3% in the four decoder engines. A profile of the Verilator coverage build of the same test spreads the time over the large blocks of logic that Verilator evaluates on every clock edge, and its largest single function (10%) holds the granule buffer's age matrix with other registered logic. Neither profile gives the decoder engines the share that an earlier profile of ``dr01`` in the coverage build gave them (about 45%), and no RTL was changed for simulation speed.
 
@@ -1379,58 +1379,64 @@ Step times
 
 The processor time carries over to another machine, because the steps share the cores: on ``N`` cores the run takes at least the total processor time divided by ``N``. Every run below was made on the machine of eight cores.
 
-On the present tree, with the two-channel DRAM side, two runs were first made at the same time from fresh clones with empty home folders: one held to two cores (``taskset -c 0,1``, ``JOBS=2``) and one on the other six (``taskset -c 2-7``, ``JOBS=6``). They passed every step, with 213 test runs and 33 planted test bugs, and the run on two cores took 4,980 s (83 minutes) of wall time and 9,865 s of processor time. Every core was busy throughout, and that inflated the processor time of every step.
-
-The table gives the present run held to two cores, made in the working tree with an empty home folder while other work kept the machine about as busy as its eight cores. It passed every step, with 203 runs in ``make test`` and 204 in ``make coverage`` after the split of seeds above, 33 planted test bugs (28 killed, 4 proved equivalent, 1 waived), lines at 99.2% (3,363 of 3,390) and branches at 99.0% (2,263 of 2,286). The column before gives the steps of the same tree before the split, the longest-first order and the shared DPI objects. Its ``make test`` was measured alone with ``JOBS=2`` under the same load, and its ``make coverage`` is estimated from the run below, with the moved seeds at 0.81 times their simulator time, the ratio of the Verilator runs of the top-level tests to their simulator runs. Lint, elab, formal and the planted test bugs did not change.
+The table gives two runs of ``.ci/run`` from fresh clones with empty home folders on the machine of the present figures: on eight cores (``JOBS=8``) at ``6704339`` with nothing else running, and held to two cores (``taskset -c 0,1``, ``JOBS=2``) at ``cb4c4ad``. The two trees differ in the commit stage's entry change of RR-18 and the four runs of ``idle_after_starved_read``. For the last 38 minutes of the two-core run a layout, a synthesis and single simulations ran on the other six cores. Both runs passed every step, and the planted test bugs gave 28 killed, 4 proved equivalent and 1 waived.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 16 16 34
+   :widths: 12 12 14 12 14 36
 
    * - step
-     - processor before
-     - wall
-     - processor
+     - wall, 8 cores
+     - processor, 8 cores
+     - wall, 2 cores
+     - processor, 2 cores
      - notes
    * - lint
-     - 38 s
-     - 144 s
-     - 38 s
-     - both builds, beside elab and the planted test bugs
+     - 69 s
+     - 53 s
+     - 119 s
+     - 62 s
+     - both builds
    * - elab
-     - 7 s
-     - 21 s
-     - 7 s
+     - 18 s
+     - 14 s
+     - 35 s
+     - 15 s
      - both builds
    * - formal
-     - 366 s
-     - 388 s
-     - 366 s
+     - 212 s
+     - 726 s
+     - 773 s
+     - 945 s
      - every task passed
    * - mutants
-     - 248 s
-     - 349 s
-     - 248 s
-     - 28 killed, 4 proved equivalent, 1 waived
+     - 444 s
+     - 511 s
+     - 890 s
+     - 627 s
+     -
    * - test
-     - 2,456 s (measured)
-     - 2,282 s
-     - 2,093 s
-     - 203 runs, 203 passed
+     - 1,839 s
+     - 7,994 s
+     - 7,052 s
+     - 7,208 s
+     - 260 runs with 2 known failures (8 cores), 258 runs (2 cores), none failed otherwise
    * - coverage
-     - 2,986 s (estimated)
-     - 2,426 s
-     - 2,752 s
-     - builds 1,065 s and runs 1,681 s of processor time, 204 runs, 204 passed, ``dr17_wready`` of the full configuration among them
+     - 1,915 s
+     - 6,990 s
+     - 6,784 s
+     - 6,839 s
+     - 247 runs with 2 known failures (8 cores), builds 2,782 s and runs 4,193 s of processor time, lines 99.2%, branches 98.9%
    * - whole run
-     - 6,101 s
-     - 2,835 s
-     - 5,504 s
+     - 2,145 s
+     - 16,288 s
+     - 7,860 s
+     - 15,696 s
      -
 
-The run held to two cores took 47 minutes against the limit of 60, and on an idle machine it cannot take less than half its processor time, 46 minutes. The other 13 minutes hold about 1,500 s of processor time for added tests, or about eight runs of 100 s in the simulator that also run in Verilator. The run on eight cores was not repeated. The same work needs at least 690 s there, and the longest chain (formal, then the coverage build of ``top_full`` and its longest runs) is estimated at about ten minutes, so the run is expected to end within about 15 minutes.
+Held to two cores the run took 131 minutes against 60. It is bound by its processor time, which hardly changes with the number of cores, so two cores of this machine cannot take less than about 130 minutes. A single simulator run takes two to four times as long here as on the machine of the runs below (``dr01`` took 17 to 46 s of processor time in repeated identical runs on idle cores here, against 7.8 s there), and lint, the design read, the proofs and the planted test bugs take 1.3 to 2 times as long.
 
-After the repairs of the released RTL and their tests, ``.ci/run`` was run held to two cores (``taskset -c 0,1``, ``JOBS=2``) from a fresh clone with an empty home folder. For its first 15 minutes a synthesis and a layout ran on the other six cores. It passed every step in 3,474 s (57.9 minutes) of wall time and 6,905 s of processor time: lint 37 s, elab 6 s, formal 445 s, planted test bugs 275 s, ``make test`` 2,648 s (245 runs, 242 passed and 3 known failures) and ``make coverage`` 3,494 s (237 runs, lines 99.2% and branches 99.0%). The new tests took about 690 s of processor time in each target before their seeds were divided between the targets. On eight cores (``JOBS=8``), from a fresh clone with an empty home folder on a quiet machine, the same tree with later changes to documents only passed every step in 992 s (16.5 minutes) of wall time and 7,480 s of processor time.
+The earlier runs of the two-channel tree were made on that other machine, each from a fresh clone with an empty home folder. At ``9a90b78`` the run held to two cores took 83 minutes beside a six-core run. At ``a08dce5``, after the repairs of the released RTL, it took 57.9 minutes (3,474 s wall, 6,905 s processor, 245 runs in ``make test`` and 237 in ``make coverage``), with a synthesis and a layout on the other six cores for its first 15 minutes. At ``230dfcc`` the run on eight cores took 16.5 minutes (992 s wall, 7,480 s processor).
 
 The runs below were made on the release tree, before the two-channel DRAM side and its added tests and planted test bugs, and each started from a fresh clone, at a folder depth other than the working tree's, with an empty home folder. On eight cores with ``JOBS=8``, on that tree with 173 test runs, ``.ci/run`` passed every step in 835 s (13.9 minutes) of wall time and 5,812 s of processor time, with nothing else running.
 

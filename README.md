@@ -47,7 +47,7 @@ make mutants  # planted test bugs, each applied to a copy and run against its te
 make coverage # line and branch coverage in Verilator
 ```
 
-CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 60 minutes on two cores, and held to two cores it took 57.9 minutes (Measured results). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
+CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 60 minutes on two cores. On the machine of the present figures it takes 36 minutes on eight cores and 131 minutes held to two (Measured results, Known issues). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
 
 ## Measured results
 
@@ -57,9 +57,9 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | --- | --- | --- | --- |
 | first R beat, buffer hit | 12 cycles | 9 | lat_gbuf_hit |
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
-| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.928, 0.929, 0.911, 0.915 | bw_stream |
-| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.778, 0.771, 0.778, 0.772 | bw_stream |
-| read streaming, every line read twice, six kinds of data, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.811 to 0.824, many IDs 0.850 to 0.859 (layout configuration: one ID 0.803 to 0.822) | bw_stream_one_id |
+| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.928, 0.929, 0.911, 0.915 | bw_stream (seeds 3 and 4 by `make sim`) |
+| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.778, 0.771, 0.778, 0.772 | bw_stream (seeds 3 and 4 by `make sim`) |
+| read streaming, every line read twice, six kinds of data, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.811 to 0.824, many IDs 0.850 to 0.859 (layout configuration: one ID 0.803 to 0.822, many IDs 0.856 to 0.864) | bw_stream_one_id (seeds 3 and 4, and 2 to 4 in the layout configuration, by `make sim`) |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
@@ -74,11 +74,11 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
 | line coverage of the RTL | 90% | 99.2% (3,452 of 3,479) | `make coverage` |
-| branch coverage of the RTL | 90% | 98.9% (2,326 of 2,352) | `make coverage` |
+| branch coverage of the RTL | 90% | 98.9% (2,328 of 2,354) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 57.9 minutes (3,474 s wall, 6,905 s processor), every step passed, 245 runs in `make test` and 237 in `make coverage`; for its first 15 minutes synthesis and layout ran on the other six cores | `.ci/run` |
-| CI, `.ci/run` on 8 cores (`JOBS=8`), fresh clone, empty home folder, quiet machine | none of its own | 16.5 minutes (992 s wall, 7,480 s processor), every step passed, on the tree of this README | `.ci/run` |
+| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 131 minutes (7,860 s wall, 15,696 s processor) at `cb4c4ad`, every step passed, 258 runs in `make test` and 245 in `make coverage`; for its last 38 minutes a layout, a synthesis and single simulations ran on the other six cores (known issue) | `.ci/run` |
+| CI, `.ci/run` on 8 cores (`JOBS=8`), fresh clone, empty home folder, quiet machine | none of its own | 35.8 minutes (2,145 s wall, 16,288 s processor) at `6704339`, every step passed, 260 runs in `make test` (2 known failures) and 247 in `make coverage` (2 known failures) | `.ci/run` |
 
 ## Release 1.0
 
@@ -99,7 +99,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order, so a single bound of 756 cycles does not hold for a transaction with others open ahead of it. |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
-| CI held to two cores has little margin | The run held to two cores took 57.9 minutes against 60, with 6,905 s of processor time, so a quiet two-core machine needs about as long. The tests of the repairs added about 1,300 s of processor time, of which half was taken back by running their seeds in one target each. On eight cores the run took 16.5 minutes. |
+| CI held to two cores takes 131 minutes | On the machine of the present figures `.ci/run` held to two cores took 131 minutes against 60. The run is bound by its processor time, which is about the same on eight cores (16,288 s at `6704339`), so two cores of this machine cannot take less than about 130 minutes. Single simulator runs here take two to four times as long as on the machine of the earlier figures, where the same steps took 6,905 s of processor time and 57.9 minutes held to two cores, and identical runs vary by up to a factor of two. On eight cores the run takes 35.8 minutes, past the half hour that CI aims at. No run was dropped or moved between the targets. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Engines stay on after a read that had to free a buffer entry | When every buffer entry is dirty or filling, a read of another granule makes the buffer write a dirty entry back to free one, and the read is answered while that write-back is still being compressed and inserted. The interface specification (Power) holds only a write's B for such a write-back, so the encoder's clock enable, and at times the replacement engine's and RAM enables, stay on up to about 140 cycles after the last response, against 64. `idle_after_starved_read` fails on it in the full and small configurations (27 of 54 rounds in the full one, seed 1) and is marked as a known issue. Holding such a read's response until its write-back is stored, as for writes, is not built. |
