@@ -260,46 +260,12 @@ Cover points are ``cover property`` statements in the modules that hold their si
 Synthesis
 ---------
 
-``make synth SYN_TOP=jg_gbuf`` synthesizes the unit alone at the slow corner against the constraints of the block, with 750 ps of input and output delay.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - figure
-     - value
-   * - cells
-     - 99,658
-   * - registers
-     - 21,240
-   * - worst setup slack
-     - +196 ps
-   * - worst setup slack by the estimate of the layout
-     - +124 ps
-
-The latest path of the layout estimate runs from the write queue into the commit stage's data register. No CAM compare lies on a path into the allocation. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist. The figures above are from the synthesis step of ``make pnr-jg_gbuf``.
+The synthesis step of ``make pnr-jg_gbuf`` (at ``4fa9561``) synthesizes the unit alone at the slow corner against the constraints of the block, with 750 ps of input and output delay. It gives 101,018 cells, 21,304 of them registers, and −152 ps of worst setup slack before repair. The latest path of the layout estimate runs from the fill stage's entry register into the ready flags of the read queue, behind the read queue's pick, and no CAM compare lies on a path into the allocation. The synthesis tool trades spare time for area, so the worst slack moves by about 100 ps between small changes of the netlist. The layout figures are in the implementation document (Repaired RTL).
 
 Layout
 ------
 
-``make pnr-jg_gbuf`` (at ``4fa9561``) lays out the unit alone, checks it at both corners and proves the routed netlist equal to the RTL, with the 16 bank macros compared at their pins.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - figure
-     - value
-   * - design area
-     - 41,448 um², 42% utilization
-   * - worst setup slack, slow and fast corner
-     - +229.3 ps, +603.0 ps
-   * - worst hold slack, slow and fast corner
-     - +42.8 ps, +17.2 ps
-   * - unrouted nets, router DRC violations
-     - 0, 0
-   * - equivalence of the routed netlist
-     - proved
+``make pnr-jg_gbuf`` lays out the unit alone, checks it at both corners and proves the routed netlist equal to the RTL, with the 16 bank macros compared at their pins. At ``4fa9561`` its design area is 41,448 um² at 42% utilization, every net is routed with no router DRC violation, and the routed netlist is proved equal. Its slacks are in the implementation document (Repaired RTL).
 
 Limitations
 -----------
