@@ -329,9 +329,9 @@ select stage's paths are no longer among the 200 worst endpoints. The worst
 paths there are the byte sums of the count stage (+101 ps) and the packer's
 staging register (+111 ps). Every path of the unit therefore meets 2.5 ns with
 about 200 ps to spare. In the full-size build (``make synth``), which holds
-the present RTL with two engines, the encoder's worst path before repair has
-+75 ps, from the packer's sequence index into the piece plan register
-(``u_pack.u_piece.plan_q``).
+the present RTL with two engines, the encoder's worst path before repair lies
+in the packer. Its slack is given in the implementation document (Repaired
+RTL).
 
 Synthesis trades the time that a path has to spare for area until its own
 estimate of the layout just meets the clock, so the slack before repair at the
@@ -340,36 +340,24 @@ target period does not show the depth of the logic, and it moves by up to about
 
 The unit is laid out with one engine through the wrapper ``jg_cmp_layout``
 (``make pnr-jg_cmp_layout``), from the same layout settings and constraints as
-the other units. Slacks are taken on the extracted parasitics of the final
-layout. In the synthesis step of the layout the worst path before repair runs
-from the piece length into the packer's staging register, with +181 ps, and the
-estimate of the layout meets the clock with 103 ps to spare.
+the other units. In the synthesis step of the layout the worst path before
+repair runs from the piece length into the packer's staging register, with
++181 ps. The layout figures of the unit are in the implementation document
+(Repaired RTL). That layout (at ``4b50ea0``) also has the following figures.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Value
-   * - Cells after synthesis
-     - 233,718
    * - Hold buffers
      - 5,444
    * - Design area, utilization
      - 44,924 µm², 45 %
-   * - Worst setup slack, slow and fast corner
-     - 0.0 ps (enable latch of the engine clock gate, from ``rst_ni``) and 229.2 ps
-   * - Worst hold slack, slow and fast corner
-     - 22.0 ps and 16.0 ps
-   * - Reset recovery and removal
-     - 303.6 ps and 208.0 ps
-   * - Nets without wires, router DRC violations
-     - 0, 0
-   * - Routed netlist equal to the RTL
-     - yes
 
-The path into the enable latch of the clock gate meets setup at the slow
-corner by borrowing 106 ps from the latch's transparent phase, so its slack is
-reported as zero.
+The worst setup path at the slow corner runs from ``rst_ni`` into the enable
+latch of the engine clock gate. It meets setup by borrowing 106 ps from the
+latch's transparent phase, so the timer reports no slack to spare on it.
 
 Known limitations
 -----------------

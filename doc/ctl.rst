@@ -151,18 +151,14 @@ Each counter's increment (two bits) and the ``STAT_CLEAR`` write are registered
 before the counters, so every counter adds from flops. A read in the cycle
 after a clear returns zero.
 
-Synthesis of the unit alone at the slow corner (``make synth SYN_TOP=jg_ctl``,
-the same as the synthesis step of ``make pnr-jg_ctl``) meets 2.5 ns with 398 ps
-of worst slack before layout. The longest path runs from the APB address into
-the error address register. The unit has 4,131 cells, 844 of them registers.
-Before the remaining count was split, synthesis folded the step decision into
-the carry of the whole 28-bit decrement, and that path had 21 ps of slack.
+The unit is synthesized alone at the slow corner by the synthesis step of
+``make pnr-jg_ctl``, which is the same as ``make synth SYN_TOP=jg_ctl``. The
+longest path runs from the APB address into the error address register. Before
+the remaining count was split, synthesis folded the step decision into the
+carry of the whole 28-bit decrement, and that path had 21 ps of slack.
 
-After layout (``make pnr-jg_ctl``, 694 um² at 46% utilization) the worst setup
-slack is 720 ps at the slow corner and 837 ps at the fast corner, the worst hold
-slack 20 ps at both with 13 hold buffers, reset recovery and removal 1,372 ps and
-53 ps, no net is left unrouted, the router reports no violation, and the routed
-netlist is proved equal to the RTL.
+The synthesis and layout figures of the unit are in the implementation document
+(Repaired RTL).
 
 Verification
 ------------

@@ -344,10 +344,10 @@ The figures below are at the slow ASAP7 corner (RVT cells, 2.5 ns clock, 0.75 ns
      - 0
      - -10.9 ns
    * - layout estimate
-     - met with 6 ps to spare
+     - in the implementation document (Repaired RTL)
      - met with 3 ps to spare
    * - cells
-     - 314,499
+     - in the implementation document (Repaired RTL)
      - 1,254,256
    * - registers
      - 46,255
@@ -360,12 +360,12 @@ The four-engine synthesis takes about 8.5 minutes of processor time and 8.4 GB.
 
 Every loop that carries state from one cycle to the next starts and ends at flops with table lookups or one add between them: the scan position (two lookups of registered tables deep), the head of the sequence queue (one add of the pop count) and the copy word. The window reads the input buffer only, through one line copy per 4 B, and the first slot reads a single table entry per loop. The check stage takes the first slot's end-of-block and split decisions from the scan stage. The 128-entry sequence queue costs about 5,300 flops and 4,200 um2 (11 %) of an engine against a 32-entry queue.
 
-With one engine the worst path before repair lies in the table of the token three ahead (+56 ps), and the layout estimate ends in the copy stage's front step, from the head index of the sequence queue into the first round of pointer doubling (``u_copy.c2_link_q``). The estimate's margin of 6 ps is short of the aim of +100 ps. With four engines the worst paths before repair start at the row register of the copy stage's back step (``u_copy.c2_row1_q``) and end in the line FIFO (-339 ps) and the copy history (-169 ps). The table of the token three ahead, loaded through the bank select copies, misses by up to 121 ps. The estimate of the layout ends in the read pointer of the sequence queue. In the full-size build (``make synth``) the decoder's worst path is -135 ps, in the table of the token three ahead. The worst path before repair moves between units and stages from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
+With one engine the worst path before repair lies in the table of the token three ahead (+56 ps), and the layout estimate ends in the copy stage's front step, from the head index of the sequence queue into the first round of pointer doubling (``u_copy.c2_link_q``). The estimate's margin is short of the aim of +100 ps. With four engines the worst paths before repair start at the row register of the copy stage's back step (``u_copy.c2_row1_q``) and end in the line FIFO (-339 ps) and the copy history (-169 ps). The table of the token three ahead, loaded through the bank select copies, misses by up to 121 ps. The estimate of the layout ends in the read pointer of the sequence queue. In the full-size build (``make synth``) the worst path of the whole design before repair ends in a decoder engine's window table, with the slack given in the implementation document (Repaired RTL). The worst path before repair moves between units and stages from run to run, because synthesis gives spare time back for area until its layout estimate just meets the clock. Four engines are too large for one layout, so ``jg_dcmp_layout`` holds the unit with one engine for layout on its own.
 
 Layout
 ------
 
-``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL. The equivalence check is cut at registers into ten parts (input buffer, engine control, scan, tables, check, history, copy, FIFOs, ports and the rest). Each part is checked twice, the RTL against the synthesized netlist and the synthesized netlist against the routed one, and every check is proved.
+``make pnr-jg_dcmp_layout`` lays out the unit with one engine from the shared layout settings, checks setup and hold at the slow (WC) and fast (BC) corners on the extracted wires, and proves the routed netlist equal to the RTL. The equivalence check is cut at registers into ten parts (input buffer, engine control, scan, tables, check, history, copy, FIFOs, ports and the rest). Each part is checked twice, the RTL against the synthesized netlist and the synthesized netlist against the routed one. The layout figures of the unit are in the implementation document (Repaired RTL). That layout (at ``0e93c16``) also has the following figures.
 
 .. list-table::
    :header-rows: 1
@@ -373,30 +373,16 @@ Layout
 
    * - figure
      - one engine
-   * - cells after synthesis
-     - 314,499
    * - hold buffers
      - 3,849
    * - design area
      - 47,368 um2
    * - utilization
      - 44 %
-   * - setup slack, WC / BC
-     - 271.9 ps / 573.3 ps
-   * - hold slack, WC / BC
-     - 31.2 ps / 18.8 ps
-   * - recovery / removal slack of the reset
-     - 271.9 ps / 207.6 ps
-   * - nets without wires
-     - 0
-   * - router DRC violations
-     - 0
-   * - routed netlist equal to RTL
-     - proved
 
 Limitations
 -----------
 
-* Before repair, synthesis of the unit with one engine meets the 2.5 ns clock by 56 ps, and its layout estimate by 6 ps (see Synthesis), short of the aim of +100 ps, and the worst path moves between the scan loop, the window tables and the copy stage from run to run. The unit with four engines misses the clock by 339 ps before repair (see Synthesis). The unit is laid out with one engine only (see Layout), and four engines are not laid out.
+* Before repair, synthesis of the unit with one engine meets the 2.5 ns clock by 56 ps (see Synthesis). Its layout estimate is short of the aim of +100 ps (see the implementation document, Repaired RTL), and the worst path moves between the scan loop, the window tables and the copy stage from run to run. The unit with four engines misses the clock by 339 ps before repair (see Synthesis). The unit is laid out with one engine only (see Layout), and four engines are not laid out.
 * The single-job latency is 75 cycles, or 76 for blocks whose first sequence runs into the second line, against the 70 cycles that the cache-hit budget gives the decode. It grew by one cycle when the window stopped reading the response port. The copy stage writes 16 B per cycle, so the last line leaves at least 64 cycles after the first word, and 68 cycles after the job is taken even with no stage between the first data and the copy.
 * An engine holds two input buffer banks and registered scan tables, a 128-entry sequence queue, about 43,000 flops, and the check stage keeps its own copy of the scan window.

@@ -166,10 +166,6 @@ SYN_TOP=jg_gen``, at the slow corner (full build, 2,048 tags):
      - value
    * - worst setup slack, 2.5 ns clock, before repair
      - +403 ps
-   * - worst setup slack by the estimate of the layout
-     - +174 ps
-   * - cells
-     - 103,729
    * - registers
      - 16,928
    * - area
@@ -178,43 +174,29 @@ SYN_TOP=jg_gen``, at the slow corner (full build, 2,048 tags):
 The worst path before repair runs from ``cg_force_i`` into the enable of the
 clock gate. The latest path of the layout estimate runs from the event inputs
 (``evt_i``) into the eligibility flags of the scan window
-(``u_scan.win_elig_q``).
-With the event index decoded in one piece, the paths from the event inputs into
-the per-tag dirty flags had +58 ps.
+(``u_scan.win_elig_q``). The cells and the slack by the estimate of the layout
+are given in the implementation document (Repaired RTL). With the event index
+decoded in one piece, the paths from the event inputs into the per-tag dirty
+flags had +58 ps.
 
 Layout
 ------
 
-``make pnr-jg_gen`` lays the unit out at the full build. Slacks are taken on the
-extracted parasitics of the final layout.
+``make pnr-jg_gen`` lays the unit out at the full build. The layout figures of
+the unit are in the implementation document (Repaired RTL). That layout (at
+``fcdf144``) also has the following figures.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - value
-   * - cells after synthesis
-     - 103,729
    * - hold buffers
      - 77
    * - design area
      - 15,566 um2
    * - utilization
      - 43 %
-   * - setup slack, WC
-     - 628.1 ps
-   * - hold slack, WC
-     - 50.9 ps
-   * - setup slack, BC
-     - 558.5 ps
-   * - hold slack, BC
-     - 19.7 ps
-   * - reset recovery and removal
-     - 628.1 ps, 109.5 ps
-   * - unrouted nets, router DRC violations
-     - 0, 0
-   * - routed netlist against the RTL
-     - proved equal
 
 Verification
 ------------

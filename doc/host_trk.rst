@@ -192,7 +192,8 @@ Timing
 
 Synthesis of the unit alone at the slow corner (``make synth
 SYN_TOP=jg_host_trk``, 2.5 ns, 750 ps of input and output delay, slack before
-repair) gave these figures. The slot RAM macro is a black box.
+repair) gave these figures for the earlier forms of the R pick. The slot RAM
+macro is a black box.
 
 .. list-table::
    :header-rows: 1
@@ -211,28 +212,15 @@ repair) gave these figures. The slot RAM macro is a black box.
      - +137.8
      - ``ar_q`` through the write hazard compare and the read issue into
        ``u_rd.u_issue.u_order.head_q``
-   * - present RTL
-     - +369.6
-     - ``rd_req_ready_i`` into the mask of the read issue arbiter
-       (``u_rd.u_issue.u_issue_arb.mask_q``)
 
 With the per-entry bypass terms the R pick met the clock by 279 ps in the unit
 alone, but missed it by 133 ps in the full-size ``make synth``, where synthesis
 relaxes the whole clock for a path elsewhere that misses far. The present RTL
 shortens the logic behind the group grant (Reads) and finds the write wait in
-the AR handshake cycle. In the unit alone the paths of the R pick have +404 ps
-or more, and the estimate of the layout meets the clock with 154 ps to spare,
-in 68,380 cells (14,305 registers, 11,622 um²). In the full-size ``make synth``
-the worst path of the unit runs from ``ar_q`` into the candidate register of
-the R pick (``u_rd.u_send_pick.cand_q``), at +43 ps before repair.
-
-After layout (``make pnr-jg_host_trk``, 12,604 um² at 43% utilization) the
-worst setup slack is 259.5 ps at the slow corner and 629.6 ps at the fast
-corner, and the worst hold slack 29.6 ps and 19.1 ps, with 2,288 hold buffers.
-Reset recovery and removal have 813.2 ps and 175.5 ps. No net is left unrouted,
-the router reports no violation, and the routed netlist is proved equal to the
-RTL with the slot RAM macros compared at their pins. Slacks are taken on the
-extracted parasitics of the final layout.
+the AR handshake cycle. The synthesis and layout figures of the present RTL
+(``make pnr-jg_host_trk``) are in the implementation document (Repaired RTL).
+The equivalence check of the routed netlist compares the slot RAM macros at
+their pins.
 
 The changes leave the cycle behaviour of the unit unchanged. The figures below
 were measured on this RTL (``make sim SUITE=top_full`` and ``make sim

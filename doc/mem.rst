@@ -212,25 +212,24 @@ two channels.
 
    * - figure
      - value
-   * - cells
-     - 182,788
    * - registers
      - 49,570
    * - worst setup slack, before repair
      - +216 ps
-   * - worst setup slack by the estimate of the layout
-     - +143 ps
 
-Before repair and in the layout estimate alike, the worst path runs from the
-head of the table-cache client's request queue (``u_stt.u_req.head_q``) into
-the valid flags of the scatter tracker of channel 0.
+The cells and the slack by the estimate of the layout are given in the
+implementation document (Repaired RTL). Before repair and in the layout
+estimate alike, the worst path runs from the head of the table-cache client's
+request queue (``u_stt.u_req.head_q``) into the valid flags of the scatter
+tracker of channel 0.
 
 Layout
 ------
 
 ``make pnr-jg_mem`` lays out the unit alone, checks it at both corners and
-proves the routed netlist equal to the RTL. Slacks are taken on the extracted
-parasitics of the final layout.
+proves the routed netlist equal to the RTL. The layout figures of the unit are
+in the implementation document (Repaired RTL). That layout (at ``4b50ea0``)
+also has the following figures.
 
 .. list-table::
    :header-rows: 1
@@ -242,16 +241,6 @@ parasitics of the final layout.
      - 29,772 um², 43% utilization
    * - hold buffers
      - 1,499
-   * - worst setup slack, slow and fast corner
-     - +241.0 ps, +618.7 ps
-   * - worst hold slack, slow and fast corner
-     - +31.5 ps, +17.1 ps
-   * - reset recovery and removal
-     - +1,128.0 ps, +153.7 ps
-   * - unrouted nets, router DRC violations
-     - 0, 0
-   * - equivalence of the routed netlist
-     - proved
 
 Verification
 ------------

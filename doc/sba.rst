@@ -92,18 +92,18 @@ and flags a pointer that is allocated while not free or returned while free.
 Synthesis
 ---------
 
-In the full-size build (``make synth``) the unit, with 128 array macros and 32
-list macros, meets 2.5 ns at the slow corner with +334 ps of worst setup slack
-before repair. The path runs from the registered write choice of the list RAM
-(``ram_write_q``) into its write data register (``ram_wdata_q``). The unit
+In the full-size build (``make synth``) the unit holds 128 array macros and 32
+list macros. Its longest path runs from the registered write choice of the list
+RAM (``ram_write_q``) into its write data register (``ram_wdata_q``). The unit
 alone at full size (``make synth SYN_TOP=jg_sba``) was not synthesized on this
 RTL.
 
 The unit is laid out at the layout size (``JgCfgLayout``, 16 array macros and 4
 list macros) through the wrapper ``jg_sba_layout``, with ``make
 pnr-jg_sba_layout`` and the wrapper added to the synthesis sources. The routed
-netlist is proved equal to the RTL with the macros compared at their pins.
-Slacks are taken on the extracted parasitics of the final layout.
+netlist is proved equal to the RTL with the macros compared at their pins. The
+layout figures of the unit are in the implementation document (Repaired RTL).
+That layout (at ``4b50ea0``) also has the following figures.
 
 .. list-table::
    :header-rows: 1
@@ -112,21 +112,11 @@ Slacks are taken on the extracted parasitics of the final layout.
    * - figure
      - value
    * - synthesis of the wrapper, worst setup slack before repair
-     - +363 ps (30,742 cells, 7,605 registers)
-   * - synthesis of the wrapper, worst setup slack by the estimate of the layout
-     - +588 ps
+     - +363 ps
+   * - synthesis of the wrapper, registers
+     - 7,605
    * - design area
      - 52,158 um², 41% utilization, 20 macros
-   * - worst setup slack, slow and fast corner
-     - +278.5 ps, +610.6 ps
-   * - worst hold slack, slow and fast corner
-     - +34.1 ps, +15.2 ps
-   * - reset recovery and removal
-     - +1,028.0 ps, +139.3 ps
-   * - unrouted nets, router DRC violations
-     - 0, 0
-   * - equivalence of the routed netlist
-     - proved
 
 Verification
 ------------

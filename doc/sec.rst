@@ -239,15 +239,11 @@ The decodes of the format states that load or clear most of the unit
 (``dropping_q`` and ``drop_set_q``) are registers of their own, so the
 allocation path does not decode the maintenance state.
 
-At full size the unit has 27,074 cells and 6,843 registers after synthesis
-(the synthesis step of ``make pnr-jg_sec``, the same as ``make synth
-SYN_TOP=jg_sec``), of which 2,048 hold the list engine's buffer. The worst
-setup slack at the slow corner is 183 ps by the synthesis estimate of the
-layout, and the longest paths add ``free_delta`` into ``free_count``. After
-layout (``make pnr-jg_sec``) the worst setup slack is 631 ps at the slow corner
-and 1,263 ps at the fast corner, the worst hold slack is 32 ps and 20 ps with
-18 hold buffers, no net is left unrouted, the router reports no violation, and
-the routed netlist is equivalent to the RTL.
+The unit is synthesized at full size by the synthesis step of ``make
+pnr-jg_sec``, which is the same as ``make synth SYN_TOP=jg_sec``. The list
+engine's buffer takes 2,048 of its registers, and the longest paths add
+``free_delta`` into ``free_count``. The synthesis and layout figures of the
+unit are in the implementation document (Repaired RTL).
 
 Verification
 ------------

@@ -393,16 +393,15 @@ Timing and layout
 -----------------
 
 The layout runs ``jg_stt_layout``, which holds ``jg_stt`` with ``JgCfgLayout``
-(64 sets), through the same flow and constraints as the other units. Slacks are
-taken on the extracted parasitics of the final layout.
+(64 sets), through the same flow and constraints as the other units.
 
 A fill of the spare line and the completion of a slot are written in the cycle
 after their install, because written in stage 3 they put the install decisions
 on the enables of 512 entry flops, with a worst setup slack of −15.5 ps and
-−6.9 ps. In the full-size build (``make synth``) the worst path of the unit
+−6.9 ps. In the full-size build (``make synth``) the longest path of the unit
 runs from the stage 3 operation through the install decisions into the failure
-count of the spare line, at −80.8 ps before repair. The unit alone at full size
-(``make synth SYN_TOP=jg_stt``) was not synthesized on this RTL.
+count of the spare line. The unit alone at full size (``make synth
+SYN_TOP=jg_stt``) was not synthesized on this RTL.
 
 .. list-table:: Synthesis of the layout configuration (synthesis step of ``make pnr-jg_stt_layout``)
    :header-rows: 1
@@ -412,19 +411,19 @@ count of the spare line, at −80.8 ps before repair. The unit alone at full siz
      - value
    * - worst setup slack, before repair
      - +224.3 ps
-   * - worst setup slack by the estimate of the layout
-     - +211 ps
-   * - cells, macros included
-     - 60,767
    * - registers
      - 16,635
 
-Before repair the worst path runs from the active flags of the MSHRs
-(``u_mshr.active_q``) into the set counter of the maintenance scan. The latest
-path of the layout estimate runs from the stage 3 operation into an entry of
-the refused-line slots (``u_slots.entry_q``).
+The cells and the slack by the estimate of the layout are given in the
+implementation document (Repaired RTL). Before repair the worst path runs from
+the active flags of the MSHRs (``u_mshr.active_q``) into the set counter of the
+maintenance scan. The latest path of the layout estimate runs from the stage 3
+operation into an entry of the refused-line slots (``u_slots.entry_q``).
 
-.. list-table:: Layout (``make pnr-jg_stt_layout``)
+The layout figures of the unit are in the implementation document (Repaired
+RTL), and the table below gives the other figures of that layout.
+
+.. list-table:: Layout (``make pnr-jg_stt_layout`` at ``4b50ea0``)
    :header-rows: 1
    :widths: 50 50
 
@@ -438,22 +437,6 @@ the refused-line slots (``u_slots.entry_q``).
      - 16,110 um²
    * - utilization
      - 42 %
-   * - setup slack, WC
-     - 364.8 ps
-   * - hold slack, WC
-     - 30.0 ps
-   * - setup slack, BC
-     - 667.7 ps
-   * - hold slack, BC
-     - 16.7 ps
-   * - reset recovery / removal slack
-     - 1,200.0 / 90.9 ps
-   * - nets without wires
-     - 0
-   * - router DRC violations
-     - 0
-   * - routed netlist equal to RTL
-     - yes
 
 Verification
 ------------

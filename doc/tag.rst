@@ -423,60 +423,23 @@ Synthesis
 In the full-size synthesis of the block (``make synth``) the worst path of the
 unit ran from a decision (``u_lookup.s3_q``) into the linked flags of the
 compare stage (``u_lookup.s2_linked_q``), at −242 ps before repair. The
-decision now reaches the stages only from the pending register. The layout
-configuration (``make synth SYN_TOP=jg_tag_layout``) meets 2.5 ns with
-+107.9 ps before repair, in 127,189 cells. The full-size unit alone misses by
-81.6 ps before repair. Every failing path of it runs from the flush pointer of
-the eviction control (``u_evicts.u_evict_ctl.flush_ptr_q``) into that pointer
-or into the operation register (``op_q``).
+decision now reaches the stages only from the pending register. In the present
+full-size build the unit's worst path before repair lies in the lookup, and its
+slack is given in the implementation document (Repaired RTL).
 
-``make synth SYN_TOP=jg_tag`` at the slow corner (full build, 2,048 tags):
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - value
-   * - worst setup slack, 2.5 ns clock, before repair
-     - −81.6 ps
-   * - total negative slack
-     - −1,170 ps
-   * - cells
-     - 241,885
-   * - registers
-     - 28,273
-   * - area
-     - 59,499 um2
+On an earlier RTL the full-size unit alone (``make synth SYN_TOP=jg_tag``, 2,048
+tags) missed the clock before repair, on paths from the flush pointer of the
+eviction control (``u_evicts.u_evict_ctl.flush_ptr_q``) into that pointer or
+into the operation register (``op_q``). The unit alone at full size was not
+synthesized on the present RTL.
 
 Layout
 ------
 
 The unit is laid out at the layout configuration (``JgCfgLayout``: 64 sets, 256
 tags) through the wrapper ``jg_tag_layout``, with ``make pnr-jg_tag_layout``.
-The figures below are of the layout of the present RTL. Slacks are taken on the
-extracted parasitics of the final layout.
-
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - value
-   * - cells after synthesis
-     - 126,381
-   * - design area
-     - 21,056 um2
-   * - utilization
-     - 43 %
-   * - setup slack, WC and BC
-     - 675.5 ps, 1,242.7 ps
-   * - hold slack, WC and BC
-     - 28.0 ps, 10.2 ps
-   * - reset recovery and removal
-     - 968.3 ps, 152.1 ps
-   * - unrouted nets, router DRC violations
-     - 0, 0
-   * - routed netlist against the RTL
-     - proved equal
+The synthesis and layout figures of the unit are in the implementation document
+(Repaired RTL).
 
 Verification
 ------------
