@@ -118,7 +118,7 @@ Maintenance beside host traffic
    * - INVALIDATE
      - New requests are held (``s_awready`` and ``s_arready`` low) from the cycle after the ``CMD`` write's access phase until the command ends. A request accepted in the access-phase cycle is outstanding. Outstanding requests complete first. Once a write waits for sectors, the drain no longer waits for unanswered writes, for reads that wait on an unanswered write, or for reads ordered behind those on their ID. These stay queued and complete after the command, in their order. The buffer holds one write on sectors, and every later write that needs a lookup waits behind it in AW order, so a write about to be answered cannot be told from one that waits on the held write, and waiting for either could hang the command. Then every dirty copy is written to DRAM, and every on-chip copy is dropped. Data is preserved. When the command gives up on a tag (code 8), the compressed cache is kept whole, so that tag stays on chip beside the clean ones.
    * - ZERO
-     - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero, and the zero takes effect at one point among the line's requests: reads before it return the old contents and reads after it zero, so once a read of a line has returned zero no later read of it returns the old contents. A write that waits for sectors never holds up a ZERO, even of its own granule. A write still waiting for sectors when the command reaches its granule is ordered after it, and one granted its claim earlier is a write in between. When the granule's table entry cannot be read (four failed reads), the command gives up on that granule and goes on: its table entry and sectors stay as they were, its on-chip copies are dropped, so it reads as the contents its table entry names, code 7 is recorded and the command ends with ``STATUS.MNT_ERR`` set.
+     - Each granule of the range ``RANGE_BASE`` to ``RANGE_BASE + RANGE_COUNT - 1`` reads as zero afterwards, its sectors are returned and its poison is cleared. Host traffic continues. A write to the range whose B was sent before the ``CMD`` write is zeroed. A write whose AW is accepted after ``STATUS.MNT_BUSY`` fell is kept. For a write in between, the whole write is either zeroed or kept. A read of the range during the command returns, per line, either the old contents or zero. The zero takes effect at one point among the line's requests, except that reads of the line outstanding together on different IDs, with no write of the line between their ARs, may fall on either side of it in any order. Reads of one ID fall in AR order, and a read accepted after another read of the line has returned zero does not return the old contents. A write that waits for sectors never holds up a ZERO, even of its own granule. A write still waiting for sectors when the command reaches its granule is ordered after it, and one granted its claim earlier is a write in between. When the granule's table entry cannot be read (four failed reads), the command gives up on that granule and goes on: its table entry and sectors stay as they were, its on-chip copies are dropped, so it reads as the contents its table entry names, code 7 is recorded and the command ends with ``STATUS.MNT_ERR`` set.
    * - FORMAT
      - New requests are held and drained as for INVALIDATE, and a write that the drain leaves queued takes effect after the command. Every on-chip copy of granule data is dropped without write-back, table-cache lines with dirty entries are kept and written back later, the sector allocator is reset to the data region, claims are cleared, and the table entries of the range are written as ZERO without being read. The range is rounded out to whole table lines of four granules. FORMAT is for initialization: sectors held by granules outside the range become free, so the range must cover every granule in use.
 
