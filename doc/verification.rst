@@ -192,8 +192,8 @@ A request whose table line misses must be answered within twice the sum of the c
      - 64 reads in flight
      - UC3, DR-12
    * - ``bw_stream_one_id``
-     - 96 granules of six kinds (text, small integers, pointer tables, floating point, repeated runs and sparse data), compressed by the lz4 library and placed by backdoor, are read once at line 0 with one compressed-cache miss each, and the block is left to go idle. Every line is then read twice in a row, granule after granule, 3,072 reads with an AR offered every cycle and at most 64 outstanding, first on ARID 0 and then on 64 IDs. Each stream must reach 64 reads outstanding, move no DRAM read beat, and count one compressed-cache hit per granule and no miss. The rate, R beats over the cycles from the first AR handshake to the last R beat, must be at least 0.75 beats per cycle on both. Runs in the full and the layout configuration
-     - one ID with 64 reads in flight, the same line read twice in a row
+     - 96 granules of six kinds (text, small integers, pointer tables, floating point, repeated runs and sparse data), compressed by the lz4 library and placed by backdoor, are read once at line 0 with one compressed-cache miss each, and the block is left to go idle. Every line is then read once in each of two passes, granule after granule, 3,072 reads with an AR offered every cycle and at most 64 outstanding, first on ARID 0 and then on 64 IDs. Each stream must reach 64 reads outstanding, move no DRAM read beat, and count two compressed-cache hits per granule (one per pass, since the buffer holds 32 of the 96) and no miss. The rate, R beats over the cycles from the first AR handshake to the last R beat, must be at least 0.75 beats per cycle on both. Runs in the full and the layout configuration
+     - one ID with 64 reads in flight, each fill serving 16 reads
      - UC3
    * - ``reset_mid_traffic``
      - reset asserted between clock edges during random traffic (once during FLUSH), outputs low in reset, register reset values, SLVERR before enable, then FORMAT, traffic and image check

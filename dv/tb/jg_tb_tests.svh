@@ -464,7 +464,7 @@
   endfunction
 
   // each line read twice in a row, an AR offered every cycle with at most 64 reads outstanding
-  task automatic stream_twice(bit [26:0] base, int granules, bit one_id, string what,
+  task automatic stream_two_passes(bit [26:0] base, int granules, bit one_id, string what,
                               output real rate);
     int unsigned beats0;
     int unsigned dram0;
@@ -482,9 +482,11 @@
     rd_out_max = 0;
     ar_limit = 64;
     reads = 0;
-    for (int g = 0; g < granules; g++)
-      for (int l = 0; l < 16; l++)
-        for (int k = 0; k < 2; k++) begin
+    // two passes over the granules, each line once per pass, so that every pass refills every
+    // granule of the 96 from the compressed cache
+    for (int pass = 0; pass < 2; pass++)
+      for (int g = 0; g < granules; g++)
+        for (int l = 0; l < 16; l++) begin
           rd_line(base + 27'(g), l, one_id ? 8'h0 : 8'(reads % 64));
           reads++;
         end
@@ -502,9 +504,9 @@
     if (u_dram.rd_beats != dram0)
       fail($sformatf("%s: %0d DRAM read beats with the granules resident (rate %.3f)", what,
                      u_dram.rd_beats - dram0, rate));
-    if (misses != misses0 || hits - hits0 != granules)
+    if (misses != misses0 || hits - hits0 != 2 * granules)
       fail($sformatf("%s: %0d compressed-cache hits and %0d misses, expected %0d hits (rate %.3f)",
-                     what, hits - hits0, misses - misses0, granules, rate));
+                     what, hits - hits0, misses - misses0, 2 * granules, rate));
   endtask
 
   task automatic test_bw_stream_one_id();
@@ -529,8 +531,8 @@
     if (misses - misses0 != granules)
       fail($sformatf("first reads: %0d compressed-cache misses, expected %0d", misses - misses0, granules));
 
-    stream_twice(base, granules, 1, "one-ID stream", one);
-    stream_twice(base, granules, 0, "many-ID stream", many);
+    stream_two_passes(base, granules, 1, "one-ID stream", one);
+    stream_two_passes(base, granules, 0, "many-ID stream", many);
     if (one < 0.75 || many < 0.75)
       fail($sformatf("beats per cycle %.3f on one ID, %.3f on many IDs, target 0.75", one, many));
     pass($sformatf("beats per cycle %.3f one ID %.3f many IDs", one, many));

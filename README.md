@@ -59,7 +59,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
 | read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.928, 0.929, 0.911, 0.915 | bw_stream (seeds 3 and 4 by `make sim`) |
 | read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.778, 0.771, 0.778, 0.772 | bw_stream (seeds 3 and 4 by `make sim`) |
-| read streaming, every line read twice, six kinds of data, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.811 to 0.824, many IDs 0.850 to 0.859 (layout configuration: one ID 0.803 to 0.822, many IDs 0.856 to 0.864) | bw_stream_one_id (seeds 3 and 4, and 2 to 4 in the layout configuration, by `make sim`) |
+| read streaming, one ID and many IDs, six kinds of data, each line read once in each of two passes, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.745 to 0.749 (missed, known issue), many IDs 0.888 to 0.900 | bw_stream_one_id (seeds 3 and 4 by `make sim`) |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
@@ -86,7 +86,7 @@ Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release
 
 ## Known issues
 
-These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `idle_after_starved_read` are the only ones marked.
+These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `idle_after_starved_read` and `bw_stream_one_id` are the only ones marked.
 
 | item | reason |
 | --- | --- |
@@ -104,7 +104,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | Engines stay on after a read that had to free a buffer entry | When every buffer entry is dirty or filling, a read of another granule makes the buffer write a dirty entry back to free one, and the read is answered while that write-back is still being compressed and inserted. The interface specification (Power) holds only a write's B for such a write-back, so the encoder's clock enable, and at times the replacement engine's and RAM enables, stay on up to about 140 cycles after the last response, against 64. `idle_after_starved_read` fails on it in the full and small configurations (27 of 54 rounds in the full one, seed 1) and is marked as a known issue. Holding such a read's response until its write-back is stored, as for writes, is not built. |
 | Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 204 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
-| One-ID streaming margin | One-ID streaming gives 0.771 to 0.778 (`bw_stream`) and 0.803 to 0.824 (`bw_stream_one_id`) against 0.75. What remains is the time to store the oldest read's line, set by the fill, the decode and the wait for the decoder's accept. |
+| One-ID streaming below the target | With every line of 96 granules of six kinds read once in each of two passes on one ID, 64 reads in flight, the read port gives 0.745 to 0.749 beats per cycle against 0.75 (`bw_stream_one_id`, seeds 1 to 4, marked as a known issue). Every R beat of a decoded fill waits until the decoder has accepted the whole block, and with one ID that wait holds every later beat. `bw_stream`, whose granules are more compressible, gives 0.771 to 0.778. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurs in only some of those rounds. The buffer's unit testbench (case `gbuf_zero_meets_write_back`) reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
