@@ -340,10 +340,12 @@ module jg_host_trk_harness
     logic                   wait_ok;
     logic                   block_ok;
     logic                   prev_ok;
+    logic                   ahead_ok;
     logic                   tail_ok;
     logic    [SlotIdxW-1:0] wait_idx;
     logic    [SlotIdxW-1:0] block_idx;
     logic    [SlotIdxW-1:0] prev;
+    logic    [SlotIdxW-1:0] ahead;
 
     assign line = rd_entry_line[e];
     assign rd_entry_line[e] = u_trk.u_rd.line_q[e][LineW-1:0];
@@ -353,6 +355,7 @@ module jg_host_trk_harness
     assign wait_idx = u_trk.u_rd.wait_idx_q[e];
     assign block_idx = u_trk.u_rd.blocks_idx_q[e];
     assign prev = u_trk.u_rd.prev_q[e];
+    assign ahead = u_trk.u_rd.ahead_idx_q[e];
 
     assign flags_ok = fits(u_trk.u_rd.line_q[e]) && !u_trk.u_rd.fake_q[e]
         && u_trk.u_rd.single_q[e] && !u_trk.u_rd.err_q[e] && (u_trk.u_rd.len_q[e] == 8'd0)
@@ -382,6 +385,14 @@ module jg_host_trk_harness
         || (u_trk.u_rd.valid_q[prev] && (prev != SlotIdxW'(e))
             && (u_trk.u_rd.id_q[prev] == u_trk.u_rd.id_q[e])
             && u_props.rd_before_q[line][rd_entry_line[prev]]);
+    // a read held for an older read of its ID behind the same write, which has not yet been
+    // taken for the buffer
+    assign ahead_ok = !u_trk.u_rd.ahead_q[e] || (u_trk.u_rd.late_q[e]
+        && u_trk.u_rd.valid_q[ahead] && (ahead != SlotIdxW'(e)) && u_trk.u_rd.late_q[ahead]
+        && (u_trk.u_rd.id_q[ahead] == u_trk.u_rd.id_q[e])
+        && (u_trk.u_rd.line_q[ahead] == u_trk.u_rd.line_q[e])
+        && (!u_trk.u_rd.issued_q[ahead]
+            || (u_trk.u_rd.issue_taken && (u_trk.u_rd.issue_taken_idx == ahead))));
     always_comb begin
       tail_ok = 1'b1;
       for (int f = 0; f < RdSlots; f++) begin
@@ -408,7 +419,7 @@ module jg_host_trk_harness
     end
 
     assign rd_link_ok[e] = !u_trk.u_rd.valid_q[e]
-        || (wait_ok && block_ok && prev_ok && tail_ok);
+        || (wait_ok && block_ok && prev_ok && ahead_ok && tail_ok);
   end
 
   // beats after the entries: the slot read, its output stage and the beat queue

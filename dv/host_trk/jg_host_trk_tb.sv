@@ -128,6 +128,7 @@ module jg_host_trk_tb;
   int          num_ids = 4;
   int          err_pct = 5;
   bit          wr_rsp_hold = 1'b0;
+  bit          version_reads = 1'b0;
   int          watchdog = 200000;
   longint      cycle = 0;
   int          failures = 0;
@@ -403,6 +404,40 @@ module jg_host_trk_tb;
     return data;
   endfunction
 
+  // With version_reads set, the buffer model changes a line after every read of it, as a ZERO
+  // step would. A read then returns the contents written before it (version 0) or the version
+  // left by the read issued before it, and a later read of a line on one ID must return a
+  // newer version than an earlier one.
+  int unsigned version_count = 0;
+  int unsigned last_version[logic [HostIdW+LineAddrW-1:0]];
+  int          version_checks = 0;
+
+  function automatic logic [DataW-1:0] version_data(logic [LineAddrW-1:0] line,
+                                                    int unsigned version);
+    return {{(DataW - 96) {1'b0}}, 32'h7e57_0001, 32'(line), 32'(version)};
+  endfunction
+
+  task automatic check_version(logic [HostIdW-1:0] id, rexp_t e, logic [DataW-1:0] written);
+    int unsigned version;
+    if (s_rdata == written) begin
+      version = 0;
+    end else if ((s_rdata[31:0] != 0) && (s_rdata == version_data(e.line, s_rdata[31:0]))) begin
+      version = s_rdata[31:0];
+    end else begin
+      fail($sformatf("ID %0d line %h: data is neither the written line nor a version", id,
+                     e.line));
+      return;
+    end
+    if (last_version.exists({id, e.line})) begin
+      version_checks++;
+      if (version <= last_version[{id, e.line}]) begin
+        fail($sformatf("ID %0d line %h: version %0d after version %0d, reads out of AR order",
+                       id, e.line, version, last_version[{id, e.line}]));
+      end
+    end
+    last_version[{id, e.line}] = version;
+  endtask
+
   // host-side scoreboard
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -477,7 +512,9 @@ module jg_host_trk_tb;
             if ((s_rresp != RespOkay) || !s_rlast) begin
               fail($sformatf("ID %0d: OKAY single beat expected", s_rid));
             end
-            if (s_rdata != want) begin
+            if (version_reads) begin
+              check_version(s_rid, e, want);
+            end else if (s_rdata != want) begin
               fail($sformatf("ID %0d line %h: data mismatch", s_rid, e.line));
             end
           end
@@ -537,6 +574,7 @@ module jg_host_trk_tb;
     bit                   sent;
   } pend_wr_t;
 
+  bit                   held_lines     [logic [LineAddrW-1:0]];
   pend_rd_t             pend_rd        [$];
   pend_wr_t             pend_wr        [$];
   logic     [DataW-1:0] memory         [logic [LineAddrW-1:0]];
@@ -585,6 +623,10 @@ module jg_host_trk_tb;
         end
         p.err  = err_line(p.line);
         p.data = p.err ? random_data() : mem_read(p.line);
+        if (version_reads && !p.err) begin
+          version_count++;
+          memory[p.line] = version_data(p.line, version_count);
+        end
         p.due  = cycle + longint'($urandom_range(lat_min, lat_max));
         p.sent = 1'b0;
         pend_rd.push_back(p);
@@ -651,7 +693,7 @@ module jg_host_trk_tb;
         pick = -1;
         foreach (pend_wr[i]) begin
           if (!pend_wr[i].sent && (pend_wr[i].due <= cycle) && !wr_rsp_hold
-              && ((pick < 0) || chance(
+              && !held_lines.exists(pend_wr[i].line) && ((pick < 0) || chance(
                   30
               ))) begin
             pick = i;
@@ -808,6 +850,7 @@ module jg_host_trk_tb;
       rexp[i].delete();
       rbeat[i] = 0;
     end
+    last_version.delete();
     aw_accepted = 0;
     ar_accepted = 0;
     reads_open  = 0;
@@ -1140,6 +1183,77 @@ module jg_host_trk_tb;
     end
   endtask
 
+  // Reads of one or two lines on ARIDs 5 and 7 wait for full writes of those lines, with reads
+  // of other lines on other IDs in between, so that the reads take varied entries. The writes
+  // then complete, one line at a time when there are two, and each buffer read changes its line.
+  task automatic test_id_order();
+    logic [LineAddrW-1:0] lines[2];
+    logic [LineAddrW-1:0] line;
+    int                   writes;
+    int                   reads;
+    int                   fillers;
+    int                   first;
+    err_pct       = 0;
+    illegal_pct   = 0;
+    version_reads = 1'b1;
+    lat_min       = 1;
+    lat_max       = 60;
+    fillers       = 0;
+    for (int round = 0; round < 60; round++) begin
+      lines[0] = {GranuleW'(2 * round + 1), LineIdxW'(5)};
+      lines[1] = {GranuleW'(2 * round + 2), LineIdxW'(9)};
+      writes = (round % 3 == 2) ? 2 : 1;
+
+      // some reads of other lines ahead, still open when the writes arrive
+      repeat ($urandom_range(12)) begin
+        gen_read({GranuleW'(4096 + fillers), LineIdxW'(0), 6'd0}, 1'b0);
+        ar_todo[ar_todo.size()-1].id = HostIdW'($urandom_range(1, 3));
+        fillers++;
+      end
+
+      // full writes, held until every read of the round is in the tracker
+      for (int w = 0; w < writes; w++) begin
+        held_lines[lines[w]] = 1'b1;
+        gen_write({lines[w], 6'd0}, 1'b0);
+        w_todo[w_todo.size()-1].strb = '1;
+        wrecs[wrecs.size()-1].strb = '1;
+      end
+      while (aw_todo.size() != 0) @(posedge clk);
+
+      reads = $urandom_range(4, 10);
+      for (int r = 0; r < reads; r++) begin
+        line = lines[$urandom_range(writes - 1)];
+        gen_read({line, 6'd0}, 1'b0);
+        ar_todo[ar_todo.size()-1].id = (r < 3) ? HostIdW'((r == 1) ? 7 : 5)
+            : HostIdW'(chance(65) ? 5 : 7);
+        if (chance(40)) begin
+          gen_read({GranuleW'(4096 + fillers), LineIdxW'(0), 6'd0}, 1'b0);
+          ar_todo[ar_todo.size()-1].id = HostIdW'($urandom_range(1, 3));
+          fillers++;
+        end
+      end
+      while (ar_todo.size() != 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+
+      // release the writes, with reads of the first line after its write has been answered
+      first = $urandom_range(writes - 1);
+      held_lines.delete(lines[first]);
+      if (writes == 2) begin
+        repeat ($urandom_range(30, 60)) @(posedge clk);
+        repeat ($urandom_range(1, 3)) begin
+          gen_read({lines[first], 6'd0}, 1'b0);
+          ar_todo[ar_todo.size()-1].id = HostIdW'(5);
+        end
+        repeat ($urandom_range(0, 20)) @(posedge clk);
+        held_lines.delete(lines[1-first]);
+      end
+      wait_drained(20000);
+    end
+    $display("id order: %0d reads checked against an earlier read of their ID and line",
+             version_checks);
+    if (version_checks < 200) fail("too few reads checked against an earlier one");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1169,6 +1283,7 @@ module jg_host_trk_tb;
       "stream": test_stream(16);
       "stream_one_id": test_stream(1);
       "head_order": test_head_order();
+      "id_order": test_id_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (failures == 0) begin

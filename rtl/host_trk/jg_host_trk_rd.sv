@@ -93,11 +93,14 @@ module jg_host_trk_rd
   logic [  Entries-1:0] recheck_q;
   logic [  Entries-1:0] wait_q;
   logic [  Entries-1:0] late_q;
+  logic [  Entries-1:0] wait_tail_q;
+  logic [  Entries-1:0] ahead_q;
   logic [  Entries-1:0] blocks_q;
   logic [  Entries-1:0] lead_q;
   logic [  Entries-1:0] head_q;
   logic [     IdxW-1:0] prev_q          [Entries];
   logic [   WrIdxW-1:0] wait_idx_q      [Entries];
+  logic [     IdxW-1:0] ahead_idx_q     [Entries];
   logic [   WrIdxW-1:0] blocks_idx_q    [Entries];
   logic [  HostIdW-1:0] id_q            [Entries];
   logic [LineAddrW-1:0] line_q          [Entries];
@@ -106,7 +109,12 @@ module jg_host_trk_rd
   logic [     IdxW-1:0] free_idx_q;
 
   logic [  Entries-1:0] alloc_onehot;
+  logic [  Entries-1:0] id_same;
   logic [  Entries-1:0] id_match;
+  logic [  Entries-1:0] wait_match;
+  logic                 alloc_ahead;
+  logic [     IdxW-1:0] alloc_ahead_idx;
+  logic [  Entries-1:0] ahead_done;
   logic                 alloc_has_prev;
   logic [     IdxW-1:0] alloc_prev;
   logic                 alloc_prev_done;
@@ -129,7 +137,8 @@ module jg_host_trk_rd
   for (genvar i = 0; i < Entries; i++) begin : g_match
     assign alloc_onehot[i] = alloc_valid_i && (free_idx_q == IdxW'(i));
     assign rsp_onehot[i] = rd_rsp_valid_i && (rd_rsp_i.slot == RdSlotW'(i));
-    assign id_match[i] = valid_q[i] && id_tail_q[i] && (id_q[i] == alloc_id_i);
+    assign id_same[i] = id_q[i] == alloc_id_i;
+    assign id_match[i] = valid_q[i] && id_tail_q[i] && id_same[i];
     assign wait_clear[i] = wr_clear_i[wait_idx_q[i]] || wr_cleared_i[wait_idx_q[i]];
   end
 
@@ -137,16 +146,35 @@ module jg_host_trk_rd
   assign alloc_prev     = encode(id_match);
   assign alloc_blocks   = aw_valid_i && !alloc_fake_i && (aw_line_i == alloc_line_i);
 
+  // reads of one ID behind one write
+  // The write clears for all of them at once, and the round-robin pick would then issue them in
+  // any order. Each such read is linked to the youngest older one of its ID that waits for the
+  // same write, found through a tail bit, and is held until that read has been issued.
+  for (genvar i = 0; i < Entries; i++) begin : g_wait_match
+    assign wait_match[i] = valid_q[i] && wait_q[i] && wait_tail_q[i] && id_same[i]
+        && (wait_idx_q[i] == alloc_wait_idx_i);
+  end
+
+  assign alloc_ahead     = alloc_wait_i && (wait_match != '0);
+  assign alloc_ahead_idx = encode(wait_match);
+
   // buffer request
+  logic [Entries-1:0] late_ready;
   logic [Entries-1:0] late_req;
   logic [Entries-1:0] issue_onehot;
   logic               issue_take;
+  logic               issue_taken;
+  logic    [IdxW-1:0] issue_taken_idx;
   logic               issue_new;
   logic               issue_fire;
   logic [     IdxW:0] order_count;
 
+  // The link is released from a register a cycle after the read ahead is taken, which keeps
+  // the compare off the pick.
   for (genvar i = 0; i < Entries; i++) begin : g_late_req
-    assign late_req[i] = valid_q[i] && late_q[i] && !issued_q[i] && !wait_q[i];
+    assign late_ready[i] = valid_q[i] && late_q[i] && !issued_q[i] && !wait_q[i];
+    assign late_req[i] = late_ready[i] && !ahead_q[i];
+    assign ahead_done[i] = issue_taken && (issue_taken_idx == ahead_idx_q[i]);
   end
 
   jg_host_trk_issue #(
@@ -162,6 +190,7 @@ module jg_host_trk_rd
       .alloc_line_i(alloc_line_i),
       .free_idx_i(free_idx_q),
       .park_i(park_i),
+      .late_pending_i(late_ready != '0),
       .late_req_i(late_req),
       .line_i(line_q),
       .take_o(issue_take),
@@ -169,6 +198,8 @@ module jg_host_trk_rd
       .fire_o(issue_fire),
       .onehot_o(issue_onehot),
       .order_count_o(order_count),
+      .taken_o(issue_taken),
+      .taken_idx_o(issue_taken_idx),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
       .rd_req_o(rd_req_o)
@@ -433,10 +464,13 @@ module jg_host_trk_rd
         recheck_q[i]     <= 1'b0;
         wait_q[i]        <= 1'b0;
         late_q[i]        <= 1'b0;
+        wait_tail_q[i]   <= 1'b0;
+        ahead_q[i]       <= 1'b0;
         blocks_q[i]      <= 1'b0;
         lead_q[i]        <= 1'b0;
         prev_q[i]        <= '0;
         wait_idx_q[i]    <= '0;
+        ahead_idx_q[i]   <= '0;
         blocks_idx_q[i]  <= '0;
       end else if (alloc_onehot[i]) begin
         fake_q[i]        <= alloc_fake_i;
@@ -450,10 +484,13 @@ module jg_host_trk_rd
         recheck_q[i]     <= alloc_has_prev && alloc_prev_done;
         wait_q[i]        <= alloc_wait_i;
         late_q[i]        <= alloc_wait_i && !alloc_fake_i;
+        wait_tail_q[i]   <= alloc_wait_i;
+        ahead_q[i]       <= alloc_ahead;
         blocks_q[i]      <= alloc_blocks;
         lead_q[i]        <= alloc_lead;
         prev_q[i]        <= alloc_prev;
         wait_idx_q[i]    <= alloc_wait_idx_i;
+        ahead_idx_q[i]   <= alloc_ahead_idx;
         blocks_idx_q[i]  <= aw_slot_i;
       end else begin
         recheck_q[i] <= 1'b0;
@@ -468,6 +505,12 @@ module jg_host_trk_rd
         end
         if (wait_clear[i]) begin
           wait_q[i] <= 1'b0;
+        end
+        if (alloc_ahead && wait_match[i]) begin
+          wait_tail_q[i] <= 1'b0;
+        end
+        if (ahead_done[i]) begin
+          ahead_q[i] <= 1'b0;
         end
         if (issue_take && issue_onehot[i]) begin
           issued_q[i] <= 1'b1;
@@ -625,6 +668,47 @@ module jg_host_trk_rd
         valid_q & id_tail_q & id_match_all(id_q[i])
     ) == 1);
   end
+
+  // reads of one ID and line reach the buffer in AR order
+  logic [  Entries-1:0] older_q     [Entries];
+  logic [     IdxW-1:0] fire_idx;
+  logic [  HostIdW-1:0] fire_id;
+  logic [LineAddrW-1:0] fire_line;
+  logic [  Entries-1:0] fire_older;
+  logic                 fire_passes;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      for (int j = 0; j < Entries; j++) begin
+        if (alloc_onehot[i]) begin
+          older_q[i][j] <= valid_q[j];
+        end else if (alloc_onehot[j]) begin
+          older_q[i][j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fire_idx    = issue_take ? encode(issue_onehot) : free_idx_q;
+    fire_id     = issue_take ? id_q[fire_idx] : alloc_id_i;
+    fire_line   = issue_take ? line_q[fire_idx] : alloc_line_i;
+    fire_older  = issue_take ? older_q[fire_idx] : valid_q;
+    fire_passes = 1'b0;
+    for (int j = 0; j < Entries; j++) begin
+      if (fire_older[j] && valid_q[j] && !fake_q[j] && !issued_q[j] && (id_q[j] == fire_id)
+          && (line_q[j] == fire_line)) begin
+        fire_passes = 1'b1;
+      end
+    end
+  end
+
+  a_issue_line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_fire |-> !fire_passes);
+  a_ahead_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_ahead |-> $onehot(wait_match));
+
   function automatic logic [Entries-1:0] id_match_all(logic [HostIdW-1:0] id);
     logic [Entries-1:0] hit;
     for (int k = 0; k < Entries; k++) begin
@@ -654,6 +738,10 @@ module jg_host_trk_rd
     (used_q >= (IdxW + 1)'(Entries / 2)) && s_rvalid_o && !s_rready_i);
   cp_bypass :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bypass);
+  cp_same_id_behind_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i && alloc_ahead);
+  cp_ahead_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (late_ready & ahead_q) != '0);
   cp_read_parked :
   cover property (@(posedge clk_i) disable iff (!rst_ni) park_i && ((valid_q & wait_q) != '0));
 `endif
