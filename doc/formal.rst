@@ -322,7 +322,8 @@ reaches the tracker's registers by hierarchical name.
    * - ``a_rd_links_exact``
      - a read waits only on a valid older write of its line, blocks only a
        valid younger one that has not issued, links only to a valid older read
-       of its ID, no two entries of one ID are both its newest, and the issue
+       of its ID, is held only for a read of its ID and line that waited and has
+       not issued, no two entries of one ID are both its newest, and the issue
        queue holds the entries that neither issued nor waited, once each
    * - ``a_rd_beats_known``
      - each beat in the slot pipeline or the beat queue carries the line, ID
@@ -367,7 +368,10 @@ in ``make formal``. The task order with four lines passed, but took 229 seconds
 of processor time, too much of the time given to ``make formal``, and the
 progress task was not tried at that size. The time bounds hold only for answers
 within 4 cycles. Malformed or disabled requests, error answers, ``hold_i`` and
-``park_i`` are left to the unit testbench.
+``park_i`` are left to the unit testbench. With one outstanding read per line
+no read is ever held for a read ahead of it behind the same write, so the order
+in which reads of one ID and line reach the buffer is checked only in
+simulation.
 
 The checker's conventions (one outstanding read per line, AW IDs counted by the
 harness, the line as read data) do not hold in the top-level testbench, so it

@@ -52,8 +52,12 @@ with every entry in parallel:
      - the oldest younger write to the same line, set when that write is
        allocated. The write queue does not issue it until this read has its
        buffer response.
+   * - read ahead
+     - the youngest older read of the same ID that waits for the same write,
+       found through a per-entry tail bit. The read is not issued to the buffer
+       before that read.
 
-Both links are taken from registered state. The same-ID link is found in the
+The links are taken from registered state. The same-ID link is found in the
 allocation cycle. When the tail of the ID sends its last beat in that cycle, the
 new entry is still linked and drops the link one cycle later. The write wait is
 found in the cycle of the AR handshake, by comparing the new line with every
@@ -61,6 +65,8 @@ write entry as it will stand in the allocation cycle, a write allocated in that
 cycle included. The result is registered, so the wait that gates the buffer
 issue of the read comes from flops. A read linked to a write that clears in the
 allocation cycle drops its wait one cycle later, on the write's cleared flag.
+The read ahead is found in the allocation cycle from the registered write wait
+and the write entries that the older reads wait for.
 
 Reads with no write wait are issued in arrival order. Their entry numbers enter
 a queue of ``Cfg.RdOutstanding`` places, and the head of the queue is registered
@@ -68,9 +74,35 @@ into ``rd_req_o``. A new read with no wait skips the queue when the queue is
 empty and no other read is waiting to issue, so the buffer request is valid two
 cycles after the AR handshake. Reads that waited for a write are picked round
 robin once their write clears, ahead of the queue, so a stream of new reads
-cannot hold them back. A new entry is
-allocated in the entry that sent its last beat in the previous cycle, or else
-in the lowest entry that was free in that cycle.
+cannot hold them back. A new entry is allocated in the entry that sent its last
+beat in the previous cycle, or else in the lowest entry that was free in that
+cycle.
+
+A write clears for all the reads that wait for it in the same cycle. The read
+ahead link keeps those of one ID in AR order: a linked read is left out of the
+round-robin pick until its read ahead has been taken into ``rd_req_o``. The
+link is released from a register one cycle after that take, so each link in a
+chain costs one cycle. A linked read that is otherwise ready still keeps the
+queue and new reads waiting, because a younger read of its line that arrived
+after the write cleared may be in the queue.
+
+Reads of one ID and one line therefore reach the buffer in AR order, which is
+what a ZERO between them requires (interface specification, Maintenance).
+Where they wait for different writes, the younger one waits for a write that
+cannot clear before the older read has its buffer response, because the older
+read blocks the first write of its line behind it. For the same reason a read
+that waited never passes an older read of its line in the queue. A read that
+needs no write never passes an older read of its line that waited. While the
+write of that read has not cleared, the new read waits for it as well, and once
+it has cleared, the older read is ready by the allocation of the new one and
+holds the queue. Reads of one ID to different lines may reach the buffer out of
+AR order, and their R beats still leave in AR order.
+
+The links cannot form a cycle of waits, because each points to an older
+request: a read waits for an older write, a write for older reads and writes
+of its line and for the writes ahead of it in AW order, and a linked read for
+an older read behind the same write. That older read was ready no later than
+the linked one, so the oldest read of a chain is always free to go.
 
 Each read owns a 64-byte response slot in a ``jg_ram_1r1w`` of 64 lines. A
 buffer response that is next in its ID order is written straight into the
@@ -262,6 +294,10 @@ the AR handshake, and checks per-ID R order and AW order of B. In every cycle it
 also checks that no more than 64 reads and 32 writes are accepted and not yet
 answered, and that ``rd_idle_o`` is low while a read is open and no write is.
 
+In every simulation of the tracker, unit or top level, the assertion
+``a_issue_line_order`` of ``jg_host_trk_rd`` fails a buffer request of a read
+while an older read of the same ID and line has not been issued.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -305,6 +341,15 @@ answered, and that ``rd_idle_o`` is low while a read is open and no write is.
        the AR, buffer and R handshakes. A marked read must be next in its ID
        order, the oldest open read of an ID must be marked once it is issued, and
        so must a read whose read ahead was answered while marked.
+   * - ``id_order``
+     - 60 rounds, each with full writes of one line or of two held in the buffer
+       model, then 4 to 10 reads of those lines on ARIDs 5 and 7 (the first
+       three on 5, 7 and 5) between reads of other lines on other IDs that vary
+       the entries taken. The writes are then answered, one line at a time when
+       there are two, with more reads on ARID 5 of the first line after its
+       write. The model changes a line after each read of it, as a ZERO would,
+       and a read of a line on one ID must return newer contents than the read
+       before it on that ID. At least 200 reads are checked in this way.
 
 Cover points
 ~~~~~~~~~~~~
@@ -333,6 +378,9 @@ They are checked in the simulator and are not counted by ``make coverage``.
      - W before AW, 32 writes outstanding
    * - ``cp_issue_backlog``, ``cp_late_before_queue``
      - reads waiting to issue
+   * - ``cp_same_id_behind_write``, ``cp_ahead_held``, ``cp_late_held``
+     - reads of one ID behind one write, a ready read held for its read ahead,
+       and the queue held meanwhile
    * - ``cp_half_busy_r_stalled``
      - 32 entries busy, R stalled
    * - ``cp_bypass``
