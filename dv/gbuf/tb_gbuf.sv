@@ -2262,6 +2262,91 @@ module tb;
     end_test();
   endtask
 
+  // write-back jobs and inserts by granule
+  longint job_cycle[jg_granule_t];
+  longint ins_cycle[jg_granule_t];
+
+  always @(posedge clk) begin
+    if (rst_n && wb_valid && wb_ready) job_cycle[wb_job.granule] = cycle;
+    if (rst_n && ins_done_valid) ins_cycle[ins_done.granule] = cycle;
+  end
+
+  // With every entry dirty or filling, a read of another granule starts a write-back and is
+  // answered only after that write-back's insert. In odd rounds the fills end while the insert
+  // is held, so another entry becomes free first.
+  task automatic t_starved_read();
+    localparam int Filling = Cfg.GbufEntries - Cfg.DirtyMax;
+    jg_granule_t base;
+    jg_granule_t g;
+    int fill_reads[$];
+    int id;
+    bit fill_first;
+    longint start;
+    begin_test("gbuf_starved_read", 400000);
+    claim_ready_pct = 100;
+    for (int round = 0; round < 4; round++) begin
+      fill_first = round[0];
+      base = 27'h8800 + jg_granule_t'(64 * round);
+      fill_range(base, base + 40);
+      for (int i = 0; i < Cfg.DirtyMax; i++) begin
+        for (int l = 0; l < Lines; l++) full_write(base + i, jg_line_idx_t'(l), random_line(2));
+      end
+      wait_ops();
+      wait_idle();
+      if (dirty_count != (GbufIdxW + 1)'(Cfg.DirtyMax))
+        fail($sformatf("round %0d: %0d dirty entries", round, dirty_count));
+
+      // the other entries wait for fills that the tag side does not take yet
+      fill_req_ready_pct = 0;
+      fill_reads = {};
+      for (int i = 0; i < Filling; i++) begin
+        fill_reads.push_back(push_op(0, base + 32 + i, 4'd0, '0, '0));
+      end
+      start = cycle;
+      while (dut.valid_q != '1 && cycle - start < 1000) @(posedge clk);
+      if (dut.valid_q != '1) fail("entries left free");
+
+      job_cycle.delete();
+      ins_cycle.delete();
+      ins_block = 1;
+      g = base + 40;
+      id = push_op(0, g, jg_line_idx_t'(3 + round), '0, '0);
+      start = cycle;
+      while (job_cycle.size() == 0 && cycle - start < 2000) @(posedge clk);
+      if (job_cycle.size() == 0)
+        fail($sformatf("round %0d: no write-back for a read with no free entry", round));
+      if (fill_first) fill_req_ready_pct = 100;
+      repeat (400) @(posedge clk);
+      if (fill_first) begin
+        foreach (fill_reads[i]) begin
+          if (!op_done(fill_reads[i]))
+            fail($sformatf("round %0d: fills did not end while the insert was held", round));
+        end
+      end
+      if (op_done(id))
+        fail($sformatf("round %0d: read answered while its write-back was not inserted", round));
+      ins_block = 0;
+      fill_req_ready_pct = 80;
+      wait_ops();
+      if (job_cycle.size() != 1)
+        fail($sformatf("round %0d: %0d write-backs for one read", round, job_cycle.size()));
+      foreach (job_cycle[j]) begin
+        if (!ins_cycle.exists(j) || ops[id].rsp_cycle <= ins_cycle[j])
+          fail($sformatf("round %0d: read answered before the insert of granule %0h", round, j));
+        else
+          $display("starved read, round %0d: answered %0d cycles after the insert", round,
+                   ops[id].rsp_cycle - ins_cycle[j]);
+      end
+      mnt_step(UnitFlush);
+      wait_idle();
+      check_store(base, base + 40);
+      check_claims();
+      mnt_step(UnitDrop);
+      wait_idle();
+    end
+    end_test();
+  endtask
+
   task automatic t_read_flood();
     jg_granule_t base;
     begin_test("gbuf_read_flood", 200000);
@@ -2312,6 +2397,7 @@ module tb;
     t_select_meets_write();
     t_dirty_max();
     t_demand();
+    t_starved_read();
     t_claim_handshake();
     t_read_flood();
     t_random("gbuf_random", 27'h10000, 4000, 48, 0);

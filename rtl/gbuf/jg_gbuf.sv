@@ -153,6 +153,7 @@ module jg_gbuf
   logic                                            rd_alloc;
   logic                                            rd_done;
   logic                                            rd_starved;
+  logic                                            rd_hold;
 
   // parked reads and their issue
   entry_vec_t                                      rdq_pending;
@@ -349,6 +350,7 @@ module jg_gbuf
       .held_granule_i(held_granule),
       .drop_i(drop_mask),
       .alloc_vec_i(alloc_vec),
+      .hold_i(rd_hold),
       .alloc_o(rd_alloc),
       .starved_o(rd_starved),
       .granule_o(rd_granule),
@@ -450,6 +452,7 @@ module jg_gbuf
       .line_valid_i(line_valid_q),
       .wb_want_i(wb_want_q),
       .flight_i(flight_q),
+      .forced_i(forced_q),
       .fill_busy_i(fill_busy),
       .pinned_i(pinned),
       .dirty_count_i(dirty_count),
@@ -476,7 +479,8 @@ module jg_gbuf
       .wb_entry_o(wb_entry),
       .wb_fill_need_o(wb_fill_need),
       .want_o(wb_want_set),
-      .want_entry_o(wb_want_entry)
+      .want_entry_o(wb_want_entry),
+      .rd_hold_o(rd_hold)
   );
 
   // Write answers wait while a write-back that a trigger started is wanted or in flight, so the

@@ -15,6 +15,7 @@ module jg_gbuf_pick
     input  logic         [Entries-1:0][Lines-1:0] line_valid_i,
     input  logic         [Entries-1:0]            wb_want_i,
     input  logic         [Entries-1:0]            flight_i,
+    input  logic         [Entries-1:0]            forced_i,
     input  logic         [Entries-1:0]            fill_busy_i,
     input  logic         [Entries-1:0]            pinned_i,
     input  logic         [ CountW-1:0]            dirty_count_i,
@@ -43,7 +44,8 @@ module jg_gbuf_pick
     output jg_gbuf_idx_t                          wb_entry_o,
     output logic         [Entries-1:0]            wb_fill_need_o,
     output logic                                  want_o,
-    output jg_gbuf_idx_t                          want_entry_o
+    output jg_gbuf_idx_t                          want_entry_o,
+    output logic                                  rd_hold_o
 );
 
   typedef logic [Entries-1:0] entry_vec_t;
@@ -85,6 +87,8 @@ module jg_gbuf_pick
   logic                      trigger;
   logic                      trig_pend_q;
   jg_gbuf_idx_t              trig_idx_q;
+  logic                      rd_trig_q;
+  entry_vec_t                rd_wait_q;
 
   // victims: free entries first, then the least recently used clean one
   assign victim_base = ~dirty_i & ~pinned_i & ~rd_hit_i & ~held_i;
@@ -165,6 +169,21 @@ module jg_gbuf_pick
 
   assign want_o       = trig_pend_q;
   assign want_entry_o = trig_idx_q;
+
+  // A read that started a write-back for want of a victim stays in the lookup until that
+  // write-back is stored, even when another entry frees first, because no other host response
+  // waits for it and the encoders would run on after the read's answer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_trig_q <= 1'b0;
+      rd_wait_q <= '0;
+    end else begin
+      rd_trig_q <= trigger && trig_victim && rd_starved_i;
+      rd_wait_q <= (rd_wait_q & forced_i) | (rd_trig_q ? (entry_vec_t'(1) << trig_idx_q) : '0);
+    end
+  end
+
+  assign rd_hold_o = rd_trig_q || ((rd_wait_q & forced_i) != '0);
 
 `ifndef SYNTHESIS
   a_victim_vec :

@@ -42,6 +42,7 @@ module jg_gbuf_read
     input  jg_granule_t                             held_granule_i,
     input  logic         [  Entries-1:0]            drop_i,
     input  logic         [  Entries-1:0]            alloc_vec_i,
+    input  logic                                    hold_i,
     output logic                                    alloc_o,
     output logic                                    starved_o,
     output jg_granule_t                             granule_o,
@@ -184,9 +185,9 @@ module jg_gbuf_read
 
   // held writes take the allocation port first, and a read of the granule they allocate waits
   assign starved_o = rd_q_valid && !hit_o && !victim_found_i;
-  assign alloc_o = rd_q_valid && !hit_o && !block_i && victim_found_i && !held_alloc_req_i &&
-                   !(held_unbound_i && held_granule_i == rd_q.granule);
-  assign done_o = rd_q_valid && !block_i && (hit_o || alloc_o);
+  assign alloc_o = rd_q_valid && !hit_o && !block_i && !hold_i && victim_found_i &&
+                   !held_alloc_req_i && !(held_unbound_i && held_granule_i == rd_q.granule);
+  assign done_o = rd_q_valid && !block_i && !hold_i && (hit_o || alloc_o);
   assign park_entry_o = hit_o ? first_index(rd_hit_vec) : victim_idx_i;
   assign rd_park_ready = hit_o && (rd_line_now || rd_poison);
   assign rd_park_err = hit_o && !rd_line_now && rd_poison;
