@@ -372,5 +372,5 @@ The tests of the repairs above found RR-13 to RR-17, and a reading of those repa
    * - RR-19
      - A read that found every buffer entry dirty or filling made the buffer write a dirty entry back to free one, and was answered while that write-back was still being compressed and inserted, so the encoder's clock enable stayed on up to about 140 cycles after the last response.
      - medium, power
-     - None yet. The interface specification (Power) holds only a write's B for such a write-back, and the same hold for reads is not built (README, Known issues).
-     - ``idle_after_starved_read`` (marked as a known issue)
+     - A read that starts a write-back for want of a victim stays in the buffer's lookup stage until that write-back is stored, as the interface specification (Power) states.
+     - ``idle_after_starved_read``, ``tb_gbuf`` (case ``gbuf_starved_read``)

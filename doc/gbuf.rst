@@ -96,7 +96,7 @@ A read is compared with the CAM as it arrives, registered together with its hit 
 
 When the fill stage stores a readable line (see Fills), one read parked on that line takes the line's data from the fill stage in the same cycle and enters the last stage of the bank pipeline, without a bank read. This needs the stage to be free in the next cycle (no read was granted its bank in this cycle) and room in the queue for the line and for a read issued beside it. That read is the lowest slot marked on ``rd_head_i``, or the lowest slot when none is marked. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
 
-A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway.
+A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway. A read that starts such a write-back then stays in the lookup stage until the write-back's ``ins_done``, even if another entry becomes free first, and the reads behind it wait with it. No other host response waits for that write-back, so without the hold the encoders could run on after the last response. A write-back that was already wanted or in flight was started by FLUSH or for a write, whose answer waits for it (Write path). The hold comes from registers in ``jg_gbuf_pick`` and gates only the park and the allocation of the lookup stage, so the read queue and the read issue are unchanged.
 
 Write path
 ----------
@@ -125,7 +125,7 @@ A write-back is wanted for one of four reasons. UnitZero and UnitDrop start none
    * - demand
      - a claim is refused and no write-back is wanted
    * - victim
-     - a read or the held write finds no victim, and no write-back is wanted or in flight
+     - a read or the held write finds no victim, and no write-back is wanted or in flight. A read that starts it waits for its ``ins_done`` (Read path).
    * - FLUSH
      - every entry dirty when the command is accepted
 
@@ -231,6 +231,8 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
      - with sectors for four claims only, held writes obtain claims by writing back dirty entries
    * - ``gbuf_claim_handshake``
      - held writes complete against a sector manager that follows every grant with four to seven refusals, a write refused during a hold is shown held, takes no claim and completes after the hold, and with claims granted only when they fit under a limit of three every held write completes
+   * - ``gbuf_starved_read``
+     - with 24 entries dirty and 8 waiting for fills, a read of another granule starts one write-back and is answered after its insert, both when it takes the written-back entry and when the fills end first (four rounds)
    * - ``gbuf_read_flood``
      - 300 reads over 40 granules with the read response almost always back-pressured
    * - ``gbuf_random``, ``gbuf_random_pressure``

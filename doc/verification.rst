@@ -1123,7 +1123,7 @@ The table lists the port cover properties first, then the unit cover properties 
 Known issues and specification questions
 ----------------------------------------
 
-The runs of ``idle_after_starved_read`` fail and are marked ``known``, in both configurations (README, Known issues). The table holds a run that is left out of the list, with its reason.
+The table holds a run that is left out of the list, with its reason.
 
 .. list-table::
    :header-rows: 1

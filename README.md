@@ -64,7 +64,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
-| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, in the full, small and layout configurations; missed after a read that had to free a buffer entry (up to about 140 cycles, known issue) | uc5_idle_power, idle_sba_low, idle_after_starved_read |
+| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, and after a read that had to free a buffer entry, in the full, small and layout configurations | uc5_idle_power, idle_sba_low, idle_after_starved_read |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 204 (small configuration), 150 (full) | held_write_progress |
 | setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +9 ps | `make synth` |
 | worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −186 ps (−11.2 ns total) | `make synth` |
@@ -86,7 +86,7 @@ Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release
 
 ## Known issues
 
-These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `idle_after_starved_read` and `bw_stream_one_id` are the only ones marked.
+These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `bw_stream_one_id` are the only ones marked.
 
 | item | reason |
 | --- | --- |
@@ -102,7 +102,6 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | CI held to two cores takes 131 minutes | On the machine of the present figures `.ci/run` held to two cores took 131 minutes against 60. The run is bound by its processor time, which is about the same on eight cores (16,288 s at `6704339`), so two cores of this machine cannot take less than about 130 minutes. Single simulator runs here take two to four times as long as on the machine of the earlier figures, where the same steps took 6,905 s of processor time and 57.9 minutes held to two cores, and identical runs vary by up to a factor of two. On eight cores the run takes 35.8 minutes, past the half hour that CI aims at. No run was dropped or moved between the targets. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
-| Engines stay on after a read that had to free a buffer entry | When every buffer entry is dirty or filling, a read of another granule makes the buffer write a dirty entry back to free one, and the read is answered while that write-back is still being compressed and inserted. The interface specification (Power) holds only a write's B for such a write-back, so the encoder's clock enable, and at times the replacement engine's and RAM enables, stay on up to about 140 cycles after the last response, against 64. `idle_after_starved_read` fails on it in the full and small configurations (27 of 54 rounds in the full one, seed 1) and is marked as a known issue. Holding such a read's response until its write-back is stored, as for writes, is not built. |
 | Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 204 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
 | One-ID streaming below the target | With every line of 96 granules of six kinds read once in each of two passes on one ID, 64 reads in flight, the read port gives 0.745 to 0.749 beats per cycle against 0.75 (`bw_stream_one_id`, seeds 1 to 4, marked as a known issue). Every R beat of a decoded fill waits until the decoder has accepted the whole block, and with one ID that wait holds every later beat. `bw_stream`, whose granules are more compressible, gives 0.771 to 0.778. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
