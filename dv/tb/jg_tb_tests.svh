@@ -2446,6 +2446,7 @@
       "stt_err_random": fork test_stt_err_random(); join
       "held_write_progress": fork test_held_write_progress(); join
       "stt_wr_err_slots_full": fork test_stt_wr_err_slots_full(); join
+      "stream_malformed": fork test_stream_malformed(); join
       default: begin
         bit found;
         run_maint_test(bare, found);
