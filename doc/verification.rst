@@ -38,6 +38,8 @@ Structure
      - the tests of ZERO's races, the sector list's errors, the claim at the critical watermark and the idle rule
    * - ``dv/tb/jg_tb_tests_fill.svh``
      - the tests of fills: length extensions across lines, failed and malformed fills, their error codes and the reads around them
+   * - ``dv/tb/jg_tb_tests_stream.svh``
+     - the test of malformed blocks in read streams, with an editor of LZ4 sequences and a decoder that applies the block rules of the read path
    * - ``dv/tb/jg_tb_dram.sv``
      - DRAM AXI4 slave model, one port per channel
    * - ``dv/tb/jg_tb_pkg.sv``
@@ -419,6 +421,10 @@ A request whose table line misses must be answered within twice the sum of the c
      - A block of 631 bytes that the lz4 library decodes to exactly 1,024 bytes is extended by one more sequence of one literal (``10 41``), which the library refuses, and placed for one granule. Reads of line 0, whose bytes come from the first literals, and of line 15, queued together, must both get SLVERR, ``ERR_STATUS`` must hold code 2 with the granule's address, and a later read of line 0 must get SLVERR as well
      - block malformed after its 1,024th byte, with reads of early lines waiting
      - Storage formats, Host port
+   * - ``stream_malformed``
+     - 96 granules are placed in DRAM in an order drawn from the seed: 54 LZ4 blocks of the lz4 library of the six kinds of ``bw_stream_one_id``, 6 RAW, 5 TRIVIAL and 4 ZERO granules, and 27 library blocks edited to be malformed near their end. There are three of each fault: a match offset of 0, or past the output so far, in one of the last three matches, an output one to three bytes short or long, the last match starting after byte 1012, one to four last literals, a cut in the last sequence, a last literal count that runs past the block, and 1 to 16 bytes after the last sequence. A decoder of the block rules in the testbench must find each fault, and no other, after at least 768 output bytes, and the library must refuse every malformed block but those with offset 0. Line 0 of every granule is read and the buffer is emptied. Every line is then read once in each of two passes from the compressed cache, and once from DRAM after INVALIDATE, each first on ARID 0 and then on 64 IDs, with an AR offered every cycle and 64 reads outstanding. Every read of a malformed granule must get SLVERR with zero data and every other read OKAY with its data, in AR order on each ID. ``ERR_STATUS``, read and cleared every 64 to 256 cycles, may show only code 2 with the address of a malformed granule, must show ``MORE`` after the first reads, and ``IRQ_STATUS.ERR`` must be set. The passes from the compressed cache must move no DRAM read beat and count at least one compressed-cache hit per LZ4 or RAW granule and pass, and the passes from DRAM must read the first sector of each such granule. Runs in the full and the layout configuration
+     - block found malformed after its first 12 lines were decoded, with reads of all its lines and of later granules queued on one ID, from the compressed cache and from DRAM
+     - Storage formats, Host port, UC3
    * - ``fill_fail_mix``
      - 16 granules are placed in DRAM as LZ4 blocks of the lz4 library: five that read back, five with SLVERR or DECERR on one of their sectors and six whose block the library refuses (trailing bytes, a cut end or one changed byte). About 4,000 random reads and full- and partial-strobe writes follow in 24 windows on one ID or on many, with random backpressure on both sides and a slow R channel in some windows. Outside FLUSH no write-back is wanted, so every failed fill answers a request with SLVERR. A read of a failing granule must return OKAY with the last written data where the host wrote its line in full, and SLVERR otherwise. A partial write must be refused where its line was not written in full and may be refused where it was, and a refused partial write is not merged. Granules that read back never get SLVERR. After each window ``ERR_STATUS`` must be clear with no SLVERR, and otherwise name a granule of the window with its code (1 for the sector error, 2 for the block, 3 once five SLVERR answers under written lines allow the poison), with ``MORE`` set for errors of two granules and ``IRQ_STATUS.ERR`` set with it. One FLUSH runs beside traffic, in which a failing granule may answer either way. After each FLUSH with no traffic, a failing granule with written lines must be stored poisoned, one written whole must decode to the written data, and one never written must be left as placed
      - reads of written lines beside a failed fill, poison by four failed fills, code 3 of a poisoned entry, granule written whole after failed fills
@@ -1160,12 +1166,10 @@ Specification questions:
      - Reads never wait on sectors, but a read of a line with an older write held for a claim must wait for that write by the ordering rule. Proposed rule: ordering wins, and the specification says so.
    * - data after reset
      - Reset loses the allocator state, so FORMAT is the only defined way back and the DRAM contents cannot be reused. The tests re-format after every reset.
-   * - end-of-block rules
-     - The outcome for a stored block that decodes to 1,024 bytes but breaks LZ4's end-of-block rules is not given. Proposed rule: malformed, code 2. No test depends on it.
    * - TRIVIAL length field
      - The length of a TRIVIAL entry is taken to be 14, the length of its block. The image checker requires it.
    * - match offset 0
-     - The lz4 library decodes a block with a match offset of 0, which the LZ4 format forbids. The specification should say whether such a stored block is malformed. The tests avoid it.
+     - The lz4 library decodes a block with a match offset of 0, which the LZ4 format forbids. The specification does not name it. Proposed rule: malformed, code 2, as the decompression unit treats it. ``stream_malformed`` depends on it.
    * - reads outstanding
      - The block accepted 65 to 66 reads that had not yet returned their beat (``uc1_random``). The specification gives 64 as the host's limit. Proposed rule: the block never has more than 64 reads and 32 writes accepted and unanswered.
 
@@ -1348,6 +1352,10 @@ Some seeds of the longer top-level tests that run several seeds run in one targe
      - ``bw_stream_one_id``
      - 1, 2
      - 3
+   * - ``top_full``
+     - ``stream_malformed``
+     - 1
+     - 2
    * - ``top_small``
      - ``uc1_random``
      - 1
