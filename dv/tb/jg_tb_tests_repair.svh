@@ -49,98 +49,170 @@
     return value;
   endfunction
 
-  // The zero of one line takes effect at one point among its requests in handshake order. Writes
-  // answered before the CMD write lie before that point, reads answered before it too, and requests
-  // accepted after MNT_BUSY was seen low lie after it. Returns the line's value after the last
-  // request, or fails when no point explains every read.
-  function automatic line_t race_check_line(bit [32:0] key);
-    longint at[$];
-    bit is_write[$];
-    line_t data[$];
-    bit [63:0] strb[$];
-    bit [1:0] resp[$];
-    longint done[$];
-    int order[$];
-    int n;
-    line_t value;
-    line_t result;
-    bit found;
-    string text;
+  // one request of a line under ZERO, with at twice its handshake cycle, plus one for a write
+  typedef struct {
+    longint at;
+    bit is_write;
+    bit [7:0] id;
+    line_t data;
+    bit [63:0] strb;
+    bit [1:0] resp;
+    longint done;
+  } race_req_t;
 
-    // requests of the line, AR before AW in one cycle
+  // The requests of a line are taken in handshake order, AR before AW in one cycle, and its writes
+  // cut its reads into runs. The zero falls in one run. Every request ahead of that run and every
+  // write up to it is before the zero, and every later request is after it. A read of the run
+  // itself may be on either side, except that a read after the zero puts after it every later read
+  // of its ID and every read accepted in or after the cycle of its R. A request answered by the
+  // cycle of the CMD write is before the zero, and one accepted after MNT_BUSY was seen low is
+  // after it. A read before the zero returns the line as the writes ahead of it left it, and one
+  // after it returns zero with the writes between merged in.
+  function automatic bit race_explain(race_req_t reqs[$], line_t base, longint cmd_at, longint idle_at,
+                                      output line_t result);
+    race_req_t seq[$];
+    int run[$];
+    int writes;
+    seq = reqs;
+    seq.sort() with (item.at);
+    writes = 0;
+    foreach (seq[k]) begin
+      run.push_back(writes);
+      if (seq[k].is_write) writes++;
+    end
+    result = '0;
+
+    for (int r = 0; r <= writes; r++) begin
+      int members[$];
+      bit late[$];
+      bit ok;
+      bit zeroed;
+      line_t earlier;
+      line_t value;
+      ok = 1;
+      zeroed = 0;
+      value = base;
+      earlier = base;
+
+      // the runs and writes on either side
+      foreach (seq[k]) begin
+        if (run[k] < r) begin
+          if (seq[k].at / 2 > idle_at) ok = 0;
+          if (seq[k].is_write) value = merge(value, seq[k].data, seq[k].strb);
+          else if (seq[k].resp != RespOkay || seq[k].data != value) ok = 0;
+        end else if (run[k] == r && !seq[k].is_write) begin
+          earlier = value;
+          members.push_back(k);
+        end else begin
+          if (!zeroed) value = '0;
+          zeroed = 1;
+          if (seq[k].done <= cmd_at) ok = 0;
+          if (seq[k].is_write) value = merge(value, seq[k].data, seq[k].strb);
+          else if (seq[k].resp != RespOkay || seq[k].data != value) ok = 0;
+        end
+      end
+      if (!zeroed) value = '0;
+
+      // the fewest reads of the run after the zero, in AR order
+      foreach (members[m]) begin
+        race_req_t q;
+        q = seq[members[m]];
+        late.push_back(!(q.resp == RespOkay && q.data == earlier && q.at / 2 <= idle_at));
+      end
+      foreach (members[i]) begin
+        for (int j = i + 1; j < members.size() && late[i]; j++)
+          if (seq[members[j]].id == seq[members[i]].id || seq[members[j]].at / 2 >= seq[members[i]].done)
+            late[j] = 1;
+      end
+      foreach (members[m]) begin
+        race_req_t q;
+        q = seq[members[m]];
+        if (late[m] && !(q.resp == RespOkay && q.data == '0 && q.done > cmd_at)) ok = 0;
+      end
+      if (ok) begin
+        result = value;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // the recorded requests of one line, with the value they leave, or a description when none fits
+  function automatic line_t race_check_line(bit [32:0] key, output bit ok, output string text);
+    race_req_t reqs[$];
+    line_t result;
     foreach (race_reads[i]) begin
-      rd_rec r;
-      r = race_reads[i];
-      if (r.addr[36:6] != key) continue;
-      if (!race_rdata.exists(r.idx)) fail($sformatf("read %0d of line %h has no recorded answer", r.idx, key));
-      at.push_back(2 * r.ar_cycle);
-      is_write.push_back(0);
-      data.push_back(race_rdata[r.idx]);
-      strb.push_back('0);
-      resp.push_back(race_rresp[r.idx]);
-      done.push_back(race_r_at[r.idx]);
+      race_req_t q;
+      if (race_reads[i].addr[36:6] != key) continue;
+      if (!race_rdata.exists(race_reads[i].idx))
+        fail($sformatf("read %0d of line %h has no recorded answer", race_reads[i].idx, key));
+      q.at = 2 * race_reads[i].ar_cycle;
+      q.is_write = 0;
+      q.id = race_reads[i].id;
+      q.data = race_rdata[race_reads[i].idx];
+      q.strb = '0;
+      q.resp = race_rresp[race_reads[i].idx];
+      q.done = race_r_at[race_reads[i].idx];
+      reqs.push_back(q);
     end
     foreach (race_writes[i]) begin
-      wr_rec w;
-      w = race_writes[i];
-      if (w.addr[36:6] != key) continue;
-      if (!race_b_at.exists(w.idx)) fail($sformatf("write %0d of line %h has no recorded B", w.idx, key));
-      at.push_back(2 * w.aw_cycle + 1);
-      is_write.push_back(1);
-      data.push_back(w.data);
-      strb.push_back(w.strb);
-      resp.push_back(RespOkay);
-      done.push_back(race_b_at[w.idx]);
+      race_req_t q;
+      if (race_writes[i].addr[36:6] != key) continue;
+      if (!race_b_at.exists(race_writes[i].idx))
+        fail($sformatf("write %0d of line %h has no recorded B", race_writes[i].idx, key));
+      q.at = 2 * race_writes[i].aw_cycle + 1;
+      q.is_write = 1;
+      q.id = race_writes[i].id;
+      q.data = race_writes[i].data;
+      q.strb = race_writes[i].strb;
+      q.resp = RespOkay;
+      q.done = race_b_at[race_writes[i].idx];
+      reqs.push_back(q);
     end
-    n = at.size();
-    for (int i = 0; i < n; i++) order.push_back(i);
-    order.sort() with (at[item]);
-
-    found = 0;
-    result = '0;
-    for (int point = 0; point <= n && !found; point++) begin
-      bit ok;
-      ok = 1;
-      value = race_base[key];
-      for (int k = 0; k < n && ok; k++) begin
-        int e;
-        e = order[k];
-        if (k == point) value = '0;
-        if (k < point && at[e] / 2 > race_idle_at) ok = 0;
-        if (k >= point && done[e] <= race_cmd_at) ok = 0;
-        if (is_write[e]) value = merge(value, data[e], strb[e]);
-        else if (resp[e] != RespOkay || data[e] != value) ok = 0;
-      end
-      if (point == n) value = '0;
-      if (ok) begin
-        found = 1;
-        result = value;
-      end
-    end
-    if (!found) begin
-      text = "";
-      foreach (order[k]) begin
-        int e;
-        e = order[k];
-        if (is_write[e])
-          text = {text, $sformatf(" | W at %0d B at %0d", at[e] / 2, done[e])};
+    ok = race_explain(reqs, race_base[key], race_cmd_at, race_idle_at, result);
+    text = "";
+    if (!ok) begin
+      reqs.sort() with (item.at);
+      text = $sformatf("line %h: no point of the ZERO (CMD at %0d, MNT_BUSY seen low at %0d) explains its requests",
+                       {key, 6'b0}, race_cmd_at, race_idle_at);
+      foreach (reqs[k]) begin
+        string what;
+        what = reqs[k].resp != RespOkay ? "" : reqs[k].data == '0 ? "zero" :
+               reqs[k].data == race_base[key] ? "old contents" : "other data";
+        foreach (reqs[j]) if (what == "other data" && reqs[j].is_write && reqs[j].data == reqs[k].data) what = "written data";
+        if (reqs[k].is_write)
+          text = {text, $sformatf(" | W id %0h at %0d B at %0d", reqs[k].id, reqs[k].at / 2, reqs[k].done)};
         else
-          text = {text, $sformatf(" | R at %0d resp %0d %s", at[e] / 2, resp[e],
-                                  resp[e] != RespOkay ? "" :
-                                  data[e] == race_base[key] ? "old contents" :
-                                  data[e] == '0 ? "zero" : "other data")};
+          text = {text, $sformatf(" | R id %0h at %0d R at %0d resp %0d %s", reqs[k].id, reqs[k].at / 2,
+                                  reqs[k].done, reqs[k].resp, what)};
       end
-      fail($sformatf("line %h: no single point of the ZERO (CMD at %0d, MNT_BUSY seen low at %0d) explains its requests%s",
-                     {key, 6'b0}, race_cmd_at, race_idle_at, text));
     end
     return result;
   endfunction
 
-  // every line of the tracked granules, then the model takes the values they settled on
-  function automatic void race_finish();
+  // Every line of the tracked granules. The model takes the values they settled on, and a granule
+  // with a line that no point explains stays unknown until the test zeroes it again.
+  function automatic int race_settle(output string first);
+    int faults;
+    faults = 0;
+    first = "";
     foreach (race_granule[g]) begin
-      for (int l = 0; l < 16; l++) ref_line[{g, 4'(l)}] = race_check_line({g, 4'(l)});
-      unknown_g.delete(g);
+      bit good;
+      good = 1;
+      for (int l = 0; l < 16; l++) begin
+        bit ok;
+        string text;
+        line_t value;
+        value = race_check_line({g, 4'(l)}, ok, text);
+        if (ok) begin
+          ref_line[{g, 4'(l)}] = value;
+        end else begin
+          if (faults == 0) first = text;
+          faults++;
+          good = 0;
+        end
+      end
+      if (good) unknown_g.delete(g);
       if (poisoned.exists(g)) poisoned.delete(g);
     end
     race_granule.delete();
@@ -151,6 +223,61 @@
     race_rresp.delete();
     race_r_at.delete();
     race_b_at.delete();
+    return faults;
+  endfunction
+
+  function automatic void race_finish();
+    string text;
+    if (race_settle(text) != 0) fail(text);
+  endfunction
+
+  // hand-made records of one line with known verdicts, the CMD write at 100 and MNT_BUSY low at 300
+  function automatic race_req_t race_req(bit is_write, bit [7:0] id, longint at, longint done, line_t data);
+    race_req_t q;
+    q.at = 2 * at + longint'(is_write);
+    q.is_write = is_write;
+    q.id = id;
+    q.data = data;
+    q.strb = '1;
+    q.resp = RespOkay;
+    q.done = done;
+    return q;
+  endfunction
+
+  function automatic void race_expect(string name, race_req_t reqs[$], line_t base, bit want);
+    line_t result;
+    if (race_explain(reqs, base, 100, 300, result) != want)
+      fail($sformatf("line checker %s %s", want ? "refuses" : "accepts", name));
+  endfunction
+
+  function automatic void race_self_check();
+    line_t old_value;
+    line_t new_value;
+    old_value = {16{32'h5a5a_0001}};
+    new_value = {16{32'h0bad_cafe}};
+    race_expect("zero and then old contents on two IDs outstanding together",
+                {race_req(0, 1, 110, 140, '0), race_req(0, 2, 115, 130, old_value)}, old_value, 1);
+    race_expect("old contents and then zero on one ID",
+                {race_req(0, 1, 110, 140, old_value), race_req(0, 1, 115, 141, '0)}, old_value, 1);
+    race_expect("zero and then old contents on one ID",
+                {race_req(0, 1, 110, 140, '0), race_req(0, 1, 115, 141, old_value)}, old_value, 0);
+    race_expect("old contents for a read accepted in the cycle of a zero R",
+                {race_req(0, 1, 110, 140, '0), race_req(0, 2, 140, 160, old_value)}, old_value, 0);
+    race_expect("old contents for a read accepted in the cycle before a zero R",
+                {race_req(0, 1, 110, 140, '0), race_req(0, 2, 139, 160, old_value)}, old_value, 1);
+    race_expect("old contents behind a zero R and a same-ID read",
+                {race_req(0, 1, 110, 140, '0), race_req(0, 1, 112, 150, '0), race_req(0, 3, 120, 130, old_value),
+                 race_req(0, 1, 145, 170, old_value)}, old_value, 0);
+    race_expect("old contents after a write that follows a zero read",
+                {race_req(0, 1, 110, 150, '0), race_req(1, 0, 120, 130, new_value),
+                 race_req(0, 2, 125, 150, old_value)}, old_value, 0);
+    race_expect("the written data after a write that follows a zero read",
+                {race_req(0, 1, 110, 150, '0), race_req(1, 0, 120, 130, new_value),
+                 race_req(0, 2, 125, 150, new_value)}, old_value, 1);
+    race_expect("zero for a read answered by the CMD write",
+                {race_req(0, 1, 90, 100, '0)}, old_value, 0);
+    race_expect("old contents for a read accepted after MNT_BUSY was seen low",
+                {race_req(0, 1, 301, 320, old_value)}, old_value, 0);
   endfunction
 
   // until the CMD write is in its access phase
@@ -196,6 +323,7 @@
   task automatic test_zero_fill_race();
     bit mnt_err;
     bit [26:0] g;
+    race_self_check();
     setup(64);
     for (int trial = 0; trial < 6; trial++) begin
       g = 27'(8 + 4 * trial + rnd() % 4);
@@ -241,6 +369,7 @@
     int requests;
     int reads;
     int writes;
+    race_self_check();
     setup(128);
     requests = 0;
     for (int round = 0; round < Rounds; round++) begin
