@@ -430,6 +430,171 @@
                    Rounds, requests));
   endtask
 
+  // Reads of other granules and writes to four of them, on other IDs, until the flag drops. The
+  // writes stay on four granules to keep the buffer under DIRTY_MAX, because a write-back would
+  // hold the round's write far longer than its data lag.
+  bit order_traffic = 0;
+
+  task automatic order_traffic_run(bit [26:0] base, int granules);
+    while (order_traffic) begin
+      if (ar_todo.size() < 2 && chance(60)) begin
+        if (chance(20))
+          wr_line(base + 27'(rnd() % 4), rnd() % 16, gen_line(rnd() % 4), chance(70) ? '1 : rnd_strb(), 8'(8 + rnd() % 16));
+        else
+          rd_line(base + 27'(rnd() % granules), rnd() % 16, 8'(8 + rnd() % 16));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // reads of one line on a few IDs wait for a full write while ZERO of the granule starts
+  task automatic test_zero_id_order();
+    localparam int Targets = 16;
+    localparam int Granules = 64;
+    localparam int Rounds = 64;
+    int met;
+    int one_id;
+    int faulty;
+    string faults;
+    race_self_check();
+    setup(Granules);
+    met = 0;
+    one_id = 0;
+    faulty = 0;
+    faults = "";
+    for (int round = 0; round < Rounds; round++) begin
+      bit [26:0] g;
+      int l;
+      int lag;
+      int delay;
+      int waited;
+      int written_seen;
+      int zero_seen;
+      bit [7:0] ids[$];
+      bit [7:0] main_id;
+      bit [1:0] seen[bit [7:0]];
+      bit straddled;
+      bit mnt_err;
+      line_t data;
+      wr_rec w;
+      string text;
+      int line_faults;
+      longint b_at;
+
+      g = 27'(round % Targets);
+      l = rnd() % 16;
+      lag = rnd_range(40, 60);
+      delay = round % 8;
+      data = gen_line(3);
+      if (data == '0) data[0] = 1'b1;
+
+      // the granule is dirty in the buffer in half the rounds
+      if (chance(50)) begin
+        wr_line(g, (l + 1 + rnd() % 15) % 16, gen_line(3), '1, 8'h30);
+        drain();
+      end
+
+      // reads of the line on the main ID and two others, interleaved
+      main_id = 8'(rnd() % 4);
+      for (int k = rnd_range(3, 6); k > 0; k--) ids.push_back(main_id);
+      for (int k = rnd_range(1, 3); k > 0; k--) ids.push_back(main_id + 8'd4);
+      for (int k = rnd_range(1, 3); k > 0; k--) ids.push_back((main_id + 8'd1) % 4);
+      for (int k = ids.size() - 1; k > 0; k--) begin
+        int j;
+        bit [7:0] id;
+        j = rnd() % (k + 1);
+        id = ids[j];
+        ids[j] = ids[k];
+        ids[k] = id;
+      end
+
+      race_track(g);
+      reg_wr(RegRangeBase, 32'(g));
+      reg_wr(RegRangeCount, 1);
+      order_traffic = 1;
+      fork
+        order_traffic_run(27'(Targets), Granules - Targets);
+      join_none
+      wait_cycles(rnd_range(0, 40));
+
+      // the write's data lags its AW, so that the reads queued behind it wait in the tracker
+      w_lag = lag;
+      race_write(g, l, data, '1, 8'h0);
+      w = race_writes[$];
+      while (w.aw_cycle == 0) @(posedge clk);
+      w_lag = 0;
+      fork
+        foreach (ids[k]) begin
+          race_read(g, l, ids[k]);
+          wait_cycles(rnd_range(0, 3));
+        end
+        // The CMD write ends 3 to 10 cycles after W's B, where ZERO's first buffer step meets the
+        // issue of the reads that waited for W.
+        begin
+          do @(negedge clk); while (!race_b_at.exists(w.idx));
+          repeat (delay) @(negedge clk);
+          reg_wr(RegCmd, {29'b0, OpZero});
+          wait_mnt(100000, mnt_err);
+          if (mnt_err) fail($sformatf("round %0d: ZERO of granule %h ended with MNT_ERR", round, g));
+          race_idle_at = cycle;
+        end
+        begin
+          wait_cmd_access();
+          race_cmd_at = cycle + 1;
+        end
+      join
+      order_traffic = 0;
+      drain();
+      for (int k = 0; k < 16; k++) race_read(g, k, 8'(k % 4));
+      drain();
+
+      // which side of the zero each read of the line fell on, by ID
+      waited = 0;
+      written_seen = 0;
+      zero_seen = 0;
+      foreach (race_reads[i]) begin
+        rd_rec r;
+        r = race_reads[i];
+        if (r.addr[36:6] != {g, 4'(l)} || r.ar_cycle > race_idle_at) continue;
+        if (r.ar_cycle < race_b_at[w.idx]) waited++;
+        if (!seen.exists(r.id)) seen[r.id] = 2'b00;
+        if (race_rdata[r.idx] == data) begin
+          written_seen++;
+          seen[r.id] |= 2'b01;
+        end else if (race_rdata[r.idx] == '0) begin
+          zero_seen++;
+          seen[r.id] |= 2'b10;
+        end
+      end
+      b_at = race_b_at[w.idx];
+      straddled = 0;
+      foreach (seen[id]) if (seen[id] == 2'b11) straddled = 1;
+      if (written_seen != 0 && zero_seen != 0) met++;
+      if (straddled) one_id++;
+
+      line_faults = race_settle(text);
+      if (line_faults != 0) begin
+        faulty++;
+        if (faulty <= 3) faults = {faults, $sformatf(" | round %0d: %s", round, text)};
+        zero_range(g, 1);
+        model_zero(g);
+      end
+      $display("round %0d: granule %h line %0d, W at %0d with B at %0d, CMD at B%s%0d, %0d reads of %0d waited, written data %0d and zero %0d, one ID on both sides: %s%s",
+               round, g, l, w.aw_cycle, b_at, race_cmd_at >= b_at ? "+" : "", race_cmd_at - b_at, waited, ids.size(),
+               written_seen, zero_seen, straddled ? "yes" : "no", line_faults != 0 ? ", ORDER FAULT" : "");
+    end
+
+    if (faulty != 0)
+      fail($sformatf("cfg %s, %0d of %0d rounds with a line that no point of the ZERO explains, %0d rounds with the zero among the reads and %0d with reads of one ID on both sides, first faults%s",
+                     CfgName, faulty, Rounds, met, one_id, faults));
+    if (one_id == 0)
+      fail($sformatf("cfg %s: no round of %0d had reads of one ID on both sides of the zero (%0d with the zero among the reads)",
+                     CfgName, Rounds, met));
+    flush_and_check("after the rounds");
+    pass($sformatf("cfg %s, %0d rounds, %0d with the zero among the reads and %0d with reads of one ID on both sides",
+                   CfgName, Rounds, met, one_id));
+  endtask
+
   // traffic on the granules outside a range, so that write-backs of the range start during its ZERO
   task automatic traffic_outside(int count, int granules, bit [26:0] base, int range);
     for (int i = 0; i < count; i++) begin
@@ -1133,11 +1298,13 @@
     case (bare)
       "zero_fill_race", "zero_race_random", "zero_wb_race", "sec_list_err", "zero_table_fail", "idle_after_hits",
       "claim_crit_edge", "idle_sba_low", "idle_after_starved_read": do_reset();
+      "zero_id_order": do_reset();
       default: found = 1'b0;
     endcase
     case (bare)
       "zero_fill_race": fork test_zero_fill_race(); join
       "zero_race_random": fork test_zero_race_random(); join
+      "zero_id_order": fork test_zero_id_order(); join
       "zero_wb_race": fork test_zero_wb_race(); join
       "sec_list_err": fork test_sec_list_err(); join
       "zero_table_fail": fork test_zero_table_fail(); join
