@@ -155,6 +155,8 @@ Each test starts from reset, programs the regions (table at ``STT_BASE`` 1, data
 
 The table-cache error tests check one rule: a table-entry update that meets a DRAM error stays on chip, so no read of the granule returns the old entry's data with OKAY. A read returns the latest data or SLVERR, the error is recorded in ``ERR_STATUS`` and ``ERR_ADDR``, and after FLUSH with the error removed the image checker accounts for every sector. The granule's poison bit may be either value, except in ``stt_fill_err_parked``, where the interface specification fixes it. The lines that compete with a line in the table cache are those of granules ``g + 4 * k * SttSets``, which are formatted with the test's range. An install never evicts a dirty line while the set has a clean one, so reads alone cannot push a dirty line out. The tests make every way of the set dirty by zeroing stored granules of the competing lines instead. A set whose four lines all hold updates that DRAM refuses is called a refused set below. It is made by zeroing four stored granules of one set while the writes of their lines fail, followed by two FLUSH steps.
 
+The ZERO race tests (``zero_fill_race``, ``zero_race_random`` and ``zero_id_order``) record every request to the granules under the command with its answer. Once every line of such a granule has been read again after ``MNT_BUSY`` was seen low, each line goes through the ZERO line check. The requests of the line are taken in handshake order, an AR ahead of an AW of the same cycle, and its writes divide its reads into runs. The line passes when the zero can be placed in one run so that every request fits. Requests ahead of that run are before the zero, and the write that ends the run and every later request are after it. A read of the run itself may be on either side, except that a read after the zero puts after it every later read of its ID and every read accepted in or after the cycle of its R. A request answered by the cycle of the ``CMD`` write is before the zero, and one accepted after ``MNT_BUSY`` was seen low is after it. A read before the zero must return OKAY with the old contents and the writes ahead of it merged in, and a read after it OKAY with zero and the writes since merged in. Before its traffic each of these tests gives the check ten request sets made by hand whose verdicts follow from the rule, and any other verdict fails the test. Among them, zero followed by the old contents on one ID and the old contents for a read accepted in the cycle of a zero R must fail, and zero followed by the old contents on two IDs outstanding together must pass.
+
 A request whose table line misses must be answered within twice the sum of the compressed-cache hit budget (110 cycles), two table-line reads and two table-line writes (one already in flight in the set and one written back in place), each at the DRAM model's latency and jitter. With the default latencies (reads 24, writes 12, jitter 8 cycles) the bound is 428 cycles.
 
 .. list-table::
@@ -374,13 +376,17 @@ A request whose table line misses must be answered within twice the sum of the c
      - table reads and writes refused at random under traffic
      - table-cache error paths
    * - ``zero_fill_race``
-     - In each of six trials a text granule is stored as LZ4 with a newer version of its even lines in a dirty tag (``DIRTY_ENTRIES`` 0 and ``CLAIMED`` 4), and ZERO of that granule runs while a read of line 9 and a full write of line 7 are queued 0 to 5 cycles after the ``CMD`` write. The command must end without ``MNT_ERR``, every read must return OKAY, and once all 16 lines have been read again each line must have one point at which the zero takes effect (reads before it return the old contents, later ones zero or the data written since), every line but line 7 must end at zero, and the final image check follows
+     - In each of six trials a text granule is stored as LZ4 with a newer version of its even lines in a dirty tag (``DIRTY_ENTRIES`` 0 and ``CLAIMED`` 4), and ZERO of that granule runs while a read of line 9 and a full write of line 7 are queued 0 to 5 cycles after the ``CMD`` write. The command must end without ``MNT_ERR``, every read must return OKAY, and once all 16 lines have been read again each line must pass the ZERO line check above, every line but line 7 must end at zero, and the final image check follows
      - fill of a granule between ZERO's tag drop and its entry write
      - RR-2
    * - ``zero_race_random``
-     - In four rounds eight granules of text or small-integer contents are stored, some of their lines are rewritten and pushed out of the buffer and single writes leave others in it, and ZERO of the eight starts 0 to 60 cycles into 48 random reads and writes of the range (70% full strobes) at gaps of 0 to 12 cycles. Every ZERO must end without ``MNT_ERR``, and once every line of the range has been read again each line must have one point at which the zero takes effect, as in ``zero_fill_race``, followed by the final image check
+     - In four rounds eight granules of text or small-integer contents are stored, some of their lines are rewritten and pushed out of the buffer and single writes leave others in it, and ZERO of the eight starts 0 to 60 cycles into 48 random reads and writes of the range (70% full strobes) at gaps of 0 to 12 cycles. Every ZERO must end without ``MNT_ERR``, and once every line of the range has been read again each line must pass the ZERO line check above, followed by the final image check
      - reads and writes of a zeroed range around the ``CMD`` write
      - RR-2, RR-12
+   * - ``zero_id_order``
+     - In each of 64 rounds one of 16 granules gets a full-strobe write W of a random line on ID 0, whose W beat lags its AW by 40 to 60 cycles. Five to twelve reads of that line follow in random order at gaps of 0 to 3 cycles, three to six on one ID and one to three on each of two others, so that they wait in the tracker for W. The ``CMD`` write of ZERO of the granule ends 3 to 10 cycles after W's B, one cycle later from round to round and again from 3 after every eighth round, while reads of 48 other granules and writes to four of them continue on other IDs. In half the rounds the granule is dirty in the buffer beforehand. Every ZERO must end without ``MNT_ERR``, and once all 16 lines have been read again each line must pass the ZERO line check above. The test counts the rounds whose reads returned both W's data and zero, and those in which one ID returned both, and it fails when no round has one ID on both sides of the zero. The final image check follows. Runs in the full and the small configuration
+     - reads of one ID and one line released together by a write, with ZERO's first buffer step among their issue
+     - Maintenance, Host port
    * - ``zero_table_fail``
      - Two RAW granules in different table sectors are stored and invalidated, and ZERO of both runs while DRAM refuses every read of the first one's table sector at a read latency of 200 cycles. Every report must be code 5 with that table sector or code 7 with the granule's address, code 7 must be seen (or ``MORE`` behind the fourth code 5) with ``IRQ_STATUS.ERR`` and ``irq_o`` high, the command must end with ``MNT_ERR``, ``FREE_COUNT`` must rise by exactly 4, the refused granule must read its old contents and the other zero, and the final image check follows
      - ZERO over a table line whose reads fail
@@ -1369,7 +1375,7 @@ Some seeds of the longer top-level tests that run several seeds run in one targe
      - 1
      - 2
 
-The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes``, ``fill_malformed_late``, ``fill_fail_written_reads``, ``fill_fail_mix`` and ``idle_sba_low``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two runs of ``zero_wb_race`` in ``top_small``, which run in both. Their runs in the layout configuration (``top_layout``) run in ``make test`` only, because ``make coverage`` does not build that configuration. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice.
+The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_id_order``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes``, ``fill_malformed_late``, ``fill_fail_written_reads``, ``fill_fail_mix`` and ``idle_sba_low``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two runs of ``zero_wb_race`` in ``top_small``, which run in both. Their runs in the layout configuration (``top_layout``) run in ``make test`` only, because ``make coverage`` does not build that configuration. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
