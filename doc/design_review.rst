@@ -328,7 +328,7 @@ Found on reading the released RTL
 Found by the tests of the repairs
 ---------------------------------
 
-The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18 and RR-19. RR-16 is a fault of a repair made after release 1.0.
+The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18 and RR-19. RR-16 is a fault of a repair made after release 1.0. RR-20 was found by random traffic with ZERO commands.
 
 .. list-table::
    :header-rows: 1
@@ -374,3 +374,8 @@ The tests of the repairs above found RR-13 to RR-17, and a reading of those repa
      - medium, power
      - A read that starts a write-back for want of a victim stays in the buffer's lookup stage until that write-back is stored, as the interface specification (Power) states.
      - ``idle_after_starved_read``, ``tb_gbuf`` (case ``gbuf_starved_read``)
+   * - RR-20
+     - Reads of one line that waited for a write were issued to the buffer round robin over the tracker's entries once the write cleared, not in AR order. When ZERO's first buffer step for the granule fell among them, an earlier read of one ID returned zero and a later one the written data.
+     - medium, wrong data
+     - A read that waits for a write is linked to the youngest older read of its ID waiting for the same write, and is not issued before that read.
+     - ``zero_id_order``, ``host_trk`` (case ``id_order``)
