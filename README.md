@@ -102,6 +102,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | CI held to two cores takes 131 minutes | On the machine of the present figures `.ci/run` held to two cores took 131 minutes against 60. The run is bound by its processor time, which is about the same on eight cores (16,288 s at `6704339`), so two cores of this machine cannot take less than about 130 minutes. Single simulator runs here take two to four times as long as on the machine of the earlier figures, where the same steps took 6,905 s of processor time and 57.9 minutes held to two cores, and identical runs vary by up to a factor of two. On eight cores the run takes 35.8 minutes, past the half hour that CI aims at. No run was dropped or moved between the targets. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
+| A read that had to free a buffer entry waits for the write-back and then its fill | A read that finds every buffer entry dirty or filling starts a write-back and stays in the buffer's lookup stage until that write-back is stored, so its fill starts only afterwards, and the reads behind it in the lookup wait as well (interface specification, Power). In `idle_after_starved_read` such a read is answered 275 cycles after its AR on average (321 at most) in the full configuration and up to 607 in the small one, against 140 on average before the hold. No requirement bounds this case, and letting the fill overlap the write-back would need the hold in the read queue, which is on the buffer's tightest path. |
 | Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 204 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
 | One-ID streaming below the target | With every line of 96 granules of six kinds read once in each of two passes on one ID, 64 reads in flight, the read port gives 0.745 to 0.749 beats per cycle against 0.75 (`bw_stream_one_id`, seeds 1 to 4, marked as a known issue). Every R beat of a decoded fill waits until the decoder has accepted the whole block, and with one ID that wait holds every later beat. `bw_stream`, whose granules are more compressible, gives 0.771 to 0.778. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
