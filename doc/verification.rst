@@ -40,6 +40,8 @@ Structure
      - the tests of fills: length extensions across lines, failed and malformed fills, their error codes and the reads around them
    * - ``dv/tb/jg_tb_tests_stream.svh``
      - the test of malformed blocks in read streams, with an editor of LZ4 sequences and a decoder that applies the block rules of the read path
+   * - ``dv/tb/jg_tb_tests_idle.svh``
+     - the tests of the idle rule after reads that start work of their own: starved reads, decoder tails, evictions, failed fills and table-line write-backs
    * - ``dv/tb/jg_tb_dram.sv``
      - DRAM AXI4 slave model, one port per channel
    * - ``dv/tb/jg_tb_pkg.sv``
@@ -446,6 +448,38 @@ A request whose table line misses must be answered within twice the sum of the c
    * - ``idle_after_starved_read``
      - In each of 54 rounds, 24 text granules are written in full, line by line across the granules, so that 24 buffer entries are dirty. A short granule (an LZ4 block held in the compressed cache, a TRIVIAL entry or a zero entry, with its table line cached) is read once and pushed out of the buffer by reads of zero granules. Eight reads of placed granules then take the other entries at a DRAM read latency of 150 cycles without jitter, as LZ4 blocks that the decoders expand, zero entries behind table-line misses or LZ4 blocks whose first sector DRAM refuses, and the read of the short granule follows as the last request, from about 100 cycles before to 10 cycles after the first fill is expected to free its entry. ``CLK_STATUS`` read 64 cycles after the last response must be 0, and every engine clock enable and RAM enable must stay low from then on. The rounds in which ``STAT_WRITEBACKS`` rose are counted
      - idle rule after a read that found no free buffer entry
+     - UC5, Power
+   * - ``idle_starved_read_dram``
+     - In each of 30 rounds, 24 granules are written in full with text, line by line across the granules, and ``DIRTY_ENTRIES`` must read 24. A ZERO granule Z of the formatted range is read, and then eight more of the range, so that Z leaves the buffer with its table line cached. Eight text granules are placed in DRAM as LZ4 blocks, every DRAM read is answered 150 cycles after its AR without jitter, and one line of each is read. One line of Z is read D cycles after the first of these AR handshakes, with D swept from 200 to 461 over the rounds, and none of these reads may hit the buffer. ``CLK_STATUS`` read with its access phase 64 cycles after the last response must be 0, and every engine clock enable and RAM enable must stay low from then on. At least one round must place the read of Z ahead of every answer to the eight
+     - read of a ZERO granule that finds every buffer entry dirty or filling from DRAM
+     - UC5, Power
+   * - ``idle_starved_light``
+     - as ``idle_starved_read_dram`` over 20 rounds, with the 24 dirty entries written as ZERO and as TRIVIAL granules in turn and D swept from 200 to 461 over the rounds of each kind
+     - write-back of a ZERO or TRIVIAL entry for a starved read
+     - UC5, Power
+   * - ``idle_starved_half``
+     - as ``idle_starved_read_dram`` over 10 rounds, with lines 0 to 7 written of 24 text granules placed in DRAM as LZ4 blocks, so that the write-back of such an entry must first fill it from DRAM
+     - write-back that fills its entry for a starved read
+     - UC5, Power
+   * - ``idle_decode_tail``
+     - Granules of one 8-byte word repeated (LZ4 blocks of 21 bytes), of byte runs and of text are placed in DRAM as LZ4 blocks. In 24 rounds, line 0 is read of one granule held only in the compressed cache, of twice as many such granules as there are decoders, or of one granule held only in DRAM, or a partial write of line 0 goes to a granule that the host wrote and FLUSH stored. ``STAT_TAG_HITS`` or ``STAT_TAG_MISSES`` must rise by the number of requests, and the idle rule is checked as in ``idle_starved_read_dram``
+     - response to line 0 while the decoder still copies the later lines
+     - UC5, Power
+   * - ``idle_evict_dirty_tags``
+     - Random granules written in full, 24 more than the sub-block array holds as RAW blocks, leave the compressed cache full of dirty tags. DRAM writes are then answered after 400 cycles, and in each of 12 rounds four more random granules are written and two or four granules placed in DRAM (LZ4 or RAW) are read. The idle rule is checked as above, and ``STAT_EVICTIONS`` must rise in at least one round
+     - read miss whose victims are dirty tags written to DRAM
+     - UC5, Power
+   * - ``idle_slow_dram``
+     - LZ4 and RAW blocks and TRIVIAL entries placed in DRAM and ZERO granules of the formatted range are read in 16 rounds of 20 to 150 reads on 1 to 64 IDs with no write, at a DRAM read latency of 150 to 400 cycles with up to 50 cycles of jitter, ``GEN_PERIOD`` 1 to 8 and a random ``s_rready`` and AR gap. The idle rule is checked after each round
+     - reads alone at slow DRAM
+     - UC5, Power
+   * - ``idle_fill_fail``
+     - In 16 rounds, one read of a granule placed in DRAM (read latency 150) gets SLVERR from a failed fill: its first sector refused while the other channel answers after 400 cycles, a block three bytes short, a poisoned table entry, or a table line whose reads are refused. ``ERR_STATUS`` must hold code 1, 2, 3 and 5 in turn, and the idle rule is checked as above
+     - read answered by a failed fill
+     - UC5, Power
+   * - ``idle_table_dirty_set``
+     - In each of eight table-cache sets, stored text granules of four lines of the set are zeroed, so that every way holds a dirty line, and a ZERO granule of a fifth line of the set is read at a DRAM read latency of 150 and a write latency of 300 cycles. A table line must be written to DRAM before the answer in at least one round, and the idle rule is checked as above
+     - table-line miss in a set of dirty lines
      - UC5, Power
    * - ``held_write_progress``
      - 64 RAW granules are stored in a data region of 400 sectors, and ``WM_CRIT`` is set 3 below ``AVAILABLE`` so that every new claim is refused. 24 RAW granules are then written to absent granules, 384 writes. No write may be answered for 3,000 cycles, CRIT is set, and reads of stored granules complete beside the held writes. The test then zeroes one stored granule at a time (4 sectors), or lowers ``WM_CRIT`` by 4 once none is left. Whenever ``AVAILABLE`` is read at ``WM_CRIT + 4`` or more with writes outstanding, a write must be answered within the bound below. LOW must be set when a raised ``WM_LOW`` passes ``AVAILABLE``, and whenever ``AVAILABLE`` is read at ``WM_LOW`` or more and then below it. LOW must stay clear while ``WM_LOW`` is below ``AVAILABLE`` and after it is cleared with ``AVAILABLE`` unchanged, and CRIT must stay clear with no write refused. Every line is read back, and final image check
@@ -1374,8 +1408,12 @@ Some seeds of the longer top-level tests that run several seeds run in one targe
      - ``held_write_progress``
      - 1
      - 2
+   * - ``top_layout``
+     - ``idle_starved_read_dram``, ``idle_decode_tail``, ``idle_evict_dirty_tags``
+     - 1
+     - none
 
-The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_id_order``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes``, ``fill_malformed_late``, ``fill_fail_written_reads``, ``fill_fail_mix`` and ``idle_sba_low``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two runs of ``zero_wb_race`` in ``top_small``, which run in both. Their runs in the layout configuration (``top_layout``) run in ``make test`` only, because ``make coverage`` does not build that configuration. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice.
+The top-level tests of the repairs to the released RTL (``zero_fill_race``, ``zero_race_random``, ``zero_id_order``, ``zero_table_fail``, ``zero_wb_race``, ``sec_list_err``, ``claim_crit_edge``, ``idle_after_hits``, ``fill_ext_cross``, ``fill_ext_cross_cache``, ``fill_fail_keeps_line``, ``fill_err_codes``, ``fill_malformed_late``, ``fill_fail_written_reads``, ``fill_fail_mix`` and ``idle_sba_low``) run seed 1 in ``make test`` and seed 2 in ``make coverage``, in every configuration in which they are listed, except the two runs of ``zero_wb_race`` in ``top_small``, which run in both. Their runs in the layout configuration (``top_layout``) run in ``make test`` only, because ``make coverage`` does not build that configuration. Together they took about 690 s of processor time in each target, which the two-core limit could not hold twice. The tests of the idle rule after reads (``idle_starved_read_dram``, ``idle_starved_light``, ``idle_starved_half``, ``idle_decode_tail``, ``idle_evict_dirty_tags``, ``idle_slow_dram``, ``idle_fill_fail`` and ``idle_table_dirty_set``) run seed 1 in both targets in the full and small configurations, and in ``make test`` only in the layout configuration.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~

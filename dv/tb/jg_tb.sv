@@ -314,6 +314,7 @@ module jg_tb;
 `include "jg_tb_tests_repair.svh"
 `include "jg_tb_tests_fill.svh"
 `include "jg_tb_tests_stream.svh"
+`include "jg_tb_tests_idle.svh"
 
   // reset falls at time zero so that the asynchronous reset acts before the first clock edge. The
   // fall waits for #0 because the simulator loads its random start state after the first

@@ -2447,6 +2447,14 @@
       "held_write_progress": fork test_held_write_progress(); join
       "stt_wr_err_slots_full": fork test_stt_wr_err_slots_full(); join
       "stream_malformed": fork test_stream_malformed(); join
+      "idle_starved_read_dram": fork test_idle_starved_read_dram(); join
+      "idle_starved_light": fork test_idle_starved_light(); join
+      "idle_starved_half": fork test_idle_starved_half(); join
+      "idle_decode_tail": fork test_idle_decode_tail(); join
+      "idle_evict_dirty_tags": fork test_idle_evict_dirty_tags(); join
+      "idle_slow_dram": fork test_idle_slow_dram(); join
+      "idle_fill_fail": fork test_idle_fill_fail(); join
+      "idle_table_dirty_set": fork test_idle_table_dirty_set(); join
       default: begin
         bit found;
         run_maint_test(bare, found);
