@@ -64,7 +64,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
-| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, and after a read that had to free a buffer entry, in the full, small and layout configurations | uc5_idle_power, idle_sba_low, idle_after_starved_read |
+| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, and after a read that had to free a buffer entry, in the full, small and layout configurations; missed after a read that evicts dirty tags while DRAM writes take 400 cycles (a table-cache RAM up to 417 cycles, known issue) | uc5_idle_power, idle_sba_low, idle_after_starved_read, idle_starved_read_dram, idle_decode_tail, idle_evict_dirty_tags |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 204 (small configuration), 150 (full) | held_write_progress |
 | setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +9 ps | `make synth` |
 | worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −186 ps (−11.2 ns total) | `make synth` |
@@ -86,7 +86,7 @@ Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release
 
 ## Known issues
 
-These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `bw_stream_one_id` are the only ones marked.
+These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `bw_stream_one_id`, `idle_starved_half` and `idle_evict_dirty_tags` (full and layout configurations) are the only ones marked.
 
 | item | reason |
 | --- | --- |
@@ -103,6 +103,8 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | A read that had to free a buffer entry waits for the write-back and then its fill | A read that finds every buffer entry dirty or filling starts a write-back and stays in the buffer's lookup stage until that write-back is stored, so its fill starts only afterwards, and the reads behind it in the lookup wait as well (interface specification, Power). In `idle_after_starved_read` such a read is answered 275 cycles after its AR on average (321 at most) in the full configuration and up to 607 in the small one, against 140 on average before the hold. No requirement bounds this case, and letting the fill overlap the write-back would need the hold in the read queue, which is on the buffer's tightest path. |
+| Half-written granules after `idle_starved_half` | In `idle_starved_half` every idle round passes, but after the closing FLUSH a granule whose buffer entry held host-written lines 0 to 7 over a block placed in DRAM still has the table entry of the placed block, in the full, small and layout configurations. Whether the written lines were lost or the testbench is wrong is not yet known. The runs are marked as a known issue. |
+| RAM enabled after a read that evicts dirty tags | With the compressed cache full of dirty tags and DRAM writes answered 400 cycles after they are issued, a read that misses starts evictions whose table updates land about one DRAM write latency after the last response, so a table-cache RAM is enabled until 362 to 417 cycles after it in 4 of 12 rounds (`idle_evict_dirty_tags`, full and layout configurations, marked as a known issue). The engine clock enables fall in time. |
 | Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 204 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
 | One-ID streaming below the target | With every line of 96 granules of six kinds read once in each of two passes on one ID, 64 reads in flight, the read port gives 0.745 to 0.749 beats per cycle against 0.75 (`bw_stream_one_id`, seeds 1 to 4, marked as a known issue). Every R beat of a decoded fill waits until the decoder has accepted the whole block, and with one ID that wait holds every later beat. `bw_stream`, whose granules are more compressible, gives 0.771 to 0.778. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
