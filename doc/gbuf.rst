@@ -19,13 +19,13 @@ Structure
    * - ``jg_gbuf_read``
      - read port skid register, read lookup, parking and issue
    * - ``jg_gbuf_issue``
-     - read issue into the banks, lines passed from the fill stage, and the four-entry response queue
+     - read issue into the banks, lines passed from the fill stage, and the five-entry response queue
    * - ``jg_gbuf_write``
      - write port skid buffer, write lookup, held write, claims and ``wr_held_o``
    * - ``jg_gbuf_commit``
      - host line writes and read-modify-write, write responses and the queue that holds them
    * - ``jg_gbuf_fill``
-     - line skid register, fill stage, fill response skid buffer, expander, fill requests, fills in progress, accepted fills
+     - line skid register, fill stage, fill response skid buffer, expander, fill requests, fills in progress and their order, accepted fills
    * - ``jg_gbuf_pick``
      - victim choice, write-back selection and triggers, LRU
    * - ``jg_gbuf_wb``
@@ -92,9 +92,11 @@ Line ``l`` of entry ``e`` is held in bank ``(l + e) % 4`` at address ``4e + l / 
 Read path
 ---------
 
-A read is compared with the CAM as it arrives, registered together with its hit vector and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. The hit vectors of the lookup and skid registers are updated with every allocation and drop, so they always equal a compare of the request's granule with the CAM, and the lookup decisions start from flops. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked, reads its bank and is pushed into a four-entry response queue. Ready reads whose tracker slot is marked on ``rd_head_i`` (next in their ID order, see the host tracker) are picked first, round-robin among themselves, and the other ready reads round-robin when none of them is marked. ``rd_head_i`` is registered before the pick. When an accept makes many held reads ready in one cycle, the read that the R channel of its ID waits for is therefore issued first. A read is issued only when the queue has room for it and for every read already in the bank pipeline, so ``rd_rsp_ready`` may be held low without losing data.
+A read is compared with the CAM as it arrives, registered together with its hit vector and, in the next cycle, parked in ``jg_gbuf_rdq`` at the index of its tracker slot. The hit vectors of the lookup and skid registers are updated with every allocation and drop, so they always equal a compare of the request's granule with the CAM, and the lookup decisions start from flops. A hit on a valid line is parked ready. A hit on an invalid line waits and starts the fill of the entry if none is wanted or running. A miss allocates a victim, preferring a free entry and then the least recently used clean one, and starts its fill. A ready read is picked, reads its bank and is pushed into a five-entry response queue. Ready reads whose tracker slot is marked on ``rd_head_i`` (next in their ID order, see the host tracker) are picked first, round-robin among themselves, and the other ready reads round-robin when none of them is marked. ``rd_head_i`` is registered before the pick. When an accept makes many held reads ready in one cycle, the read that the R channel of its ID waits for is therefore issued first. A read is issued only when the queue has room for it, for every read already in the bank pipeline and for every line passed from the fill stage, with one place to spare, so ``rd_rsp_ready`` may be held low without losing data.
 
-When the fill stage stores a readable line (see Fills), one read parked on that line takes the line's data from the fill stage in the same cycle and enters the last stage of the bank pipeline, without a bank read. This needs the stage to be free in the next cycle (no read was granted its bank in this cycle) and room in the queue for the line and for a read issued beside it. That read is the lowest slot marked on ``rd_head_i``, or the lowest slot when none is marked. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
+When the fill stage stores a readable line (see Fills), one read parked on that line takes the line's data from the fill stage in the same cycle, without a bank read. That read is the lowest slot marked on ``rd_head_i``, or the lowest slot when none is marked. The line is held in a register and pushed into the response queue in the next cycle, through a queue input of its own beside the bank pipeline. A line of the oldest fill in progress is passed on whenever the queue has a place, and the read issue leaves the last place to it. Any other line is passed on only when no read left the issue stage in the cycle before and the queue has room for the line and for a read issued beside it, so the reads that an accept makes ready are not held back behind the lines of newer fills. Otherwise, and for further reads of the same line, the read is woken and issued as above. A read that waits for a decoded line is answered 2 cycles after the line is stored instead of 5, which shortens every read of a stream that outruns the decoders.
+
+The oldest fill matters for a stream of reads on one ID. The R channel then catches up with the decoder on the last lines of each granule, while the accepts of newer fills keep the read issue busy in nearly every cycle. The marks of ``rd_head_i`` do not help there, because the reads of the ID are answered out of order and a mark only reaches the read that the R channel already waits for.
 
 A read hit is answered 6 cycles after its ``rd_req`` handshake (handshake to handshake, with ``rd_rsp_ready`` high and no bank conflict), which leaves room for the tracker within the 12-cycle budget of the architecture (section Budgets). The whole buffer-hit read takes 9 cycles from the AR handshake to the first R beat (``lat_gbuf_hit``). When no victim exists the lookup stage waits. It starts the write-back of the least recently used dirty entry only when no write-back is wanted or in flight, because those will free a victim anyway. A read that starts such a write-back then stays in the lookup stage until the write-back's ``ins_done``, even if another entry becomes free first, and the reads behind it wait with it. No other host response waits for that write-back, so without the hold the encoders could run on after the last response. A write-back that was already wanted or in flight was started by FLUSH or for a write, whose answer waits for it (Write path). The hold comes from registers in ``jg_gbuf_pick`` and gates only the park and the allocation of the lookup stage, so the read queue and the read issue are unchanged.
 
@@ -137,6 +139,8 @@ Fills
 A fill request names the entry and the granule. The entry is picked without the ``fill_req_ready_i`` handshake, which only loads the request register, and a pick that is dropped in the same cycle sends no request.
 
 Decoded lines are stored as they arrive on ``line_i``, but a read sees them only once the decoder has accepted the fill's block on ``accept_valid_i`` and ``accept_entry_i`` (one pair per decoder engine), or at FillDecoded. The fill stage keeps one flag per entry for this, cleared when the entry's fill request is picked, so an accept from an earlier fill of the entry is never taken for the new one. Until the flag is set, a read of a line that the fill has stored is treated as a miss on the line and parked held, and is not woken by the store. Held reads of the entry are woken in the cycle of the accept and read their lines from the banks. On FillError they are answered with an error like every other read that waits on the fill. Lines written by the host and lines written by the expander are readable at once. The accept ports have no backpressure and are used in the cycle they arrive.
+
+The fill unit keeps the entries of its fill requests in request order, in a list of 32. The oldest fill in progress is the head of the list, shown in a one-hot register one cycle later. It leaves the list once its line 15 has passed the fill stage or its fill has ended. A request that finds the list full is left out, which costs it only the preference described under Read path.
 
 For FillDecoded the lines have already arrived on ``line_i``, so the response is taken only when the fill stage holds no line of that entry. FillZero and FillTrivial start the expander, which writes the 16 lines in 16 cycles and then ends the fill. FillError first blocks lookups, allocations and commits for one cycle and is taken in the next, so its effects are decided from flops. It ends the fill, fails every parked read of the entry that is not yet ready and answers a held partial write to the entry with an error. A read that is already ready reads a line that the host wrote, which the entry keeps, and is answered with its data. An entry without host-written lines is dropped. An entry with host-written lines keeps them, its other lines become invalid, and it stays dirty and unpoisoned. A later read of an unwritten line, a partial write or the entry's write-back then fills it again, and a wanted write-back asks for the fill at once. The fourth failed fill of the entry in a row poisons it instead, so that a dirty entry whose fills keep failing is still written back. The count of failed fills is cleared only when the entry is allocated, because a successful fill leaves every line valid and no further fill follows it.
 
@@ -185,7 +189,7 @@ Status outputs
 Verification
 ------------
 
-The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules and its oldest open read marked on ``rd_head_i``, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, block accepts at random points of a valid fill's lines, zero and trivial responses, failed fills), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). They also check that a granted claim is kept and that no claim is requested while ``wr_held_o`` is high, and the testbench checks the same from outside. A further assertion requires a held write that needs a claim to keep its request up until the grant, except while ``claim_stop_i`` withdraws it.
+The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering rules and its oldest open read marked on ``rd_head_i``, the tag unit and decoders (fills from a backing store, decoded lines interleaved between fills, block accepts at random points of a valid fill's lines, zero and trivial responses, failed fills, or lines and accepts in an order that the test gives), the encoders and inserts, and the sector manager's claims. Reads are checked against a flat reference memory updated in program order. After each final flush every stored granule must equal the reference. The design's assertions cover claim balance, one entry per granule, no drop during write-back, DIRTY_MAX, handshake stability and the registered copies (hit vectors, one-hot entry registers, parked-read counts). They also check that a granted claim is kept and that no claim is requested while ``wr_held_o`` is high, and the testbench checks the same from outside. A further assertion requires a held write that needs a claim to keep its request up until the grant, except while ``claim_stop_i`` withdraws it.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +217,8 @@ The unit testbench in ``dv/gbuf`` models the host tracker with its line ordering
      - with the accept held 40 cycles after the last decoded line, reads of lines 0, 15 and one other are answered only after the accept, and reads of a fill that stores all 16 lines and then fails are refused
    * - ``gbuf_read_order``
      - 12 reads held on a fill until its accept become ready together, and the one marked on ``rd_head_i`` is answered first (eight rounds). Of two reads waiting on line 15 of a zero or trivial fill, the marked one, always the higher of the two slots, takes the line from the fill stage and is answered first (eight rounds).
+   * - ``gbuf_oldest_fill_forward``
+     - a line of the oldest fill is stored while the accept of a newer fill has made 16 reads ready, with no read marked on ``rd_head_i``, and its waiting read is answered within 5 cycles of the line's handshake on ``line_i`` (eight rounds, 5 measured)
    * - ``gbuf_write_during_write_back``
      - a write during a write-back takes a new claim, the writes past DIRTY_MAX are stored but not all answered while the insert of their write-back is open, UnitDrop waits for that insert, dropped dirty entries release their claims
    * - ``gbuf_write_while_job_waits``

@@ -128,7 +128,7 @@ Maintenance
 Read latency
 ------------
 
-A read that misses in the buffer and hits in the compressed cache passes every unit of the fill path once. The table gives the cycles of each step for the last read of ``lat_cache_hit``, of line 15 of a granule two hops down its set's chain, read from the unit ports in the simulator. The steps add up to 95 cycles from the AR handshake to the R handshake. Each chain hop adds 2 cycles in the tag unit, so the same read of a home hit takes 91 cycles, and ``lat_cache_hit`` reports 99 cycles for its worst set member. A read of line 0 is answered only once the decoder has accepted the block, after the check of its last sequence, so it gains less than the copy of the other 15 lines. The cycle counts of this section and the ``bw_stream`` rates below were measured before the DRAM side became two channels, and a compressed-cache hit does not reach the DRAM master.
+A read that misses in the buffer and hits in the compressed cache passes every unit of the fill path once. The table gives the cycles of each step for the last read of ``lat_cache_hit``, of line 15 of a granule two hops down its set's chain, read from the unit ports in the simulator. The steps add up to 95 cycles from the AR handshake to the R handshake. Each chain hop adds 2 cycles in the tag unit, so the same read of a home hit takes 91 cycles, and ``lat_cache_hit`` reports 99 cycles for its worst set member. A read of line 0 is answered only once the decoder has accepted the block, after the check of its last sequence, so it gains less than the copy of the other 15 lines. The cycle counts of the table were measured before the DRAM side became two channels, and a compressed-cache hit does not reach the DRAM master.
 
 .. list-table::
    :header-rows: 1
@@ -165,24 +165,43 @@ A read that misses in the buffer and hits in the compressed cache passes every u
      - buffer response to the R beat
      - 1
 
-With 64 reads in flight the read streaming rate is 64 divided by the mean read latency, so 0.75 beats per cycle needs a mean of at most 85 cycles. On many IDs the R beats leave as the lines are decoded, and the four engines bound the rate at one beat per cycle. The mean latency then depends on how evenly the engines are loaded. On one ID the R beats leave in AR order, so the last line of each granule holds back the reads behind it, and the rate follows the latency of line 15 less the 15 beats that overlap it. The steps that serve the stream are the dispatch of each job to the engine that will finish first (see the decoder), the spread of each entry's lines over the banks of the buffer by entry, the parked read answered in the cycle its line is stored, and the buffer's preference for the read next in its ID order (see the granule buffer). ``bw_stream`` measures the rate on four seeds:
+With 64 reads in flight the read streaming rate is 64 divided by the mean read latency, so 0.75 beats per cycle needs a mean of at most 85 cycles. On many IDs the R beats leave as the lines are decoded, and the four engines bound the rate at one beat per cycle. The mean latency then depends on how evenly the engines are loaded.
+
+On one ID the R beats leave in AR order, and the R channel catches up with the decoder on the last lines of each granule, which arrive one every 4 cycles. The AR of line 0 of a granule follows the R beat of line 0 of the granule four places earlier, so the rate follows the time from that AR to the R beat of line 15, and every cycle that a decoded line takes to reach the R channel costs rate. In ``bw_stream_one_id`` (one ID, seed 1) this time is 100 cycles on average, of which line 15 takes 90 to reach the buffer, and the mean read latency is 81 cycles. The decoder's accept makes the reads of a block's early lines ready at once, and these keep the buffer's read issue busy while the R channel waits for the last lines of an older granule. The buffer therefore passes every line of its oldest fill in progress straight from the fill stage to the read waiting on it, which answers it about 4 cycles after the buffer takes the line from the decoder.
+
+The steps that serve the stream are the dispatch of each job to the engine that will finish first (see the decoder), the spread of each entry's lines over the banks of the buffer by entry, the parked read answered from the fill stage, the preference for the oldest fill, and the buffer's preference for the read next in its ID order (see the granule buffer). ``bw_stream`` reads all 16 lines of 64 compressible granules on 64 IDs and then of 64 others on one ID, and ``bw_stream_one_id`` reads 96 granules of six kinds, each line once in each of two passes:
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28
+   :widths: 10 18 18 18 18 18
 
    * - seed
-     - beats per cycle, many IDs
-     - beats per cycle, one ID
+     - ``bw_stream``, many IDs
+     - ``bw_stream``, one ID
+     - ``bw_stream_one_id``, one ID
+     - ``bw_stream_one_id``, one ID, layout configuration
+     - ``bw_stream_one_id``, many IDs
    * - 1
-     - 0.958
-     - 0.804
+     - 0.925
+     - 0.791
+     - 0.769
+     - 0.772
+     - 0.901
    * - 2
-     - 0.957
-     - 0.805
+     - 0.930
+     - 0.788
+     - 0.767
+     - 0.775
+     - 0.900
    * - 3
-     - 0.959
-     - 0.803
+     - 0.919
+     - 0.788
+     - 0.767
+     - 0.767
+     - 0.900
    * - 4
-     - 0.957
-     - 0.803
+     - 0.920
+     - 0.791
+     - 0.775
+     - 0.778
+     - 0.903

@@ -5,6 +5,9 @@ module tb;
   localparam int unsigned Lines = LinesPerGranule;
   localparam int unsigned GranuleBits = 8 * GranuleBytes;
   localparam int unsigned HitLatencyMax = 8;
+  // a stored line to the response of the read waiting on it: store, forward, response queue, and
+  // one cycle for a bank taken by a read
+  localparam int unsigned ForwardLatencyMax = 5;
 
   typedef logic [GranuleBits-1:0] granule_data_t;
 
@@ -555,6 +558,21 @@ module tb;
   // the last line, and a response waits as long again after the accept.
   fill_t fills[$];
   longint block_accept_cycle[jg_granule_t];
+  longint line_taken_cycle[int];
+
+  // A test may script the decoders instead. The steps run in order, at most one per cycle: a
+  // line of a fill (0 to 15, each fill's lines in order), the accept of a fill, or an idle cycle.
+  // A step waits until its fill has been requested.
+  localparam int StepAccept = -1;
+  localparam int StepIdle = -2;
+
+  typedef struct {
+    jg_granule_t g;
+    int          step;
+  } script_step_t;
+
+  bit           scripted;
+  script_step_t script[$];
   bit    fill_open[jg_granule_t];
   bit    insert_open[jg_granule_t];
   int    fill_count;
@@ -600,6 +618,11 @@ module tb;
 
       if (line_valid && line_ready) begin
         line_valid <= 1'b0;
+        foreach (fills[i]) begin
+          if (fills[i].entry == line.entry) begin
+            line_taken_cycle[line_key(fills[i].g, line.line)] = cycle;
+          end
+        end
       end
       if (fill_rsp_valid && fill_rsp_ready) begin
         fill_rsp_valid <= 1'b0;
@@ -612,7 +635,7 @@ module tb;
         int k;
         k = 0;
         foreach (fills[i]) begin
-          if (k < Cfg.NumDcmp && fills[i].kind == 2 && !fills[i].accepted &&
+          if (!scripted && k < Cfg.NumDcmp && fills[i].kind == 2 && !fills[i].accepted &&
               fills[i].delay == 0 && fills[i].next_line >= fills[i].accept_at &&
               (accept_hold == 0 || cycle - fills[i].last_line_cycle >= accept_hold) &&
               chance(70)) begin
@@ -627,7 +650,29 @@ module tb;
         end
       end
       // decoded lines of several fills interleave, as from several decoders
-      if (!line_valid || line_ready) begin
+      if (scripted && script.size() > 0) begin
+        int i;
+        i = -1;
+        foreach (fills[k]) if (fills[k].g == script[0].g) i = k;
+        if (script[0].step == StepIdle) begin
+          void'(script.pop_front());
+        end else if (i >= 0 && script[0].step == StepAccept) begin
+          accept_valid[0] <= 1'b1;
+          accept_entry[0] <= fills[i].entry;
+          fills[i].accepted = 1;
+          fills[i].accept_cycle = cycle;
+          block_accept_cycle[fills[i].g] = cycle;
+          void'(script.pop_front());
+        end else if (i >= 0 && (!line_valid || line_ready)) begin
+          line_valid <= 1'b1;
+          line.entry <= fills[i].entry;
+          line.line  <= jg_line_idx_t'(script[0].step);
+          line.data  <= fills[i].data[512*script[0].step+:512];
+          fills[i].next_line = script[0].step + 1;
+          fills[i].last_line_cycle = cycle;
+          void'(script.pop_front());
+        end
+      end else if (!scripted && (!line_valid || line_ready)) begin
         int cand[$];
         cand = {};
         foreach (fills[i]) begin
@@ -986,6 +1031,7 @@ module tb;
     wb_block = 0;
     ins_block = 0;
     measure_latency = 0;
+    scripted = 0;
   endtask
 
   int total_errors;
@@ -1854,6 +1900,58 @@ module tb;
     end_test();
   endtask
 
+  // With one ID the R channel waits for the lines of the oldest fill as they are decoded. Such a
+  // line must reach its waiting read from the fill stage while the accept of a newer fill keeps
+  // the read issue busy in every cycle with the reads it made ready. No read is marked next in
+  // its ID order, as in a stream whose ID is answered out of order.
+  task automatic t_oldest_fill_forward();
+    jg_granule_t older;
+    jg_granule_t newer;
+    int waiting;
+    longint latency;
+    longint worst;
+    begin_test("gbuf_oldest_fill_forward", 100000);
+    fill_delay_max = 0;
+    rd_rsp_ready_pct = 100;
+    scripted = 1;
+    head_forced = '0;
+    head_force = 1;
+    worst = 0;
+    for (int n = 0; n < 8; n++) begin
+      older = 27'h3900 + jg_granule_t'(2 * n);
+      newer = older + 1;
+      fill_range(older, newer);
+      store[older] = random_granule(2);
+      store[newer] = random_granule(2);
+      ref_mem[older] = store[older];
+      ref_mem[newer] = store[newer];
+      waiting = push_op(0, older, 4'd15, '0, '0);
+      while (!fill_open.exists(older)) @(posedge clk);
+      for (int l = 0; l < Lines; l++) read_line(newer, jg_line_idx_t'(l));
+      while (pend_rd.size() > 0 || !fill_open.exists(newer)) @(posedge clk);
+      repeat (4) @(posedge clk);
+      for (int l = 0; l < Lines - 1; l++) script.push_back('{older, l});
+      script.push_back('{older, StepAccept});
+      for (int l = 0; l < Lines; l++) script.push_back('{newer, l});
+      script.push_back('{newer, StepAccept});
+      for (int k = 0; k < 2 + n; k++) script.push_back('{newer, StepIdle});
+      script.push_back('{older, Lines - 1});
+      wait_ops();
+      latency = ops[waiting].rsp_cycle - line_taken_cycle[line_key(older, 4'd15)];
+      if (latency > worst) worst = latency;
+    end
+    scripted = 0;
+    head_force = 0;
+    $display("line of the oldest fill, port handshake to read response: worst %0d cycles", worst);
+    if (worst > ForwardLatencyMax) begin
+      fail($sformatf("line of the oldest fill answered after %0d cycles, limit %0d", worst,
+                     ForwardLatencyMax));
+    end
+    wait_idle();
+    check_claims();
+    end_test();
+  endtask
+
   task automatic t_write_during_write_back();
     jg_granule_t g;
     bit drop_done;
@@ -2389,6 +2487,7 @@ module tb;
     t_error_codes();
     t_fill_accept();
     t_read_order();
+    t_oldest_fill_forward();
     t_write_during_write_back();
     t_write_while_job_waits();
     t_zero_passes_held_write();

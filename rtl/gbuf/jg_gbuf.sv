@@ -129,6 +129,7 @@ module jg_gbuf
   logic         [         7:0]                     fs_value;
   logic         [        39:0]                     fs_tail;
   entry_vec_t                                      fs_vec;
+  logic                                            fs_oldest;
   entry_vec_t                                      exp_use;
   entry_vec_t                                      fill_start;
   jg_gbuf_idx_t                                    fr_entry;
@@ -302,6 +303,7 @@ module jg_gbuf
       .fs_value_o(fs_value),
       .fs_tail_o(fs_tail),
       .fs_vec_o(fs_vec),
+      .fs_oldest_o(fs_oldest),
       .exp_use_o(exp_use),
       .fill_start_o(fill_start),
       .fr_entry_o(fr_entry),
@@ -339,6 +341,7 @@ module jg_gbuf
       .fs_data_i(port_wdata[PortFill]),
       .show_i(fill_show),
       .fs_show_i(fs_show),
+      .fs_oldest_i(fs_oldest),
       .written_i(written_q),
       .fill_err_i(fill_err_fire),
       .fr_entry_i(fr_entry),

@@ -50,6 +50,7 @@ module jg_gbuf_fill
     output logic         [          7:0]            fs_value_o,
     output logic         [         39:0]            fs_tail_o,
     output logic         [  Entries-1:0]            fs_vec_o,
+    output logic                                    fs_oldest_o,
     output logic         [  Entries-1:0]            exp_use_o,
     // fill events
     output logic         [  Entries-1:0]            fill_start_o,
@@ -358,6 +359,58 @@ module jg_gbuf_fill
     end
   end
 
+  // Fill requests in order. The oldest fill that still has lines to store is marked, because a
+  // stream of reads on one ID waits for its lines. A request that finds the list full is left out
+  // and only loses its mark.
+  localparam int unsigned OrderW = $clog2(Entries);
+  localparam int unsigned OrderCountW = $clog2(Entries + 1);
+
+  jg_gbuf_idx_t                   order_q      [Entries];
+  logic         [     OrderW-1:0] order_wr_q;
+  logic         [     OrderW-1:0] order_rd_q;
+  logic         [OrderCountW-1:0] order_count_q;
+  jg_gbuf_idx_t                   order_head;
+  logic                           order_last;
+  logic                           order_push;
+  logic                           order_pop;
+  entry_vec_t                     oldest_q;
+
+  function automatic logic [OrderW-1:0] order_next(logic [OrderW-1:0] ptr);
+    return (ptr == OrderW'(Entries - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign order_head = order_q[order_rd_q];
+  assign order_last = fs_done && (fs_entry_q == order_head) &&
+                      (fs_line_q == jg_line_idx_t'(Lines - 1));
+  assign order_push = frq_fire && (order_count_q != OrderCountW'(Entries));
+  assign order_pop  = (order_count_q != '0) && (!fill_run_q[order_head] || order_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_wr_q    <= '0;
+      order_rd_q    <= '0;
+      order_count_q <= '0;
+      oldest_q      <= '0;
+    end else begin
+      if (order_push) begin
+        order_wr_q <= order_next(order_wr_q);
+      end
+      if (order_pop) begin
+        order_rd_q <= order_next(order_rd_q);
+      end
+      order_count_q <= order_count_q + OrderCountW'(order_push) - OrderCountW'(order_pop);
+      oldest_q <= ((order_count_q != '0) && !order_pop) ? (entry_vec_t'(1) << order_head) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_push) begin
+      order_q[order_wr_q] <= frq_entry_q;
+    end
+  end
+
+  assign fs_oldest_o = (fs_vec_q & oldest_q) != '0;
+
   assign fill_any = (fill_cand != '0);
   assign fill_pick = first_index(fill_cand);
   assign fill_start_o = ((!frq_valid_q || frq_fire) && fill_any) ? entry_vec_t'(1) << fill_pick : '0;
@@ -386,6 +439,8 @@ module jg_gbuf_fill
   a_accept_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (accept_vec & ~(fill_run_q | frq_vec_q)) == '0);
+  a_order_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count_q <= OrderCountW'(Entries));
   a_fs_show :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fs_show_o == show_o[fs_entry_q]);
   a_err_after_arm :

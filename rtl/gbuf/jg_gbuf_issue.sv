@@ -17,6 +17,7 @@ module jg_gbuf_issue
     input  logic                         rdq_err_i,
     // a read answered from the line being stored
     input  logic                         fwd_valid_i,
+    input  logic                         fwd_oldest_i,
     output logic                         fwd_ready_o,
     input  logic         [  RdSlotW-1:0] fwd_slot_i,
     input  jg_data_t                     fwd_data_i,
@@ -34,8 +35,10 @@ module jg_gbuf_issue
     output logic                         busy_o
 );
 
-  localparam int unsigned RspDepth = 4;
+  // one place more than the RAM pipeline needs, kept for a forward of the oldest fill
+  localparam int unsigned RspDepth = 5;
   localparam int unsigned RspCountW = $clog2(RspDepth + 1);
+  localparam int unsigned RspPtrW = $clog2(RspDepth);
 
   logic                         ri_valid_q;
   logic         [  RdSlotW-1:0] ri_slot_q;
@@ -51,29 +54,44 @@ module jg_gbuf_issue
   logic                         rp2_valid_q;
   logic         [  RdSlotW-1:0] rp2_slot_q;
   logic                         rp2_err_q;
-  logic                         rp2_fwd_q;
+  logic                         fq_valid_q;
+  logic         [  RdSlotW-1:0] fq_slot_q;
   jg_data_t                     fwd_data_q;
   logic                         fwd_take;
-  rd_rsp_t                      rsp_push;
-  logic                         rsp_push_ready;
-  logic         [RspCountW-1:0] rsp_count;
+  logic         [RspCountW+1:0] in_flight;
+  rd_rsp_t                      rsp_mem_q    [RspDepth];
+  rd_rsp_t                      rsp_head_q;
+  rd_rsp_t                      rsp_ram;
+  rd_rsp_t                      rsp_fwd;
+  rd_rsp_t                      rsp_first;
+  logic         [  RspPtrW-1:0] rsp_wr_q;
+  logic         [  RspPtrW-1:0] rsp_rd_q;
+  logic         [  RspPtrW-1:0] rsp_rd_next;
+  logic         [  RspPtrW-1:0] rsp_fwd_at;
+  logic         [RspCountW-1:0] rsp_count_q;
+  logic         [RspCountW-1:0] rsp_left;
+  logic                         rsp_filled_q;
+  logic                         rsp_pop;
+  logic         [          1:0] rsp_pushes;
 
   assign ram_req_o = ri_valid_q && !ri_err_q && ri_room;
   assign ram_addr_o = {ri_entry_q, ri_line_q};
   assign issue_vec_o = ri_vec_q;
-  assign busy_o = ri_valid_q || rp1_valid_q || rp2_valid_q || rd_rsp_valid_o;
+  assign busy_o = ri_valid_q || rp1_valid_q || rp2_valid_q || fq_valid_q || rd_rsp_valid_o;
 
-  // read issue, with room kept in the response queue for every read in the RAM pipeline
-  assign ri_room     = (RspCountW + 2)'(rsp_count) + (RspCountW + 2)'(rp1_valid_q) +
-                       (RspCountW + 2)'(rp2_valid_q) < (RspCountW + 2)'(RspDepth);
+  // room is kept in the response queue for every read in the RAM pipeline and every forward
+  assign in_flight = (RspCountW + 2)'(rsp_count_q) + (RspCountW + 2)'(rp1_valid_q) +
+                     (RspCountW + 2)'(rp2_valid_q) + (RspCountW + 2)'(fq_valid_q);
+  assign ri_room = in_flight < (RspCountW + 2)'(RspDepth - 1);
   assign ri_done = ri_valid_q && ri_room && (ri_err_q || ram_gnt_i);
   assign rdq_ready_o = !ri_valid_q || ri_done;
 
-  // A forwarded line enters the pipeline at its last stage, which is free in the next cycle when
-  // no read left the issue stage in this one. Room is kept for it and a read issued beside it.
-  assign fwd_ready_o = !rp1_valid_q &&
-                       ((RspCountW + 2)'(rsp_count) + (RspCountW + 2)'(rp2_valid_q) +
-                        (RspCountW + 2)'(2) <= (RspCountW + 2)'(RspDepth));
+  // A forwarded line has a queue input of its own beside the RAM pipeline. A line of the oldest
+  // fill is forwarded in any cycle, into the place that the issue leaves free. Any other forward
+  // takes a cycle in which no read left the issue stage, so that the reads an accept makes ready
+  // are not held back behind the lines of newer fills.
+  assign fwd_ready_o = fwd_oldest_i ? (in_flight < (RspCountW + 2)'(RspDepth)) :
+                       (!rp1_valid_q && (in_flight < (RspCountW + 2)'(RspDepth - 1)));
   assign fwd_take = fwd_valid_i && fwd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,15 +100,15 @@ module jg_gbuf_issue
       ri_vec_q    <= '0;
       rp1_valid_q <= 1'b0;
       rp2_valid_q <= 1'b0;
-      rp2_fwd_q   <= 1'b0;
+      fq_valid_q  <= 1'b0;
     end else begin
       if (rdq_ready_o) begin
         ri_valid_q <= rdq_valid_i;
         ri_vec_q   <= rdq_valid_i ? (Entries'(1) << rdq_entry_i) : '0;
       end
       rp1_valid_q <= ri_done;
-      rp2_valid_q <= rp1_valid_q || fwd_take;
-      rp2_fwd_q   <= fwd_take;
+      rp2_valid_q <= rp1_valid_q;
+      fq_valid_q  <= fwd_take;
     end
   end
 
@@ -103,41 +121,75 @@ module jg_gbuf_issue
     end
     rp1_slot_q <= ri_slot_q;
     rp1_err_q  <= ri_err_q;
-    rp2_slot_q <= fwd_take ? fwd_slot_i : rp1_slot_q;
-    rp2_err_q  <= rp1_err_q && !fwd_take;
+    rp2_slot_q <= rp1_slot_q;
+    rp2_err_q  <= rp1_err_q;
     if (fwd_take) begin
+      fq_slot_q  <= fwd_slot_i;
       fwd_data_q <= fwd_data_i;
     end
   end
 
-  assign rsp_push.slot = rp2_slot_q;
-  assign rsp_push.err  = rp2_err_q;
-  assign rsp_push.data = rp2_err_q ? '0 : (rp2_fwd_q ? fwd_data_q : ram_rdata_i);
+  // response queue, written from the RAM pipeline and then the forward, read from a register
+  function automatic logic [RspPtrW-1:0] rsp_step(logic [RspPtrW-1:0] ptr, logic [1:0] steps);
+    logic [RspPtrW:0] sum;
+    sum = (RspPtrW + 1)'(ptr) + (RspPtrW + 1)'(steps);
+    return (sum >= (RspPtrW + 1)'(RspDepth)) ? RspPtrW'(sum - (RspPtrW + 1)'(RspDepth)) :
+        RspPtrW'(sum);
+  endfunction
 
-  jg_fifo #(
-      .T(rd_rsp_t),
-      .Depth(RspDepth)
-  ) u_rsp_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(rp2_valid_q),
-      .push_ready_o(rsp_push_ready),
-      .push_data_i(rsp_push),
-      .pop_valid_o(rd_rsp_valid_o),
-      .pop_ready_i(rd_rsp_ready_i),
-      .pop_data_o(rd_rsp_o),
-      .count_o(rsp_count)
-  );
+  assign rsp_ram.slot   = rp2_slot_q;
+  assign rsp_ram.err    = rp2_err_q;
+  assign rsp_ram.data   = rp2_err_q ? '0 : ram_rdata_i;
+  assign rsp_fwd.slot   = fq_slot_q;
+  assign rsp_fwd.err    = 1'b0;
+  assign rsp_fwd.data   = fwd_data_q;
+  assign rsp_first      = rp2_valid_q ? rsp_ram : rsp_fwd;
+  assign rsp_pushes     = 2'(rp2_valid_q) + 2'(fq_valid_q);
+  assign rsp_fwd_at     = rp2_valid_q ? rsp_step(rsp_wr_q, 2'd1) : rsp_wr_q;
+  assign rd_rsp_valid_o = rsp_filled_q;
+  assign rd_rsp_o       = rsp_head_q;
+  assign rsp_pop        = rsp_filled_q && rd_rsp_ready_i;
+  assign rsp_left       = rsp_count_q - RspCountW'(rsp_pop);
+  assign rsp_rd_next    = rsp_pop ? rsp_step(rsp_rd_q, 2'd1) : rsp_rd_q;
 
-  // read only by the assertions
-  logic unused_ready;
-  assign unused_ready = rsp_push_ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_wr_q     <= '0;
+      rsp_rd_q     <= '0;
+      rsp_count_q  <= '0;
+      rsp_filled_q <= 1'b0;
+    end else begin
+      rsp_wr_q     <= rsp_step(rsp_wr_q, rsp_pushes);
+      rsp_rd_q     <= rsp_rd_next;
+      rsp_count_q  <= rsp_left + RspCountW'(rsp_pushes);
+      rsp_filled_q <= (rsp_left + RspCountW'(rsp_pushes)) != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < RspDepth; k++) begin
+      if (rp2_valid_q && rsp_wr_q == RspPtrW'(k)) begin
+        rsp_mem_q[k] <= rsp_ram;
+      end else if (fq_valid_q && rsp_fwd_at == RspPtrW'(k)) begin
+        rsp_mem_q[k] <= rsp_fwd;
+      end
+    end
+    if ((rsp_pushes != '0) && (rsp_left == '0)) begin
+      rsp_head_q <= rsp_first;
+    end else if (rsp_pop) begin
+      rsp_head_q <= rsp_mem_q[rsp_rd_next];
+    end
+  end
 
 `ifndef SYNTHESIS
   a_rsp_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rp2_valid_q |-> rsp_push_ready);
-  a_fwd_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_take |-> !rp1_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight <= (RspCountW + 2)'(RspDepth));
+  a_rsp_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsp_valid_o |-> rd_rsp_o == rsp_mem_q[rsp_rd_q]);
+  a_rsp_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsp_valid_o && !rd_rsp_ready_i |=> rd_rsp_valid_o && $stable(rd_rsp_o));
   a_ri_vec :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ri_vec_q == (ri_valid_q ? (Entries'(1) << ri_entry_q) : '0));
