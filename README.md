@@ -57,9 +57,9 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | --- | --- | --- | --- |
 | first R beat, buffer hit | 12 cycles | 9 | lat_gbuf_hit |
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
-| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.928, 0.929, 0.911, 0.915 | bw_stream (seeds 3 and 4 by `make sim`) |
-| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.778, 0.771, 0.778, 0.772 | bw_stream (seeds 3 and 4 by `make sim`) |
-| read streaming, one ID and many IDs, six kinds of data, each line read once in each of two passes, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.745 to 0.749 (missed, known issue), many IDs 0.888 to 0.900 | bw_stream_one_id (seeds 3 and 4 by `make sim`) |
+| read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.925, 0.930, 0.919, 0.920 | bw_stream (seeds 3 and 4 by `make sim`) |
+| read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.791, 0.788, 0.788, 0.791 | bw_stream (seeds 3 and 4 by `make sim`) |
+| read streaming, one ID and many IDs, six kinds of data, each line read once in each of two passes, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.767 to 0.775 (layout configuration 0.767 to 0.778), many IDs 0.900 to 0.903 | bw_stream_one_id (seeds 3 and 4, and seeds 2 to 4 of the layout configuration, by `make sim`) |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
@@ -86,7 +86,7 @@ Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release
 
 ## Known issues
 
-These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `bw_stream_one_id`, `idle_starved_half` and `idle_evict_dirty_tags` (full and layout configurations) are the only ones marked.
+These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `idle_starved_half` (full and small configurations) and `idle_evict_dirty_tags` (full and layout configurations) are the only ones marked.
 
 | item | reason |
 | --- | --- |
@@ -106,7 +106,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | Half-written granules after `idle_starved_half` | In `idle_starved_half` every idle round passes, but after the closing FLUSH a granule whose buffer entry held host-written lines 0 to 7 over a block placed in DRAM still has the table entry of the placed block, in the full, small and layout configurations. Whether the written lines were lost or the testbench is wrong is not yet known. The runs are marked as a known issue. |
 | RAM enabled after a read that evicts dirty tags | With the compressed cache full of dirty tags and DRAM writes answered 400 cycles after they are issued, a read that misses starts evictions whose table updates land about one DRAM write latency after the last response, so a table-cache RAM is enabled until 362 to 417 cycles after it in 4 of 12 rounds (`idle_evict_dirty_tags`, full and layout configurations, marked as a known issue). The engine clock enables fall in time. |
 | Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 204 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
-| One-ID streaming below the target | With every line of 96 granules of six kinds read once in each of two passes on one ID, 64 reads in flight, the read port gives 0.745 to 0.749 beats per cycle against 0.75 (`bw_stream_one_id`, seeds 1 to 4, marked as a known issue). Every R beat of a decoded fill waits until the decoder has accepted the whole block, and with one ID that wait holds every later beat. `bw_stream`, whose granules are more compressible, gives 0.771 to 0.778. |
+| One-ID streaming margin | With each line read once per pass, one ID gives 0.767 to 0.778 beats per cycle against 0.75 (`bw_stream_one_id`). The loop of one granule, from the AR of its line 0 to the R beat of its line 15, is about 102 cycles, most of it the decode (about 77). Three smaller losses are left: after a beat that bypassed the tracker's response RAM the next beat of the ID is read from that RAM two cycles later, at most granule boundaries; a decoder engine takes no job between its last copied word and its done (2 to 7 cycles), so a job arriving then may start up to 20 cycles late on a busier engine; and the tracker's head mark seldom appears in a one-ID stream, so the read queue's head-first pick does little there. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurs in only some of those rounds. The buffer's unit testbench (case `gbuf_zero_meets_write_back`) reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
