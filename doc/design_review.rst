@@ -328,7 +328,7 @@ Found on reading the released RTL
 Found by the tests of the repairs
 ---------------------------------
 
-The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18 and RR-19. RR-16 is a fault of a repair made after release 1.0. RR-20 was found by random traffic with ZERO commands.
+The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18 and RR-19. RR-16 is a fault of a repair made after release 1.0. RR-20 was found by random traffic with ZERO commands, and RR-21 by a one-ID stream that reads each line once.
 
 .. list-table::
    :header-rows: 1
@@ -379,3 +379,8 @@ The tests of the repairs above found RR-13 to RR-17, and a reading of those repa
      - medium, wrong data
      - A read that waits for a write is linked to the youngest older read of its ID waiting for the same write, and is not issued before that read.
      - ``zero_id_order``, ``host_trk`` (case ``id_order``)
+   * - RR-21
+     - With one ID and each line read once, read streaming missed 0.75 beats per cycle (0.745 to 0.749). The accept of a block made its held reads ready together, they kept the buffer's read issue busy, and a line stored by the oldest fill, which the R channel waited for, could be passed to its read only in a cycle with no read issue, so it took 7 cycles on average and up to 35 to reach its response.
+     - medium, bandwidth
+     - The fill unit marks the oldest fill that still has lines to store, and the response queue takes the lines of that fill through an input of its own, in a place that the read issue leaves free.
+     - ``bw_stream_one_id``, ``tb_gbuf`` (case ``gbuf_oldest_fill_forward``)
