@@ -77,7 +77,7 @@ The model checks every request of the block (``len`` at most 3, ``size`` 6, INCR
 DRAM image checker
 ~~~~~~~~~~~~~~~~~~
 
-After a FLUSH with no host traffic, the checker requires ``CLAIMED`` and ``DIRTY_ENTRIES`` to be 0. For every granule that the test wrote it reads the table entry, checks the reserved bits, the poison bit and the length for the format, decodes TRIVIAL and LZ4 blocks with the lz4 library and compares the result with the model byte for byte. An all-zero granule must be stored as ZERO and a trivial granule as TRIVIAL. A test can allow either poison bit for a granule whose outcome after an error is open, and the data of such a granule is then checked only while the bit is clear. It then walks the free-list stack from ``FREE_HEAD``, and it requires every sector from ``DATA_FIRST`` to ``BUMP - 1`` to belong to exactly one granule, list sector or list entry, and ``FREE_COUNT`` to equal the list sectors, the listed sectors and the sectors from ``BUMP`` to ``DATA_LAST``.
+After a FLUSH with no host traffic, the checker requires ``CLAIMED`` and ``DIRTY_ENTRIES`` to be 0. For every granule that the test wrote it reads the table entry, checks the reserved bits, the poison bit and the length for the format, decodes TRIVIAL and LZ4 blocks with the lz4 library and compares the result with the model byte for byte. An all-zero granule must be stored as ZERO and a trivial granule as TRIVIAL. A test can allow either poison bit for a granule whose outcome after an error is open, and the data of such a granule is then checked only while the bit is clear. It then walks the free-list stack from ``FREE_HEAD``, and it requires every sector from ``DATA_FIRST`` to ``BUMP - 1`` to belong to exactly one granule, list sector or list entry, and ``FREE_COUNT`` to equal the list sectors, the listed sectors and the sectors from ``BUMP`` to ``DATA_LAST``. A sector outside the data region that the test placed by backdoor may also be held by a granule or be free, at most once, because the block takes it over when it rewrites or zeroes the granule that named it (interface specification, Storage formats). The tag unit reuses the old sectors of a rewritten granule in order, so a granule that was placed there and then written usually keeps them. Such sectors are counted as free in ``FREE_COUNT`` and left out of the count from ``DATA_FIRST`` to ``BUMP - 1``. Any other sector that a granule names or the list holds fails the check.
 
 Power monitor
 ~~~~~~~~~~~~~

@@ -99,6 +99,21 @@
     return 1;
   endfunction
 
+  // A sector that the test placed outside the data region is taken over by the block once its
+  // granule is rewritten or zeroed, so after FLUSH it may be held by a granule or be free.
+  function automatic bit placed_outside(bit [27:0] sector);
+    return (sector < cfg_data_first || sector > cfg_data_last) && u_dram.placed.exists(sector) &&
+           !u_dram.in_table({sector, 8'b0});
+  endfunction
+
+  // sectors outside the data region are counted apart
+  function automatic bit image_sector(bit [27:0] sector, bit [31:0] bump, ref int unsigned outside);
+    if (sector >= cfg_data_first && sector < bump[27:0]) return 1;
+    if (!placed_outside(sector)) return 0;
+    outside++;
+    return 1;
+  endfunction
+
   // decodes the DRAM image after a FLUSH with no host traffic and accounts for every sector
   task automatic image_check(string where);
     bit [31:0] free_head;
@@ -110,6 +125,8 @@
     int unsigned owned;
     int unsigned list_sectors;
     int unsigned listed;
+    int unsigned owned_outside;
+    int unsigned free_outside;
     bit [27:0] sector;
     string why;
 
@@ -130,6 +147,8 @@
     img_trivial = 0;
     img_zero = 0;
     owned = 0;
+    owned_outside = 0;
+    free_outside = 0;
     foreach (touched[g]) begin
       bit [127:0] entry;
       granule_t want;
@@ -170,8 +189,8 @@
       nsec = int'(sectors_for(jg_fmt_e'(entry[124:123]), entry[122:112]));
       for (int i = 0; i < nsec; i++) begin
         sector = entry[28*i+:28];
-        if (sector < cfg_data_first || sector >= bump[27:0])
-          fail($sformatf("%s: granule %h sector %h outside [DATA_FIRST, BUMP)", where, g, sector));
+        if (!image_sector(sector, bump, owned_outside))
+          fail($sformatf("%s: granule %h sector %h outside [DATA_FIRST, BUMP) and not placed", where, g, sector));
         if (owner.exists(sector))
           fail($sformatf("%s: sector %h held by granule %h and by %0d", where, sector, g,
                          owner[sector]));
@@ -187,8 +206,8 @@
       sector = free_head[27:0];
       forever begin
         bit [31:0] word;
-        if (sector < cfg_data_first || sector >= bump[27:0])
-          fail($sformatf("%s: list sector %h outside [DATA_FIRST, BUMP)", where, sector));
+        if (!image_sector(sector, bump, free_outside))
+          fail($sformatf("%s: list sector %h outside [DATA_FIRST, BUMP) and not placed", where, sector));
         if (owner.exists(sector))
           fail($sformatf("%s: list sector %h also held by %0d", where, sector, owner[sector]));
         owner[sector] = -1;
@@ -198,8 +217,8 @@
           if (word[31]) begin
             bit [27:0] listed_sector;
             listed_sector = word[27:0];
-            if (listed_sector < cfg_data_first || listed_sector >= bump[27:0])
-              fail($sformatf("%s: listed sector %h outside [DATA_FIRST, BUMP)", where, listed_sector));
+            if (!image_sector(listed_sector, bump, free_outside))
+              fail($sformatf("%s: listed sector %h outside [DATA_FIRST, BUMP) and not placed", where, listed_sector));
             if (owner.exists(listed_sector))
               fail($sformatf("%s: listed sector %h also held by %0d", where, listed_sector,
                              owner[listed_sector]));
@@ -214,9 +233,9 @@
       end
     end
 
-    if (owned + list_sectors + listed != bump[27:0] - cfg_data_first)
-      fail($sformatf("%s: %0d sectors below BUMP, %0d held, %0d list, %0d listed", where,
-                     bump[27:0] - cfg_data_first, owned, list_sectors, listed));
+    if (owned + list_sectors + listed - owned_outside - free_outside != bump[27:0] - cfg_data_first)
+      fail($sformatf("%s: %0d sectors below BUMP, %0d held, %0d list, %0d listed, of them %0d held and %0d free outside the data region",
+                     where, bump[27:0] - cfg_data_first, owned, list_sectors, listed, owned_outside, free_outside));
     if (free_count != list_sectors + listed + (cfg_data_last + 1 - bump[27:0]))
       fail($sformatf("%s: FREE_COUNT %0d, image has %0d free", where, free_count,
                      list_sectors + listed + (cfg_data_last + 1 - bump[27:0])));
