@@ -235,7 +235,7 @@ A free-list sector holds 64 words of 32 bits, little-endian. Word 0 links to the
 
 After FLUSH with no host traffic, the DRAM image accounts for every data-region sector exactly once: it belongs to one granule (its table entry points to it), or it is a list sector or listed in one on the chain from ``FREE_HEAD``, or it lies in the untouched range from ``BUMP`` to ``DATA_LAST``. ``FREE_COUNT`` equals the number of free sectors counted that way. This holds after failed reads (code 6) and refused writes (code 4) of free-list sectors as well, which the block repeats until DRAM answers.
 
-A sector outside the data region that a granule placed by software names joins the free list when the block rewrites or zeroes that granule, and is counted as free from then on.
+A sector outside the data region that a granule placed by software names stays with that granule when the block rewrites it, as far as the new block needs it, like any other sector of the granule. A sector that the rewritten block does not need, or that a zeroed granule named, joins the free list and is counted as free from then on.
 
 Registers
 ---------
