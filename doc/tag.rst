@@ -147,6 +147,9 @@ Structure
      - the eight fill slots and the dispatch of fill requests
    * - ``jg_tag_evicts``
      - the eviction slots, their control, maintenance and the release queue
+   * - ``jg_tag_evict_wait``
+     - the evictions that a fill or an insert which waited for an entry or a
+       sub-block must see done before it answers
    * - ``jg_tag_fill``, ``jg_tag_ins``, ``jg_tag_evict``, ``jg_tag_evict_ctl``,
        ``jg_tag_maint``, ``jg_tag_release``
      - the sequencers
@@ -310,7 +313,11 @@ Evictions start for four reasons.
    * - victim
      - while an allocation finds no free entry or a sub-block request waits on
        an empty pool, victims are taken from jg_gen. Clean victims are dropped
-       at once and dirty ones evicted first. While fewer than
+       at once and dirty ones evicted first. A dirty victim is evicted only if
+       the allocation still waits in the cycle it is taken and no dropped tag
+       is in the release queue or waiting for its drop, and is skipped
+       otherwise, because the entry or sub-blocks on their way back may end the
+       wait. While fewer than
        ``regs_i.sba_low`` sub-blocks are free, victims are also taken to keep a
        reserve (see below). ``vic_need_o`` is high while a victim is needed and
        none is offered. No victim is taken while a flush scans the store.
@@ -342,6 +349,23 @@ specification (Power) allows after the last host response, at every value of
 eviction waits on a DRAM write and would outlast that limit by the DRAM
 latency. An allocation that waits takes victims at any time, so it cannot wait
 for ever.
+
+Answers after a wait
+--------------------
+
+An eviction started for an allocation can outlast the allocation. Two victims
+are often evicted side by side, and the first may free all that the waiting
+requests need. The other one then writes its table entry and releases its tag
+one DRAM write latency later. A fill or an insert that waited for an entry or a
+sub-block therefore answers only once the evictions started for it are done.
+It records the victim evictions taken while it waits (followed from the take
+to the slot that the victim's lookup starts) and the chain-limit evictions
+started while it waits. A fill writes its payload, and so sends its decode job
+or its gather error, only after they are done. An insert gives its tag back and
+then holds ``ins_done`` until they are done. A fill or insert that did not wait
+answers as before, with no added cycle. The eviction's drop and release follow
+within about 20 cycles, inside the 64 cycles that the interface specification
+(Power) allows after the last host response.
 
 Maintenance
 -----------
@@ -499,6 +523,14 @@ is checked at every allocation.
        sub-block take. A fill whose table entry arrives 80 cycles after its
        request must see victims taken within the window and none evicted, and
        must get a victim once it waits on the empty pool
+   * - ``tag_victim_idle``
+     - 24 granules are stored in DRAM, every tag is made dirty and DRAM writes
+       take 400 cycles. In 12 rounds, three new granules are inserted and then
+       two to four of the stored granules are filled at once, so that the
+       allocations wait for dirty victims. After each group, no table request,
+       transfer, sector or sub-block handshake, claim release, victim take or
+       busy unit may come more than 64 cycles after the last fill response or
+       ``ins_done``. At least 12 tags must be written to DRAM
    * - ``tag_arb_order``
      - a stand-alone ``jg_tag_arb`` with three requesters and random ready:
        strict round-robin order, also for requests that arrive while the winner

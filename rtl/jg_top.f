@@ -44,6 +44,7 @@ tag/jg_tag_state.sv
 tag/jg_tag_lookup.sv
 tag/jg_tag_pay.sv
 tag/jg_tag_ports.sv
+tag/jg_tag_evict_wait.sv
 tag/jg_tag_fill.sv
 tag/jg_tag_fills.sv
 tag/jg_tag_ins.sv

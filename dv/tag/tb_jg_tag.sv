@@ -142,6 +142,9 @@ module tb;
   int last_vic_take;
   int last_vic_need;
   int evict_reads;
+  int scatter_delay;
+  int last_answer;
+  int last_work;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -420,6 +423,7 @@ module tb;
         xfer_pend_t p;
         p.req = scatter;
         p.due = cycle + 10 + $urandom_range(30);
+        if (scatter_delay > 0) p.due = cycle + scatter_delay;
         scatter_pend.push_back(p);
       end
       gather_ready <= fast || chance(70);
@@ -749,6 +753,18 @@ module tb;
         window_start = cycle;
       end
       if (mnt_done) window_g = -1;
+    end
+  end
+
+  // the last answer to the buffer and the last cycle in which the unit did any work
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((fill_rsp_valid && fill_rsp_ready) || ins_done_valid) last_answer = cycle;
+      if (tag_busy || (stt_req_valid && stt_req_ready) || (scatter_valid && scatter_ready) ||
+          scatter_done_valid || (gather_valid && gather_ready) || (sec_alloc_valid && sec_alloc_ready) ||
+          (sec_free_valid && sec_free_ready) || (sb_free_valid && sb_free_ready) ||
+          (sb_ret_valid && sb_ret_ready) || claim_rel || (vic_valid && vic_ready))
+        last_work = cycle;
     end
   end
 
@@ -1303,6 +1319,83 @@ module tb;
     flush_and_check(1'b0);
   endtask
 
+  // Granules stored in DRAM are filled, and new ones inserted, while every tag is dirty and
+  // DRAM writes take 400 cycles. Allocations then wait for dirty victims, and the unit must fall
+  // quiet within 64 cycles of its last answer to the buffer, as the host port must after the last
+  // response.
+  task automatic round_quiet(string what, ref int faults);
+    int answer;
+    repeat (800) @(posedge clk);
+    answer = last_answer;
+    if (last_work > answer + 64) begin
+      faults++;
+      fail($sformatf("%s: work until %0d cycles after the last answer", what, last_work - answer));
+    end
+  endtask
+
+  // Fills offered one after the other without waiting for the answers. The driver drops a
+  // directed fill whose random entry is busy, so such a fill is offered again.
+  task automatic fill_many(int grans[4], int count);
+    int start_count;
+    start_count = fills_done;
+    for (int k = 0; k < count; k++) begin
+      while (locked[grans[k]]) @(posedge clk);
+      do begin
+        dir_fill_entry = -2;
+        dir_fill_g = grans[k];
+        while (dir_fill_g >= 0) @(posedge clk);
+      end while (dir_fill_entry < 0);
+    end
+    while (fills_done < start_count + count) @(posedge clk);
+  endtask
+
+  task automatic test_victim_idle();
+    localparam int Rounds = 12;
+    localparam int Stored = 24;
+    int faults;
+    int scatters;
+    int next_fill;
+    int next_insert;
+    fast = 1'b1;
+    demand_auto = 1'b0;
+    for (int g = 0; g < Stored; g++) insert_one(g);
+    wait_quiet();
+    flush_and_check(1'b0);
+    drop_all();
+    for (int g = Stored; g < Stored + NumTags; g++) insert_one(g);
+    wait_quiet();
+
+    scatter_delay = 400;
+    faults = 0;
+    scatters = evictions;
+    next_fill = 0;
+    next_insert = Stored + NumTags;
+    for (int round = 0; round < Rounds; round++) begin
+      int count;
+      int grans[4];
+      for (int k = 0; k < 3; k++) begin
+        insert_one(next_insert);
+        next_insert = (next_insert + 1 < NumGranules) ? next_insert + 1 : Stored;
+      end
+      round_quiet($sformatf("round %0d inserts", round), faults);
+
+      count = 2 + round % 3;
+      for (int k = 0; k < count; k++) begin
+        grans[k] = next_fill;
+        next_fill = (next_fill + 1) % Stored;
+      end
+      fill_many(grans, count);
+      round_quiet($sformatf("round %0d fills of %0d granules", round, count), faults);
+    end
+    scatters = evictions - scatters;
+    $display("victim idle: %0d scatters in %0d rounds, %0d of %0d checks not quiet", scatters, Rounds, faults, 2 * Rounds);
+    if (scatters < Rounds) fail($sformatf("only %0d dirty tags written in %0d rounds", scatters, Rounds));
+
+    scatter_delay = 0;
+    demand_auto = 1'b1;
+    flush_and_check(1'b0);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tag_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1330,6 +1423,9 @@ module tb;
     last_vic_take = -1;
     last_vic_need = -1;
     evict_reads = 0;
+    scatter_delay = 0;
+    last_answer = 0;
+    last_work = 0;
     fill_enable = 1'b0;
     ins_enable = 1'b0;
     zero_enable = 1'b0;
@@ -1366,6 +1462,7 @@ module tb;
       "tag_zero_insert": test_zero_insert();
       "tag_zero_read_err": test_zero_read_err();
       "tag_reserve": test_reserve();
+      "tag_victim_idle": test_victim_idle();
       "tag_chain": begin
         test_chain();
         flush_and_check(1'b0);

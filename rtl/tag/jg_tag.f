@@ -11,6 +11,7 @@ jg_tag_state.sv
 jg_tag_lookup.sv
 jg_tag_pay.sv
 jg_tag_ports.sv
+jg_tag_evict_wait.sv
 jg_tag_fill.sv
 jg_tag_fills.sv
 jg_tag_ins.sv

@@ -209,6 +209,10 @@ module jg_tag
   logic        [EvictSlots-1:0] ev_done;
   logic        [EvictSlots-1:0] ev_failed;
   logic        [EvictSlots-1:0] ev_tag_valid;
+  logic        [EvictSlots-1:0] ev_for_alloc;
+  logic        [EvictSlots-1:0] ev_alloc_start;
+  logic                         vic_evict;
+  logic                         vic_done;
   jg_tag_idx_t                  ev_tag           [  EvictSlots];
   logic        [EvictSlots-1:0] scatter_req;
   logic        [EvictSlots-1:0] scatter_gnt;
@@ -346,6 +350,11 @@ module jg_tag
       .sb_more_o(sb_more[FillSlots-1:0]),
       .sb_gnt_i(sb_gnt[FillSlots-1:0]),
       .sb_ptr_i(sb_free_ptr_i),
+      .sb_empty_i(!sb_free_valid_i),
+      .vic_evict_i(vic_evict),
+      .vic_done_i(vic_done),
+      .ev_for_alloc_i(ev_for_alloc),
+      .ev_alloc_start_i(ev_alloc_start),
       .sb_ret_req_o(sb_ret_req[FillSlots-1:0]),
       .sb_ret_gnt_i(sb_ret_gnt[FillSlots-1:0]),
       .sb_ret_ptr_o(fill_sb_ret),
@@ -416,6 +425,11 @@ module jg_tag
       .sb_more_o(sb_more[FillSlots]),
       .sb_gnt_i(sb_gnt[FillSlots]),
       .sb_ptr_i(sb_free_ptr_i),
+      .sb_empty_i(!sb_free_valid_i),
+      .vic_evict_i(vic_evict),
+      .vic_done_i(vic_done),
+      .ev_for_alloc_i(ev_for_alloc),
+      .ev_alloc_start_i(ev_alloc_start),
       .sb_ret_valid_o(sb_ret_req[FillSlots]),
       .sb_ret_ready_i(sb_ret_gnt[FillSlots]),
       .sb_ret_ptr_o(sb_ret_ptr[FillSlots]),
@@ -545,6 +559,10 @@ module jg_tag
       .failed_o(ev_failed),
       .tag_valid_o(ev_tag_valid),
       .tag_o(ev_tag),
+      .for_alloc_o(ev_for_alloc),
+      .alloc_start_o(ev_alloc_start),
+      .vic_evict_o(vic_evict),
+      .vic_done_o(vic_done),
       .ctl_busy_o(ev_ctl_busy),
       .mnt_busy_o(mnt_busy),
       .drop_valid_i(drop_valid),

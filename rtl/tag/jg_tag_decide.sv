@@ -258,15 +258,16 @@ module jg_tag_decide
                 unlink_pos       = clean_pos;
                 rsp_o.result.idx = op_i.chain_idx[ChainW'(clean_pos-1)];
               end else if (!cand_clean && cand_dirty && ev_slot_free_i) begin
-                d_busy_set         = 1'b1;
-                d_busy_idx         = op_i.chain_idx[ChainW'(dirty_pos-1)][IdxW-1:0];
-                ev_start_valid_o   = 1'b1;
-                ev_start_o.idx     = op_i.chain_idx[ChainW'(dirty_pos-1)];
-                ev_start_o.granule = op_i.chain_ent[ChainW'(dirty_pos-1)].granule;
-                ev_start_o.victim  = 1'b0;
-                d_evt_valid        = 1'b1;
-                d_evt.idx          = op_i.chain_idx[ChainW'(dirty_pos-1)];
-                d_evt.busy_set     = 1'b1;
+                d_busy_set           = 1'b1;
+                d_busy_idx           = op_i.chain_idx[ChainW'(dirty_pos-1)][IdxW-1:0];
+                ev_start_valid_o     = 1'b1;
+                ev_start_o.idx       = op_i.chain_idx[ChainW'(dirty_pos-1)];
+                ev_start_o.granule   = op_i.chain_ent[ChainW'(dirty_pos-1)].granule;
+                ev_start_o.victim    = 1'b0;
+                ev_start_o.for_alloc = 1'b1;
+                d_evt_valid          = 1'b1;
+                d_evt.idx            = op_i.chain_idx[ChainW'(dirty_pos-1)];
+                d_evt.busy_set       = 1'b1;
               end
             end else begin
               rsp_o.result.code = RspWaitRes;
@@ -302,15 +303,16 @@ module jg_tag_decide
                 rsp_o.result.code = (op_i.op.kind == OpEvict) ? RspWait : RspSkip;
               end else if (dirty_i[fidx[IdxW-1:0]]) begin
                 if ((op_i.op.victim || op_i.op.kind == OpEvict) && ev_slot_free_i) begin
-                  rsp_o.result.code  = RspStarted;
-                  d_busy_set         = 1'b1;
-                  ev_start_valid_o   = 1'b1;
-                  ev_start_o.idx     = fidx;
-                  ev_start_o.granule = op_i.op.granule;
-                  ev_start_o.victim  = op_i.op.victim;
-                  d_evt_valid        = 1'b1;
-                  d_evt.idx          = fidx;
-                  d_evt.busy_set     = 1'b1;
+                  rsp_o.result.code    = RspStarted;
+                  d_busy_set           = 1'b1;
+                  ev_start_valid_o     = 1'b1;
+                  ev_start_o.idx       = fidx;
+                  ev_start_o.granule   = op_i.op.granule;
+                  ev_start_o.victim    = op_i.op.victim;
+                  ev_start_o.for_alloc = op_i.op.victim;
+                  d_evt_valid          = 1'b1;
+                  d_evt.idx            = fidx;
+                  d_evt.busy_set       = 1'b1;
                 end else if (op_i.op.kind == OpEvict) begin
                   rsp_o.result.code = RspWaitRes;
                 end

@@ -55,7 +55,9 @@ module jg_tag_evict
     output logic          done_o,
     output logic          failed_o,
     output logic          tag_valid_o,
-    output jg_tag_idx_t   tag_o
+    output jg_tag_idx_t   tag_o,
+    output logic          for_alloc_o,
+    output logic          alloc_start_o
 );
 
   typedef enum logic [3:0] {
@@ -156,14 +158,22 @@ module jg_tag_evict
   assign done_o = (state_q == StRelease) && upd_ready_i;
   assign failed_o = failed_q;
 
+  // evictions for a waiting allocation
+  logic alloc_start_q;
+
+  assign for_alloc_o   = (state_q != StIdle) && ev_q.for_alloc;
+  assign alloc_start_o = alloc_start_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StIdle;
-      referenced_q <= 1'b0;
-      failed_q     <= 1'b0;
-      old_n_q      <= '0;
-      sec_ptr_q    <= '0;
+      state_q       <= StIdle;
+      referenced_q  <= 1'b0;
+      failed_q      <= 1'b0;
+      old_n_q       <= '0;
+      sec_ptr_q     <= '0;
+      alloc_start_q <= 1'b0;
     end else begin
+      alloc_start_q <= (state_q == StIdle) && start_valid_i && start_i.for_alloc;
       if (ref_valid_i && (ref_idx_i == ev_q.idx) && (state_q != StIdle)) begin
         referenced_q <= 1'b1;
       end

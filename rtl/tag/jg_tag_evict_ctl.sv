@@ -29,10 +29,13 @@ module jg_tag_evict_ctl
     // victims
     input  logic                         need_i,
     input  logic                         need_dirty_i,
+    input  logic                         rel_busy_i,
     input  logic                         vic_valid_i,
     output logic                         vic_ready_o,
     input  jg_tag_idx_t                  vic_idx_i,
     output logic                         vic_need_o,
+    output logic                         vic_evict_o,
+    output logic                         vic_done_o,
     // demand from the sector manager
     input  logic                         demand_i,
     // flush
@@ -78,6 +81,9 @@ module jg_tag_evict_ctl
   logic vic_ready_q;
   logic vic_need_q;
   logic vic_dirty_q;
+  logic vic_evict;
+  logic vic_evict_q;
+  logic vic_done_q;
   logic op_free_next;
   logic order_done_q;
   logic [EvictSlots-1:0] drop_pick;
@@ -205,6 +211,8 @@ module jg_tag_evict_ctl
       !order_take;
   assign vic_ready_o = vic_ready_q;
   assign vic_need_o = vic_need_q;
+  assign vic_evict_o = vic_evict_q;
+  assign vic_done_o = vic_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,12 +220,16 @@ module jg_tag_evict_ctl
       vic_need_q   <= 1'b0;
       vic_dirty_q  <= 1'b0;
       order_done_q <= 1'b0;
+      vic_evict_q  <= 1'b0;
+      vic_done_q   <= 1'b0;
     end else begin
       vic_ready_q  <= op_free_next && need_i && (flush_q != FlScan) && !flush_start_i &&
           !drop_pending && (slot_free_i != '0);
       vic_need_q <= need_i && !vic_valid_i;
       vic_dirty_q <= need_dirty_i;
       order_done_q <= order_done;
+      vic_evict_q <= vic_take && vic_evict;
+      vic_done_q <= op_busy_q && rsp_valid_i && (src_q == SrcVictim);
     end
   end
 
@@ -234,6 +246,11 @@ module jg_tag_evict_ctl
   assign op_valid_o = op_busy_q && !op_sent_q;
   assign op_o = op_q;
 
+  // A dirty victim is evicted only while an allocation still waits in this cycle and no freed
+  // entry or sub-block is on its way back. Otherwise the eviction may outlast the allocation it
+  // was taken for, and it would run on after the last host response.
+  assign vic_evict = vic_dirty_q && need_dirty_i && !rel_busy_i && !drop_pending;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_busy_q <= 1'b0;
@@ -246,7 +263,7 @@ module jg_tag_evict_ctl
         op_busy_q <= 1'b1;
         src_q     <= SrcVictim;
         // a plain drop skips a dirty tag, which only a waiting allocation may evict
-        op_q      <= '{kind: OpDrop, granule: '0, target: vic_idx_i, victim: vic_dirty_q};
+        op_q      <= '{kind: OpDrop, granule: '0, target: vic_idx_i, victim: vic_evict};
       end else if (drop_pending) begin
         op_busy_q <= 1'b1;
         src_q     <= SrcDrop;

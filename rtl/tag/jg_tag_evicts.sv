@@ -91,6 +91,10 @@ module jg_tag_evicts
     output logic        [EvictSlots-1:0] failed_o,
     output logic        [EvictSlots-1:0] tag_valid_o,
     output jg_tag_idx_t                  tag_o               [  EvictSlots],
+    output logic        [EvictSlots-1:0] for_alloc_o,
+    output logic        [EvictSlots-1:0] alloc_start_o,
+    output logic                         vic_evict_o,
+    output logic                         vic_done_o,
     output logic                         ctl_busy_o,
     output logic                         mnt_busy_o,
     // release of dropped entries
@@ -194,7 +198,9 @@ module jg_tag_evicts
         .done_o(done_o[s]),
         .failed_o(failed_o[s]),
         .tag_valid_o(tag_valid_o[s]),
-        .tag_o(tag_o[s])
+        .tag_o(tag_o[s]),
+        .for_alloc_o(for_alloc_o[s]),
+        .alloc_start_o(alloc_start_o[s])
     );
   end
 
@@ -222,10 +228,13 @@ module jg_tag_evicts
       .slot_granule_i(ev_granule),
       .need_i(need_i),
       .need_dirty_i(need_dirty_i),
+      .rel_busy_i(rel_busy_o),
       .vic_valid_i(vic_valid_i),
       .vic_ready_o(vic_ready_o),
       .vic_idx_i(vic_idx_i),
       .vic_need_o(vic_need_o),
+      .vic_evict_o(vic_evict_o),
+      .vic_done_o(vic_done_o),
       .demand_i(demand_i),
       .flush_start_i(flush_start),
       .flush_done_o(flush_done),

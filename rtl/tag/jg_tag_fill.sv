@@ -44,6 +44,12 @@ module jg_tag_fill
     output logic                        sb_more_o,
     input  logic                        sb_gnt_i,
     input  jg_sb_ptr_t                  sb_ptr_i,
+    input  logic                        sb_empty_i,
+    // evictions started for a waiting allocation
+    input  logic                        vic_evict_i,
+    input  logic                        vic_done_i,
+    input  ev_slots_t                   ev_for_alloc_i,
+    input  ev_slots_t                   ev_alloc_start_i,
     output logic                        sb_ret_valid_o,
     input  logic                        sb_ret_ready_i,
     output jg_sb_ptr_t                  sb_ret_ptr_o,
@@ -123,6 +129,7 @@ module jg_tag_fill
   logic gather_failed_q;
   logic zero_block_q;
   logic stt_hold_q;
+  logic ev_hold;
 
   jg_stt_entry_t stt_entry;
   logic stt_malformed;
@@ -171,7 +178,7 @@ module jg_tag_fill
     endcase
   end
 
-  assign pay_valid_o = (state_q == StPayWrite);
+  assign pay_valid_o = (state_q == StPayWrite) && !ev_hold;
   assign pay_o = '{we: 1'b1, idx: tag_q, data: pay_new};
 
   assign stt_valid_o = (state_q == StSttReq) && !stt_hold_q;
@@ -223,6 +230,21 @@ module jg_tag_fill
 
   assign hit_o = (state_q == StLookupRsp) && rsp_valid_i && (rsp_i.code == RspHit);
   assign miss_o = (state_q == StLookupRsp) && rsp_valid_i && (rsp_i.code == RspMiss);
+
+  // A fill that waited for an entry or a sub-block writes its payload, and so sends its decode job
+  // or its error, only once the evictions started for it are done. The hold cannot rise again once
+  // the write is offered.
+  jg_tag_evict_wait u_evict_wait (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .idle_i(state_q == StIdle),
+      .waiting_i((state_q == StWaitRes) || (sb_req_o && sb_empty_i)),
+      .vic_evict_i(vic_evict_i),
+      .vic_done_i(vic_done_i),
+      .ev_for_alloc_i(ev_for_alloc_i),
+      .ev_alloc_start_i(ev_alloc_start_i),
+      .hold_o(ev_hold)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -495,6 +517,9 @@ module jg_tag_fill
   a_stt_hold_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StSttReq && $past(state_q) == StSttReq && stt_hold_q |-> $past(stt_hold_q));
+
+  a_pay_write_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pay_valid_o && !pay_ready_i |=> pay_valid_o);
 
   a_sb_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sb_need_q <= 4'(SbPerGranule));

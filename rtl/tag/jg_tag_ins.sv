@@ -37,6 +37,12 @@ module jg_tag_ins
     output logic                        sb_more_o,
     input  logic                        sb_gnt_i,
     input  jg_sb_ptr_t                  sb_ptr_i,
+    input  logic                        sb_empty_i,
+    // evictions started for a waiting allocation
+    input  logic                        vic_evict_i,
+    input  logic                        vic_done_i,
+    input  ev_slots_t                   ev_for_alloc_i,
+    input  ev_slots_t                   ev_alloc_start_i,
     output logic                        sb_ret_valid_o,
     input  logic                        sb_ret_ready_i,
     output jg_sb_ptr_t                  sb_ret_ptr_o,
@@ -79,6 +85,7 @@ module jg_tag_ins
     StPayWrite,
     StClaim,
     StRelease,
+    StHold,
     StDone
   } state_e;
 
@@ -112,6 +119,7 @@ module jg_tag_ins
   logic done_q;
   ins_done_t done_data_q;
   logic zero_match_q;
+  logic ev_hold;
 
   assign new_sb = subblocks_for(ins_q.fmt, ins_q.length);
 
@@ -210,6 +218,19 @@ module jg_tag_ins
 
   assign ins_done_valid_o = done_q;
   assign ins_done_o = done_data_q;
+
+  // an insert that waited for an entry or a sub-block gives its tag back, then waits as a fill does
+  jg_tag_evict_wait u_evict_wait (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .idle_i(state_q == StIdle),
+      .waiting_i((state_q == StWaitRes) || (sb_req_o && sb_empty_i)),
+      .vic_evict_i(vic_evict_i),
+      .vic_done_i(vic_done_i),
+      .ev_for_alloc_i(ev_for_alloc_i),
+      .ev_alloc_start_i(ev_alloc_start_i),
+      .hold_o(ev_hold)
+  );
 
   // ready, release and done leave the unit from flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,6 +348,11 @@ module jg_tag_ins
         end
         StRelease: begin
           if (upd_ready_i) begin
+            state_q <= ev_hold ? StHold : StDone;
+          end
+        end
+        StHold: begin
+          if (!ev_hold) begin
             state_q <= StDone;
           end
         end

@@ -78,11 +78,15 @@ package jg_tag_pkg;
     logic        dirty_clr;
   } tag_upd_t;
 
+  // one flag per eviction slot
+  typedef logic [EvictSlots-1:0] ev_slots_t;
+
   // eviction handed from the pipeline to a slot
   typedef struct packed {
     jg_tag_idx_t idx;
     jg_granule_t granule;
     logic        victim;
+    logic        for_alloc;
   } ev_start_t;
 
   typedef struct packed {

@@ -64,8 +64,8 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
-| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, and after a read that had to free a buffer entry, in the full, small and layout configurations; missed after a read that evicts dirty tags while DRAM writes take 400 cycles (a table-cache RAM up to 417 cycles, known issue) | uc5_idle_power, idle_sba_low, idle_after_starved_read, idle_starved_read_dram, idle_decode_tail, idle_evict_dirty_tags |
-| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 204 (small configuration), 150 (full) | held_write_progress |
+| idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, and after a read that had to free a buffer entry, in the full, small and layout configurations, and after reads that evict dirty tags | uc5_idle_power, idle_sba_low, idle_after_starved_read, idle_starved_read_dram, idle_decode_tail, idle_evict_dirty_tags |
+| held writes answered once their claim fits | within the test's bound of 756 cycles | worst 205 (small configuration), 150 (full) | held_write_progress |
 | setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +9 ps | `make synth` |
 | worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −186 ps (−11.2 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +3 ps (−339 ps before repair, in the copy stage) | `make synth SYN_TOP=jg_dcmp` |
@@ -86,7 +86,7 @@ Release 1.0 is the RTL of commit `64a2fe6`, with one DRAM channel. Every release
 
 ## Known issues
 
-These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. The runs of `idle_evict_dirty_tags` in the full and layout configurations are the only ones marked.
+These are open. A test that fails stays in the test list, marked as a known issue, and does not fail CI. No run is marked.
 
 | item | reason |
 | --- | --- |
@@ -103,16 +103,15 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | A read that had to free a buffer entry waits for the write-back and then its fill | A read that finds every buffer entry dirty or filling starts a write-back and stays in the buffer's lookup stage until that write-back is stored, so its fill starts only afterwards, and the reads behind it in the lookup wait as well (interface specification, Power). In `idle_after_starved_read` such a read is answered 275 cycles after its AR on average (321 at most) in the full configuration and up to 607 in the small one, against 140 on average before the hold. No requirement bounds this case, and letting the fill overlap the write-back would need the hold in the read queue, which is on the buffer's tightest path. |
-| RAM enabled after a read that evicts dirty tags | With the compressed cache full of dirty tags and DRAM writes answered 400 cycles after they are issued, a read that misses starts evictions whose table updates land about one DRAM write latency after the last response, so a table-cache RAM is enabled until 362 to 417 cycles after it in 4 of 12 rounds (`idle_evict_dirty_tags`, full and layout configurations, marked as a known issue). The engine clock enables fall in time. |
 | Idle margin after a read of a short block | A read of line 0 of a short LZ4 block (about 20 bytes) is answered once its block is accepted, long before the decoder has copied line 15, and the decoder's clock enable then falls 59 cycles after the response, the RAM enables at 57 (`idle_decode_tail`). The rule of 64 cycles is met with 5 cycles to spare, so any added stage in the decoder's copy or in the buffer's fill path would break it. |
-| Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 204 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
+| Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 205 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
 | One-ID streaming margin | With each line read once per pass, one ID gives 0.767 to 0.778 beats per cycle against 0.75 (`bw_stream_one_id`). The loop of one granule, from the AR of its line 0 to the R beat of its line 15, is about 102 cycles, most of it the decode (about 77). Three smaller losses are left: after a beat that bypassed the tracker's response RAM the next beat of the ID is read from that RAM two cycles later, at most granule boundaries; a decoder engine takes no job between its last copied word and its done (2 to 7 cycles), so a job arriving then may start up to 20 cycles late on a busier engine; and the tracker's head mark seldom appears in a one-ID stream, so the read queue's head-first pick does little there. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurs in only some of those rounds. The buffer's unit testbench (case `gbuf_zero_meets_write_back`) reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
 | Some top-level repair tests do not require their race | `zero_fill_race`, `zero_race_random` and `zero_wb_race` print whether their requests met ZERO's race window but do not require it, so a run that misses the window passes. `fill_ext_cross` and `fill_ext_cross_cache` never hold line 1 back behind line 0, which the fault of RR-1 needs, so only the decoder's unit test `dcmp_ext_stale` reaches that fault, and `fill_ext_cross_cache` does not check that its reads come from the compressed cache. `sec_list_err` refuses a free-list read but never a list write, and `zero_table_fail` takes `MORE` behind the fourth code 5 as its code 7. |
 | Two checks of the read queue's head-first pick restate it | `a_pick_head` and `a_fwd_head` check the pick against the marks that it is made from, so they cannot fail while the pick is written as it is. That a mark names the read which the R channel of its ID waits for is checked from outside, by the host tracker's `head_order` test and by the streaming tests. |
-| Skipped reserve victims may hold off demand evictions (suspected) | A dirty victim taken for the sub-block reserve is skipped, but the skip takes the tag unit's operation slot ahead of demand evictions, and the tag stays handed out in the replacement engine until a sweep passes it. While host traffic keeps the 16-cycle window open with dirty victims in the pool, the evictions that a write waiting on its claim needs may be held off. This was found by reading the RTL and was not reproduced in simulation. It cannot hang the block, because the window closes 16 cycles after the last request. |
+| Skipped reserve victims may hold off demand evictions (suspected) | A dirty victim taken for the sub-block reserve is skipped, and so is one taken for a waiting allocation while a dropped tag is still on its way back, but the skip takes the tag unit's operation slot ahead of demand evictions, and the tag stays handed out in the replacement engine until a sweep passes it. While host traffic keeps the 16-cycle window open with dirty victims in the pool, the evictions that a write waiting on its claim needs may be held off. This was found by reading the RTL and was not reproduced in simulation. It cannot hang the block, because the window closes 16 cycles after the last request. |
 | One assertion is not safe from unknown values | Every testbench starts the design from random two-state values. Run from unknown values in four states, which no target does, `a_fs_show` of the buffer's fill unit fails in every cycle after reset until the fill stage's entry register is first loaded, because it compares two values read at that unreset index. Its check does not depend on them once the register is loaded. |
 | Warnings of the design read about gated clocks | Registers on a gated clock read registers of the same edge, which the design read reports because it takes the clock gate as a black box. They do not fail `make elab`. |
 | Protocol models can exceed their five-minute limit on a loaded machine | `make model` then fails. The models are cut down as the granule protocol models document says. |
