@@ -1169,7 +1169,7 @@ The table lists the port cover properties first, then the unit cover properties 
 Known issues and specification questions
 ----------------------------------------
 
-The runs of ``idle_evict_dirty_tags`` in the full and layout configurations fail and are marked ``known`` (README, Known issues). The table holds a run that is left out of the list, with its reason.
+No run of the list is marked ``known``. The table holds a run that is left out of the list, with its reason.
 
 .. list-table::
    :header-rows: 1
