@@ -328,7 +328,7 @@ Found on reading the released RTL
 Found by the tests of the repairs
 ---------------------------------
 
-The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18 and RR-19. RR-16 is a fault of a repair made after release 1.0. RR-20 was found by random traffic with ZERO commands, and RR-21 by a one-ID stream that reads each line once.
+The tests of the repairs above found RR-13 to RR-17, and a reading of those repairs found RR-18 and RR-19. RR-16 is a fault of a repair made after release 1.0. RR-20 was found by random traffic with ZERO commands, RR-21 by a one-ID stream that reads each line once, and RR-22 by the idle tests of reads that start work of their own.
 
 .. list-table::
    :header-rows: 1
@@ -384,3 +384,8 @@ The tests of the repairs above found RR-13 to RR-17, and a reading of those repa
      - medium, bandwidth
      - The fill unit marks the oldest fill that still has lines to store, and the response queue takes the lines of that fill through an input of its own, in a place that the read issue leaves free.
      - ``bw_stream_one_id``, ``tb_gbuf`` (case ``gbuf_oldest_fill_forward``)
+   * - RR-22
+     - A fill waiting on an empty sub-block pool had dirty victims evicted, and the eviction control took a further dirty victim in the cycle after each drop, while the freed sub-blocks were still in the release queue, and evicted it as well. The fill was answered from the first evictions, and the others wrote their table entries and released their tags one DRAM write latency later, so a table-cache RAM and the tag store's RAMs were enabled up to 409 cycles after the last response. Inserts that waited for victims did the same.
+     - medium, power
+     - A dirty victim is evicted only while an allocation still waits in the cycle it is taken and no dropped tag is on its way back. A fill or insert that waited for an entry or a sub-block answers only once the evictions started while it waited are done.
+     - ``idle_evict_dirty_tags``, ``tag`` (case ``tag_victim_idle``)

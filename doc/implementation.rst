@@ -702,13 +702,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 1,321.0 / 77.7
      - 1.0
    * - ``jg_host_trk``
-     - ``4b2256d``
-     - 69,442
-     - +136
-     - 363.0 / 659.1
-     - 37.4 / 18.5
-     - 701.7 / 167.0
-     - 2.9
+     - ``2d0281d``
+     - 72,892
+     - +166
+     - 215.8 / 601.1
+     - 31.3 / 19.2
+     - 701.0 / 173.0
+     - 3.0
    * - ``jg_mem``
      - ``4b50ea0``
      - 182,788
@@ -718,13 +718,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 1,128.0 / 153.7
      - 3.9
    * - ``jg_gbuf``
-     - ``4fa9561``
-     - 101,018
-     - +13
-     - 229.3 / 603.0
-     - 42.8 / 17.2
-     - 878.8 / 159.5
-     - 6.6
+     - ``0df8b75``
+     - 105,373
+     - +2
+     - 350.6 / 651.3
+     - 30.9 / 16.6
+     - 763.9 / 147.9
+     - 4.8
    * - ``jg_gen``
      - ``fcdf144``
      - 103,729
