@@ -488,4 +488,4 @@ Every dirty copy on chip holds a claim of 4 sectors, so ``CLAIMED`` is 4 times t
 Power
 -----
 
-Engine clocks (four decoders, two encoders, the replacement engine) and SRAM chip enables are active only while work is pending. Within 64 cycles of the last host response, with no maintenance command running, every engine clock enable in ``CLK_STATUS`` is 0 and no SRAM is enabled. The rule is the same with one or two DRAM channels. For this reason a write for which the granule buffer must first write another granule back (to stay within 24 dirty entries, to obtain sectors or to find a free entry) is answered only once that write-back has been compressed and stored in the compressed cache. Its B, and the B of every later write, are delayed by that time. In the same way a read that finds every buffer entry dirty or filling, and so makes the buffer write a dirty granule back, is answered only once that write-back has been stored, even when another entry becomes free first. Its R beat, and those of the reads that reach the granule buffer after it, are delayed by that time. A read of a ZERO or TRIVIAL granule moves no DRAM data and starts no decoder. Its only possible DRAM access is the table line on a table-cache miss.
+Engine clocks (four decoders, two encoders, the replacement engine) and SRAM chip enables are active only while work is pending. Within 64 cycles of the last host response, with no maintenance command running, every engine clock enable in ``CLK_STATUS`` is 0 and no SRAM is enabled. The rule is the same with one or two DRAM channels. For this reason a write for which the granule buffer must first write another granule back (to stay within 24 dirty entries, to obtain sectors or to find a free entry) is answered only once that write-back has been compressed and stored in the compressed cache. Its B, and the B of every later write, are delayed by that time. In the same way a read that finds every buffer entry dirty or filling, and so makes the buffer write a dirty granule back, is answered only once that write-back has been stored, even when another entry becomes free first. Its R beat, and those of the reads that reach the granule buffer after it, are delayed by that time. Likewise a fill or an insert that must wait for the compressed cache to evict dirty granules completes only once those evictions have been written to DRAM and their table entries updated, so the read or write that waits on it is answered after them. A read of a ZERO or TRIVIAL granule moves no DRAM data and starts no decoder. Its only possible DRAM access is the table line on a table-cache miss.
