@@ -104,6 +104,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | A read that had to free a buffer entry waits for the write-back and then its fill | A read that finds every buffer entry dirty or filling starts a write-back and stays in the buffer's lookup stage until that write-back is stored, so its fill starts only afterwards, and the reads behind it in the lookup wait as well (interface specification, Power). In `idle_after_starved_read` such a read is answered 275 cycles after its AR on average (321 at most) in the full configuration and up to 607 in the small one, against 140 on average before the hold. No requirement bounds this case, and letting the fill overlap the write-back would need the hold in the read queue, which is on the buffer's tightest path. |
 | Idle margin after a read of a short block | A read of line 0 of a short LZ4 block (about 20 bytes) is answered once its block is accepted, long before the decoder has copied line 15, and the decoder's clock enable then falls 59 cycles after the response, the RAM enables at 57 (`idle_decode_tail`). The rule of 64 cycles is met with 5 cycles to spare, so any added stage in the decoder's copy or in the buffer's fill path would break it. |
+| Evictions that no answer waits for | A fill or insert that waited for an entry or a sub-block is answered only after the evictions started while it waited, but evictions for sector demand are waited for by nothing, so a held write's B can come before one of them ends. An eviction's table write is also not acknowledged by the table cache, so if its table line were pushed out during the eviction's DRAM write, the line's fill or write-back could run after the answer. Neither was tested or seen; both were found by reading the RTL. |
 | Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 205 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
 | One-ID streaming margin | With each line read once per pass, one ID gives 0.767 to 0.778 beats per cycle against 0.75 (`bw_stream_one_id`). The loop of one granule, from the AR of its line 0 to the R beat of its line 15, is about 102 cycles, most of it the decode (about 77). Three smaller losses are left: after a beat that bypassed the tracker's response RAM the next beat of the ID is read from that RAM two cycles later, at most granule boundaries; a decoder engine takes no job between its last copied word and its done (2 to 7 cycles), so a job arriving then may start up to 20 cycles late on a busier engine; and the tracker's head mark seldom appears in a one-ID stream, so the read queue's head-first pick does little there. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
