@@ -672,7 +672,7 @@ To confirm that the cut checks can fail, one AND gate in front of a register of 
 Repaired RTL
 ------------
 
-The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 (Design review, Found by the tests of the repairs) then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, and RR-18 changed the granule buffer once more, which was laid out again at ``4fa9561``, where ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``4fa9561``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
+The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 (Design review, Found by the tests of the repairs) then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, RR-18 changed the granule buffer once more, which was laid out again at ``4fa9561``. RR-20 to RR-22 and the hold of a read that had to free a buffer entry (RR-19) then changed the host tracker, the granule buffer and the tag store, which were laid out again at ``2d0281d``, ``0df8b75`` and ``0073d0a``, where ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``0073d0a``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
 
 .. list-table:: Unit layouts (``make pnr``), repaired RTL
    :header-rows: 1
@@ -734,13 +734,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 628.1 / 109.5
      - 3.7
    * - ``jg_tag_layout``
-     - ``4b2256d``
-     - 126,739
-     - +13
-     - 689.6 / 1,239.5
-     - 31.1 / 11.5
-     - 932.8 / 142.9
-     - 4.9
+     - ``0073d0a``
+     - 126,564
+     - +22
+     - 505.4 / 1,148.9
+     - 33.8 / 11.7
+     - 909.7 / 168.9
+     - 5.5
    * - ``jg_stt_layout``
      - ``4b50ea0``
      - 60,767
@@ -776,26 +776,26 @@ The faults listed in the design review under Found on reading the released RTL c
 
 The encoder's layout meets setup at the slow corner with no slack to spare, after repair. Its RTL did not change apart from the skid buffer and FIFO readies.
 
-.. list-table:: Full-size build, repaired RTL (``make synth`` at ``4fa9561``)
+.. list-table:: Full-size build, repaired RTL (``make synth`` at ``0073d0a``)
    :header-rows: 1
    :widths: 50 50
 
    * - figure
      - value
    * - cells, macros included
-     - 2,529,781
+     - 2,558,915
    * - registers
-     - 408,017
+     - 409,382
    * - area
-     - 827,401 um²
+     - 829,895 um²
    * - setup slack by the synthesis estimate of the layout
-     - +9 ps
+     - +31 ps
    * - worst setup slack, before repair
-     - −186 ps
+     - −244 ps
    * - total negative slack, before repair
-     - −11,223 ps
+     - −29,148 ps
 
-The run took 40 minutes of processor time, 14.6 minutes of wall time with ``JOBS=6`` beside a CI run on two other cores, and 16.4 GB of memory. The latest path of the estimate runs in a decoder engine's sequence queue (``u_seq_fifo.head_idx_q`` into ``u_seq_fifo.rd_ptr_q``). Before repair the worst path ends in a decoder engine's window table (−186 ps, ``u_parse.u_tab.step_tab_o``), followed by the tag store's lookup (−71 ps), the encoder's packer (−55 ps) and the granule buffer's read issue stage (−48 ps, behind the read queue's pick). The buffer's own layout meets setup at the slow corner with 229.3 ps. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
+The run took 25 minutes of processor time, 9.4 minutes of wall time with ``JOBS=6`` beside two simulator runs, and 16.5 GB of memory. The latest path of the estimate runs in an encoder engine's packer (``u_pack.u_store.total_q`` into ``u_pack.u_store.stage_q``). Before repair the worst path ends in the DRAM master's free-list client (−244 ps, ``u_mem.u_lst.u_req.head_q``), followed by the tag store's lookup (−145 ps), a decoder engine's window table (−81 ps) and the sector manager's free count (−18 ps). Every other unit meets the clock before repair, the granule buffer with 126 ps and the host tracker with 107 ps. The DRAM master, the decoder and the sector manager did not change since the previous run, whose worst paths lay elsewhere, so these figures before repair move from run to run. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
 
 Not run
 -------

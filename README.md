@@ -59,19 +59,19 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | first R beat, compressed-cache hit, fourth chain entry | 110 cycles | 100 | lat_cache_hit, dr13 |
 | read streaming, 64 reads in flight, many IDs, seeds 1 to 4 | 0.75 beats per cycle | 0.925, 0.930, 0.919, 0.920 | bw_stream (seeds 3 and 4 by `make sim`) |
 | read streaming, one ID, seeds 1 to 4 | 0.75 beats per cycle | 0.791, 0.788, 0.788, 0.791 | bw_stream (seeds 3 and 4 by `make sim`) |
-| read streaming, one ID and many IDs, six kinds of data, each line read once in each of two passes, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.767 to 0.775 (layout configuration 0.767 to 0.778), many IDs 0.900 to 0.903 | bw_stream_one_id (seeds 3 and 4, and seeds 2 to 4 of the layout configuration, by `make sim`) |
+| read streaming, one ID and many IDs, six kinds of data, each line read once in each of two passes, seeds 1 to 4 | 0.75 beats per cycle | one ID 0.767 to 0.775, many IDs 0.900 to 0.903 (layout configuration: one ID 0.767 to 0.778, many IDs 0.901 to 0.906) | bw_stream_one_id (seeds 3 and 4, and 2 to 4 in the layout configuration, by `make sim`) |
 | stored bytes against lz4 default, corpus | within 10% | +2.3% (1.023) | uc2_corpus |
 | encoder, cycles per granule per engine, worst granule, jobs waiting | 128 | 128 (none of 906 over 128) | cmp_rate |
 | decoder, cycles per granule per engine, worst block, jobs waiting | 64 | 64 | dcmp_rate, dcmp_review_worst, dcmp_short_sequences |
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, and after a read that had to free a buffer entry, in the full, small and layout configurations, and after reads that evict dirty tags | uc5_idle_power, idle_sba_low, idle_after_starved_read, idle_starved_read_dram, idle_decode_tail, idle_evict_dirty_tags |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 205 (small configuration), 150 (full) | held_write_progress |
-| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +9 ps | `make synth` |
-| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −186 ps (−11.2 ns total) | `make synth` |
+| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +31 ps | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −244 ps (−29.1 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +3 ps (−339 ps before repair, in the copy stage) | `make synth SYN_TOP=jg_dcmp` |
 | unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS` on the present RTL, the encoder and the decoder with one engine each, the DRAM master with two channels (Implementation, Repaired RTL) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
-| share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 49.7%, writes 50.0% over 509 table sectors (random) | balance_corpus, balance_random |
+| share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 50.5%, writes 49.8% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
 | line coverage of the RTL | 90% | 99.2% (3,452 of 3,479) | `make coverage` |
 | branch coverage of the RTL | 90% | 98.9% (2,328 of 2,354) | `make coverage` |
