@@ -377,8 +377,8 @@ The tests of the repairs above found RR-13 to RR-17, and a reading of those repa
    * - RR-20
      - Reads of one line that waited for a write were issued to the buffer round robin over the tracker's entries once the write cleared, not in AR order. When ZERO's first buffer step for the granule fell among them, an earlier read of one ID returned zero and a later one the written data.
      - medium, wrong data
-     - A read that waits for a write is linked to the youngest older read of its ID waiting for the same write, and is not issued before that read.
-     - ``zero_id_order``, ``host_trk`` (case ``id_order``)
+     - A read that waits for a write is linked to the youngest older read of its ID waiting for the same write, and is not issued before that read. A read whose write clears in the cycle of its allocation holds new reads back in the next cycle, in which its wait is still set, because a read of its ID and line accepted then needs no write and was issued ahead of it (found by the assertion ``a_issue_line_order`` in ``fill_fail_mix``).
+     - ``zero_id_order``, ``fill_fail_mix``, ``host_trk`` (case ``id_order``)
    * - RR-21
      - With one ID and each line read once, read streaming missed 0.75 beats per cycle (0.745 to 0.749). The accept of a block made its held reads ready together, they kept the buffer's read issue busy, and a line stored by the oldest fill, which the R channel waited for, could be passed to its read only in a cycle with no read issue, so it took 7 cycles on average and up to 35 to reach its response.
      - medium, bandwidth

@@ -94,8 +94,9 @@ read blocks the first write of its line behind it. For the same reason a read
 that waited never passes an older read of its line in the queue. A read that
 needs no write never passes an older read of its line that waited. While the
 write of that read has not cleared, the new read waits for it as well, and once
-it has cleared, the older read is ready by the allocation of the new one and
-holds the queue. Reads of one ID to different lines may reach the buffer out of
+it has cleared, the older read holds the queue and new reads. An older read
+allocated in the cycle in which its write clears drops its wait one cycle
+later, on the write's cleared flag, so it holds them already in that cycle. Reads of one ID to different lines may reach the buffer out of
 AR order, and their R beats still leave in AR order.
 
 The links cannot form a cycle of waits, because each points to an older

@@ -160,6 +160,7 @@ module jg_host_trk_rd
 
   // buffer request
   logic [Entries-1:0] late_ready;
+  logic [Entries-1:0] late_soon;
   logic [Entries-1:0] late_req;
   logic [Entries-1:0] issue_onehot;
   logic               issue_take;
@@ -171,8 +172,11 @@ module jg_host_trk_rd
 
   // The link is released from a register a cycle after the read ahead is taken, which keeps
   // the compare off the pick.
+  // A read whose write clears in this cycle already holds new reads back, because one of its ID
+  // and line that needs no write may be accepted now and would otherwise be issued ahead of it.
   for (genvar i = 0; i < Entries; i++) begin : g_late_req
     assign late_ready[i] = valid_q[i] && late_q[i] && !issued_q[i] && !wait_q[i];
+    assign late_soon[i] = valid_q[i] && late_q[i] && !issued_q[i] && (!wait_q[i] || wait_clear[i]);
     assign late_req[i] = late_ready[i] && !ahead_q[i];
     assign ahead_done[i] = issue_taken && (issue_taken_idx == ahead_idx_q[i]);
   end
@@ -190,7 +194,7 @@ module jg_host_trk_rd
       .alloc_line_i(alloc_line_i),
       .free_idx_i(free_idx_q),
       .park_i(park_i),
-      .late_pending_i(late_ready != '0),
+      .late_pending_i(late_soon != '0),
       .late_req_i(late_req),
       .line_i(line_q),
       .take_o(issue_take),
