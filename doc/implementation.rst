@@ -672,7 +672,7 @@ To confirm that the cut checks can fail, one AND gate in front of a register of 
 Repaired RTL
 ------------
 
-The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 (Design review, Found by the tests of the repairs) then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, RR-18 changed the granule buffer once more, which was laid out again at ``4fa9561``. RR-20 to RR-22 and the hold of a read that had to free a buffer entry (RR-19) then changed the host tracker, the granule buffer and the tag store, which were laid out again at ``2d0281d``, ``0df8b75`` and ``0073d0a``, where ``make synth`` and ``make gatesim`` were run again. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``0073d0a``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
+The faults listed in the design review under Found on reading the released RTL changed the decoder, the granule buffer, the tag store, the table cache, the sector manager, the replacement unit and the skid buffer and FIFO that every unit uses, so every unit in ``PNR_UNITS`` was laid out again, ``make synth`` and ``make gatesim`` were run again, and the tables above stay the record of release 1.0 and of the first two-channel build. The faults RR-13 to RR-17 (Design review, Found by the tests of the repairs) then changed the granule buffer, the host tracker and the tag store, which were laid out again at ``4b2256d``, RR-18 changed the granule buffer once more, which was laid out again at ``4fa9561``. RR-20 to RR-22 and the hold of a read that had to free a buffer entry (RR-19) then changed the host tracker, the granule buffer and the tag store, which were laid out again at ``ca025fc``, ``0df8b75`` and ``0073d0a``, and ``make synth`` and ``make gatesim`` were run again at ``ca025fc``. Each layout below comes from one ``make pnr-UNIT`` at the commit given, with ``JOBS`` of 2 to 4 and other runs beside it. The RTL of each unit and of the files it reads is the same at that commit and at the commit of ``make synth`` (``ca025fc``). Slacks are in ps, taken on the extracted parasitics of the final layout. Every layout has no signal net without wires and no violation in the router's DRC report, and every routed netlist was proved equal to its RTL (the decoder in its ten register-cut parts, both checks of every part exit 0).
 
 .. list-table:: Unit layouts (``make pnr``), repaired RTL
    :header-rows: 1
@@ -702,13 +702,13 @@ The faults listed in the design review under Found on reading the released RTL c
      - 1,321.0 / 77.7
      - 1.0
    * - ``jg_host_trk``
-     - ``2d0281d``
-     - 72,892
-     - +166
-     - 215.8 / 601.1
-     - 31.3 / 19.2
-     - 701.0 / 173.0
-     - 3.0
+     - ``ca025fc``
+     - 73,081
+     - +25
+     - 280.7 / 626.3
+     - 31.3 / 18.9
+     - 901.9 / 135.8
+     - 2.3
    * - ``jg_mem``
      - ``4b50ea0``
      - 182,788
@@ -776,26 +776,26 @@ The faults listed in the design review under Found on reading the released RTL c
 
 The encoder's layout meets setup at the slow corner with no slack to spare, after repair. Its RTL did not change apart from the skid buffer and FIFO readies.
 
-.. list-table:: Full-size build, repaired RTL (``make synth`` at ``0073d0a``)
+.. list-table:: Full-size build, repaired RTL (``make synth`` at ``ca025fc``)
    :header-rows: 1
    :widths: 50 50
 
    * - figure
      - value
    * - cells, macros included
-     - 2,558,915
+     - 2,550,924
    * - registers
-     - 409,382
+     - 409,350
    * - area
-     - 829,895 um²
+     - 828,799 um²
    * - setup slack by the synthesis estimate of the layout
-     - +31 ps
+     - +19 ps
    * - worst setup slack, before repair
-     - −244 ps
+     - −270 ps
    * - total negative slack, before repair
-     - −29,148 ps
+     - −77,535 ps
 
-The run took 25 minutes of processor time, 9.4 minutes of wall time with ``JOBS=6`` beside two simulator runs, and 16.5 GB of memory. The latest path of the estimate runs in an encoder engine's packer (``u_pack.u_store.total_q`` into ``u_pack.u_store.stage_q``). Before repair the worst path ends in the DRAM master's free-list client (−244 ps, ``u_mem.u_lst.u_req.head_q``), followed by the tag store's lookup (−145 ps), a decoder engine's window table (−81 ps) and the sector manager's free count (−18 ps). Every other unit meets the clock before repair, the granule buffer with 126 ps and the host tracker with 107 ps. The DRAM master, the decoder and the sector manager did not change since the previous run, whose worst paths lay elsewhere, so these figures before repair move from run to run. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
+The run took 22 minutes of processor time, 8.1 minutes of wall time with ``JOBS=6`` beside two simulator runs, and 16.7 GB of memory. The latest path of the estimate runs in a decoder engine from its sequence queue into its copy stage (``u_seq_fifo.head_idx_q`` into ``u_copy.c2_link_q``). Before repair the worst path ends in an encoder engine's match selection (−270 ps, ``u_sel.back_hot_q``), followed by a decoder engine's window table (−160 ps), the sector manager's free count (−125 ps), the host tracker's issue queue (−26 ps) and the tag store's lookup (−21 ps). The granule buffer meets the clock before repair with 65 ps. The encoder, the decoder and the sector manager did not change since the previous run, so these figures before repair move from run to run. The netlist passed ``make gatesim`` (test ``smoke``, every valid, ready and interrupt output known after reset).
 
 Not run
 -------

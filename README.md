@@ -66,8 +66,8 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | decoder, job accepted to last line of one granule | no target of its own (70 of the cache-hit budget) | 75 to 76 | dcmp_rate |
 | idle: engine clock enables and RAM enables low after the last response | 64 cycles | met, also with SBA_LOW at 0x1FFF, at the sub-block count, at half of it and at the count less 40, and after a read that had to free a buffer entry, in the full, small and layout configurations, and after reads that evict dirty tags | uc5_idle_power, idle_sba_low, idle_after_starved_read, idle_starved_read_dram, idle_decode_tail, idle_evict_dirty_tags |
 | held writes answered once their claim fits | within the test's bound of 756 cycles | worst 205 (small configuration), 150 (full) | held_write_progress |
-| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +31 ps | `make synth` |
-| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −244 ps (−29.1 ns total) | `make synth` |
+| setup slack, full-size design, slow corner, by the synthesis estimate of the layout (figure of record) | 0 ps | +19 ps | `make synth` |
+| worst setup slack, full-size design, slow corner, before repair (information, moves by about 300 ps from run to run) | none of its own | −270 ps (−77.5 ns total) | `make synth` |
 | setup slack of the four-engine decoder alone, by the synthesis estimate of the layout | 0 ps | +3 ps (−339 ps before repair, in the copy stage) | `make synth SYN_TOP=jg_dcmp` |
 | unit layouts with timing met at both corners, routed, DRC clean, routed netlist proved equal to the RTL | every unit | every unit in `PNR_UNITS` on the present RTL, the encoder and the decoder with one engine each, the DRAM master with two channels (Implementation, Repaired RTL) | `make pnr` |
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
