@@ -92,7 +92,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | --- | --- |
 | Hold buffers | With the minimum port delays counted from the unit's own clock, the layouts of release 1.0 hold 7 (control unit) to 6,377 (encoder) hold buffers (Implementation, Hold buffers). The longest remaining chains are on `rst_ni`, whose minimum delay is still counted from the ideal clock edge (up to 23 buffers on one branch). Between registers one to six remain per path: ahead of the RAM macros' write data (hold time 50 ps), and on paths of the decoder's gated engine clock whose ends are 6 ps apart. |
 | INVALIDATE keeps the whole compressed cache after a FLUSH gave up on a tag | A tag whose table line failed a second read holds the only copy of its data, so the sequence then skips the tag drop and the sub-block pool reset, and the clean tags stay on chip as well. Keeping only the given-up tags would need changes to the tag store's clear, its free list and the pool reset. |
-| Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (Formal verification). The offer bound at the shipped size is the next row. |
+| Parts of the proofs are bounded or restricted | The sub-block pool (4 sub-blocks) and the tracker (2 read and 2 write entries, two lines, buffer answers within 4 cycles) are proved for all depths. The sector manager's ownership, region, count and claim properties are proved for all depths by induction with an environment that may withdraw an ungranted claim in any cycle, `a_claim_fits` with list errors included, and a claim that fits is granted within 4 cycles. Its 24-cycle offer bound is checked from reset to a depth of 44 only, at the proof harness's size, and its memory model answers every write in the next cycle (Formal verification). The offer bound at the shipped size is the next row. The tracker's proof holds one outstanding read per line, so the order in which reads of one ID and line reach the buffer is checked in simulation only (`a_issue_line_order`). |
 | The encoder's packer split is checked by simulation only | The packer's three modules keep the registers of the single module, but a register-matched induction between the two does not finish within 45 minutes (2,150 of 3,305 points proved). Every encoder unit test and the top-level corpus pass on it. |
 | Offer bound at the shipped size | The sector manager offers a sector while a spill runs and before each UnitSpill batch, but a sector offered and taken while a 64-word spill batch lists the offer register, or while the untouched range is empty, still waits for that batch, which can take longer than 24 cycles. |
 | Two-channel read bandwidth against one channel | With each channel returning at most one R beat every four cycles and 64 reads streaming through RAW granules that only DRAM holds, two channels give 1.41 to 1.45 times the host read rate of one channel at a read latency of 24 cycles and 1.16 to 1.18 times at 100 (seeds 1 to 4, `dr19_bw_compare` and `dr19_bw_compare_lat100` in `top_full` and `top_one`), against 1.7. Gather and scatter job slots scale with the channel count, and a RAW fill takes its eight sub-blocks in eight cycles. The DRAM master is not the limit. The host's 64 reads in flight are four granules, and each turn of that window holds one table-line miss and one gather in series. Even without contention a turn cannot fall below about 155 cycles at latency 24, where 1.7 needs 153, and at latency 100 the two DRAM trips alone take 236 cycles, where 1.7 needs 212. Only fetching ahead of the host, which the power rules forbid, or a wider host window would meet the target. |
@@ -110,7 +110,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurs in only some of those rounds. The buffer's unit testbench (case `gbuf_zero_meets_write_back`) reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
-| Some top-level repair tests do not require their race | `zero_fill_race`, `zero_race_random` and `zero_wb_race` print whether their requests met ZERO's race window but do not require it, so a run that misses the window passes. `fill_ext_cross` and `fill_ext_cross_cache` never hold line 1 back behind line 0, which the fault of RR-1 needs, so only the decoder's unit test `dcmp_ext_stale` reaches that fault, and `fill_ext_cross_cache` does not check that its reads come from the compressed cache. `sec_list_err` refuses a free-list read but never a list write, and `zero_table_fail` takes `MORE` behind the fourth code 5 as its code 7. |
+| Some top-level repair tests do not require their race | `zero_fill_race`, `zero_race_random` and `zero_wb_race` print whether their requests met ZERO's race window but do not require it, so a run that misses the window passes. `fill_ext_cross` and `fill_ext_cross_cache` never hold line 1 back behind line 0, which the fault of RR-1 needs, so only the decoder's unit test `dcmp_ext_stale` reaches that fault, and `fill_ext_cross_cache` does not check that its reads come from the compressed cache. `sec_list_err` refuses a free-list read but never a list write, and `zero_table_fail` takes `MORE` behind the fourth code 5 as its code 7. `zero_range` checks each read during ZERO on its own (old contents or zero) and `zero_wb_race` only the values after the command, so neither applies the order of a line's reads around the zero, which the line check of `zero_fill_race`, `zero_race_random` and `zero_id_order` does. |
 | Two checks of the read queue's head-first pick restate it | `a_pick_head` and `a_fwd_head` check the pick against the marks that it is made from, so they cannot fail while the pick is written as it is. That a mark names the read which the R channel of its ID waits for is checked from outside, by the host tracker's `head_order` test and by the streaming tests. |
 | Skipped reserve victims may hold off demand evictions (suspected) | A dirty victim taken for the sub-block reserve is skipped, and so is one taken for a waiting allocation while a dropped tag is still on its way back, but the skip takes the tag unit's operation slot ahead of demand evictions, and the tag stays handed out in the replacement engine until a sweep passes it. While host traffic keeps the 16-cycle window open with dirty victims in the pool, the evictions that a write waiting on its claim needs may be held off. This was found by reading the RTL and was not reproduced in simulation. It cannot hang the block, because the window closes 16 cycles after the last request. |
 | One assertion is not safe from unknown values | Every testbench starts the design from random two-state values. Run from unknown values in four states, which no target does, `a_fs_show` of the buffer's fill unit fails in every cycle after reset until the fill stage's entry register is first loaded, because it compares two values read at that unreset index. Its check does not depend on them once the register is loaded. |
