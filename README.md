@@ -47,7 +47,7 @@ make mutants  # planted test bugs, each applied to a copy and run against its te
 make coverage # line and branch coverage in Verilator
 ```
 
-CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 60 minutes on two cores. On the machine of the present figures it takes 36 minutes on eight cores and 131 minutes held to two (Measured results, Known issues). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
+CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 60 minutes on two cores. On the machine of the present figures it took 27 minutes on eight cores, and 131 minutes held to two on an earlier tree (Measured results, Known issues). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
 
 ## Measured results
 
@@ -73,12 +73,12 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | synthesized netlist from unknown values: smoke test and known control outputs | pass | pass | `make gatesim` |
 | share of DRAM read and write beats on channel 0, corpus and long random traffic | 45% to 55% | reads 50.4%, writes 50.3% (corpus); reads 50.5%, writes 49.8% over 509 table sectors (random) | balance_corpus, balance_random |
 | host read rate, two channels against one, each channel one R beat every four cycles, RAW granules from DRAM, seeds 1 to 4 | 1.7 times | 1.41 to 1.45 times at read latency 24, 1.16 to 1.18 times at 100 (known issue) | dr19_bw_compare, dr19_bw_compare_lat100 |
-| line coverage of the RTL | 90% | 99.2% (3,452 of 3,479) | `make coverage` |
-| branch coverage of the RTL | 90% | 98.9% (2,328 of 2,354) | `make coverage` |
+| line coverage of the RTL | 90% | 99.2% (3,492 of 3,519) | `make coverage` |
+| branch coverage of the RTL | 90% | 99.0% (2,369 of 2,394) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 131 minutes (7,860 s wall, 15,696 s processor) at `cb4c4ad`, every step passed, 258 runs in `make test` and 245 in `make coverage`; for its last 38 minutes a layout, a synthesis and single simulations ran on the other six cores (known issue) | `.ci/run` |
-| CI, `.ci/run` on 8 cores (`JOBS=8`), fresh clone, empty home folder, quiet machine | none of its own | 35.8 minutes (2,145 s wall, 16,288 s processor) at `6704339`, every step passed, 260 runs in `make test` (2 known failures) and 247 in `make coverage` (2 known failures) | `.ci/run` |
+| CI, `.ci/run` on 8 cores (`JOBS=8`), fresh clone, empty home folder, quiet machine | none of its own | 26.9 minutes (1,615 s wall, 12,346 s processor) at `161170e`, every step passed, 281 runs in `make test` and 265 in `make coverage`, none marked known | `.ci/run` |
 
 ## Release 1.0
 
@@ -99,7 +99,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order, so a single bound of 756 cycles does not hold for a transaction with others open ahead of it. |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
-| CI held to two cores takes 131 minutes | On the machine of the present figures `.ci/run` held to two cores took 131 minutes against 60. The run is bound by its processor time, which is about the same on eight cores (16,288 s at `6704339`), so two cores of this machine cannot take less than about 130 minutes. Single simulator runs here take two to four times as long as on the machine of the earlier figures, where the same steps took 6,905 s of processor time and 57.9 minutes held to two cores, and identical runs vary by up to a factor of two. On eight cores the run takes 35.8 minutes, past the half hour that CI aims at. No run was dropped or moved between the targets. |
+| CI held to two cores takes more than 60 minutes | On the machine of the present figures `.ci/run` held to two cores took 131 minutes against 60 at `cb4c4ad`. The run is bound by its processor time, 12,346 s on eight cores at `161170e`, so two cores of this machine cannot take less than about 103 minutes. Single simulator runs here take two to four times as long as on the machine of the earlier figures, where the steps of that time took 6,905 s of processor time and 57.9 minutes held to two cores, and identical runs vary by up to a factor of two. No run was dropped or moved between the targets. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | A read that had to free a buffer entry waits for the write-back and then its fill | A read that finds every buffer entry dirty or filling starts a write-back and stays in the buffer's lookup stage until that write-back is stored, so its fill starts only afterwards, and the reads behind it in the lookup wait as well (interface specification, Power). In `idle_after_starved_read` such a read is answered 275 cycles after its AR on average (321 at most) in the full configuration and up to 607 in the small one, against 140 on average before the hold. No requirement bounds this case, and letting the fill overlap the write-back would need the hold in the read queue, which is on the buffer's tightest path. |
