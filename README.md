@@ -106,7 +106,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | Idle margin after a read of a short block | A read of line 0 of a short LZ4 block (about 20 bytes) is answered once its block is accepted, long before the decoder has copied line 15, and the decoder's clock enable then falls 59 cycles after the response, the RAM enables at 57 (`idle_decode_tail`). The rule of 64 cycles is met with 5 cycles to spare, so any added stage in the decoder's copy or in the buffer's fill path would break it. |
 | Evictions that no answer waits for | A fill or insert that waited for an entry or a sub-block is answered only after the evictions started while it waited, but evictions for sector demand are waited for by nothing, so a held write's B can come before one of them ends. An eviction's table write is also not acknowledged by the table cache, so if its table line were pushed out during the eviction's DRAM write, the line's fill or write-back could run after the answer. Neither was tested or seen; both were found by reading the RTL. |
 | Reserve of free sub-blocks | Below SBA_LOW the tag unit drops clean victims only, and only within 16 cycles of the last request that reaches the compressed cache, so that no eviction for the reserve runs on after the last host response (interface specification, Power). The architecture also writes dirty victims to DRAM for the reserve. Under sub-block pressure a dirty tag is written back only when an allocation waits for a victim, for sector demand or by FLUSH, and an idle block may stay below SBA_LOW until the next request. `held_write_progress` (worst held write 205 cycles, small build) and `dr17_wready` pass. No throughput figure under sub-block pressure is measured. |
-| One-ID streaming margin | With each line read once per pass, one ID gives 0.767 to 0.778 beats per cycle against 0.75 (`bw_stream_one_id`). The loop of one granule, from the AR of its line 0 to the R beat of its line 15, is about 102 cycles, most of it the decode (about 77). Three smaller losses are left: after a beat that bypassed the tracker's response RAM the next beat of the ID is read from that RAM two cycles later, at most granule boundaries; a decoder engine takes no job between its last copied word and its done (2 to 7 cycles), so a job arriving then may start up to 20 cycles late on a busier engine; and the tracker's head mark seldom appears in a one-ID stream, so the read queue's head-first pick does little there. |
+| One-ID streaming margin | With each line read once per pass, one ID gives 0.767 to 0.778 beats per cycle against 0.75 (`bw_stream_one_id`). The loop of one granule, from the AR of its line 0 to the R beat of its line 15, is about 102 cycles, most of it the decode (about 77). Three smaller losses are left: after a beat that bypassed the tracker's response RAM the next beat of the ID is read from that RAM two cycles later, at most granule boundaries; a decoder engine takes no job between its last copied word and its done (2 to 7 cycles), so a job arriving then may start up to 20 cycles late on a busier engine; and the tracker's head mark seldom appears in a one-ID stream, so the read queue's head-first pick does little there. The buffer's list of fills in request order can keep a stale copy of a refilled entry at its head for a while, which delays the preference for the oldest fill's lines but never their data. |
 | Written lines lost after four failed fills | A buffer entry whose fill fails four times in a row (a DRAM error that persists, or a corrupt stored block) is poisoned, and the lines that the host wrote into it read SLVERR once it is written back, because the table entry has one poison bit per granule. A single failed fill keeps them. |
 | Free-list errors are retried at once | A failed read or a refused write of a free-list sector is repeated at once and recorded again each time, with no backoff. While DRAM keeps refusing a list write, FORMAT waits for it, and while a refill keeps failing only returned sectors are offered. The list engine's buffer of one list sector (2,048 bits) is not clock-gated. |
 | ZERO's write-back race is reached rarely | `zero_wb_race` starts a ZERO on a fill of the range in half its rounds, and the race of a write-back with the buffer's drop occurs in only some of those rounds. The buffer's unit testbench (case `gbuf_zero_meets_write_back`) reaches it only through a zero or trivial fill, because a decoded fill's write-back is picked before the fill ends. |
