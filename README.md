@@ -47,7 +47,7 @@ make mutants  # planted test bugs, each applied to a copy and run against its te
 make coverage # line and branch coverage in Verilator
 ```
 
-CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 60 minutes on two cores. On the machine of the present figures it took 27 minutes on eight cores, and 131 minutes held to two on an earlier tree (Measured results, Known issues). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
+CI runs `.ci/run`, which installs the packages it needs and runs all six targets on the whole machine: the planted test bugs from the start, lint beside the design read, the proofs, and then coverage beside the tests at a lower priority, so that the proofs keep their wall-clock limits. It closes with a table of each step's result, wall time and processor time. The run must end within 60 minutes on two cores. On the machine of the present figures it took 27 minutes on eight cores and 93.5 minutes held to two (Measured results, Known issues). Simulator runs are single-threaded, one per job, and build the design in their own thread. The commands of the simulator, the synthesis tool and the lint tools are in tools/, with their versions in tools/README.rst. The tests need the lz4 library (`liblz4-dev`), which checks the compressor and decompressor through DPI-C.
 
 ## Measured results
 
@@ -77,7 +77,7 @@ Figures from `make test` on the shipped configuration unless noted. Targets are 
 | branch coverage of the RTL | 90% | 99.0% (2,369 of 2,394) | `make coverage` |
 | cover properties hit | every one, or listed with a reason | every one but the two stall points of the sector manager's list engine, which no build can reach (waivers with reasons in dv/coverage_exclude.txt) | `make coverage` |
 | planted test bugs killed or proved equivalent | 30, at most 2 waived | 33 rows: 28 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 131 minutes (7,860 s wall, 15,696 s processor) at `cb4c4ad`, every step passed, 258 runs in `make test` and 245 in `make coverage`; for its last 38 minutes a layout, a synthesis and single simulations ran on the other six cores (known issue) | `.ci/run` |
+| CI, `.ci/run` held to 2 cores (`taskset -c 0,1`, `JOBS=2`), fresh clone, empty home folder | 60 minutes | 93.5 minutes (5,611 s wall, 11,193 s processor) at `a62f577`, every step passed, 281 runs in `make test` and 265 in `make coverage` (known issue) | `.ci/run` |
 | CI, `.ci/run` on 8 cores (`JOBS=8`), fresh clone, empty home folder, quiet machine | none of its own | 26.9 minutes (1,615 s wall, 12,346 s processor) at `161170e`, every step passed, 281 runs in `make test` and 265 in `make coverage`, none marked known | `.ci/run` |
 
 ## Release 1.0
@@ -99,7 +99,7 @@ These are open. A test that fails stays in the test list, marked as a known issu
 | One stalled channel holds most traffic of the other | While one channel holds W low for 3,000 cycles, the other channel writes almost nothing in the small build (`dr17_wready`), because the table client and the gathers and scatters complete in order. The architecture asks only for liveness here, and `dr18_stall` and `dr18_buffer_hits` check it. |
 | `dr18_stall` bound | The test gives each transaction still open when the stall ends the usual bound of 756 cycles once for every transaction open ahead of it, because B leaves in AW order, so a single bound of 756 cycles does not hold for a transaction with others open ahead of it. |
 | DRAM master unit test reach | The unit testbench reaches the limit of 16 writes per channel but at most 21 to 26 of the 32 reads. |
-| CI held to two cores takes more than 60 minutes | On the machine of the present figures `.ci/run` held to two cores took 131 minutes against 60 at `cb4c4ad`. The run is bound by its processor time, 12,346 s on eight cores at `161170e`, so two cores of this machine cannot take less than about 103 minutes. Single simulator runs here take two to four times as long as on the machine of the earlier figures, where the steps of that time took 6,905 s of processor time and 57.9 minutes held to two cores, and identical runs vary by up to a factor of two. No run was dropped or moved between the targets. |
+| CI held to two cores takes more than 60 minutes | On the machine of the present figures `.ci/run` held to two cores took 93.5 minutes against 60 at `a62f577` (11,193 s of processor time), and 26.9 minutes on eight cores at `161170e` (12,346 s). The run is bound by its processor time, so two cores of this machine cannot take much less than 95 minutes. Single simulator runs here take two to four times as long as on the machine of the earlier figures, where the steps of that time took 6,905 s of processor time and 57.9 minutes held to two cores, and identical runs vary by up to a factor of two. No run was dropped or moved between the targets. |
 | Decoder single-job latency 75 to 76 cycles | The decode share of the cache-hit budget is 70 cycles. The whole cache-hit read meets 110 cycles (100). |
 | Encoder and decoder laid out with one engine each | The two-engine encoder (about 484,000 cells) and the four-engine decoder (about 1.25 million cells) are past the size of one layout, so `jg_cmp_layout` and `jg_dcmp_layout` hold the units with one engine. |
 | A read that had to free a buffer entry waits for the write-back and then its fill | A read that finds every buffer entry dirty or filling starts a write-back and stays in the buffer's lookup stage until that write-back is stored, so its fill starts only afterwards, and the reads behind it in the lookup wait as well (interface specification, Power). In `idle_after_starved_read` such a read is answered 275 cycles after its AR on average (321 at most) in the full configuration and up to 607 in the small one, against 140 on average before the hold. No requirement bounds this case, and letting the fill overlap the write-back would need the hold in the read queue, which is on the buffer's tightest path. |
